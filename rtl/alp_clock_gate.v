@@ -1,0 +1,30 @@
+// Clock gate wrapper
+
+module alp_clock_gate (
+    input  wire clk,
+    input  wire enable,
+    input  wire test_enable,
+    output wire gated_clk
+);
+
+`ifdef ALP_SYNTH
+    // Integrated clock gate of the IHP SG13G2 library
+    sg13g2_lgcp_1 u_icg (
+        .GCLK(gated_clk),
+        .CLK (clk),
+        .GATE(enable | test_enable)
+    );
+`else
+    reg enable_latch;
+
+    // Hold the enable through the high phase
+    always @(*) begin
+        if (!clk) begin
+            enable_latch = enable | test_enable;
+        end
+    end
+
+    assign gated_clk = clk & enable_latch;
+`endif
+
+endmodule

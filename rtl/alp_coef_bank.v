@@ -1,0 +1,47 @@
+// Coefficient latch bank
+
+`include "alp_defines.vh"
+
+module alp_coef_bank #(
+    parameter integer TAPS  = 96,
+    parameter integer WIDTH = 16
+) (
+    input  wire                        clk,
+    input  wire                        test_enable,
+    input  wire [`ALP_GROUPS-1:0]      group_write,
+    input  wire [(TAPS/`ALP_GROUPS)*WIDTH-1:0] write_data,
+    output wire [TAPS*WIDTH-1:0]       coef
+);
+
+    localparam integer LANES = TAPS / `ALP_GROUPS;
+
+    genvar g;
+    genvar l;
+    generate
+        for (g = 0; g < `ALP_GROUPS; g = g + 1) begin : g_group
+            wire group_clk;
+
+            // Gate one group: group_write is set in the clock before the write register holds its data
+            alp_clock_gate u_gate (
+                .clk        (clk),
+                .enable     (group_write[g]),
+                .test_enable(test_enable),
+                .gated_clk  (group_clk)
+            );
+
+            for (l = 0; l < LANES; l = l + 1) begin : g_lane
+                reg [WIDTH-1:0] state;
+
+                // Transparent in the high phase of the gated clock
+                always @(*) begin
+                    if (group_clk) begin
+                        state = write_data[l*WIDTH +: WIDTH];
+                    end
+                end
+
+                assign coef[(l*`ALP_GROUPS + g)*WIDTH +: WIDTH] = state;
+            end
+        end
+    endgenerate
+
+endmodule

@@ -1,0 +1,253 @@
+// Alphard-PHY pair slice
+
+`include "alp_defines.vh"
+
+module alp_pair_slice #(
+    parameter integer BUILD_T = 0,
+    parameter integer PAIR    = 0
+) (
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+
+    // Converter side
+    input  wire [2*`ALP_ADC_W-1:0]                      adc_sample,
+    input  wire [2*`ALP_DAC_W-1:0]                      dac_code,
+    output wire [`ALP_PGA_W-1:0]                        pga_code,
+
+    // Transmit symbol lines of all pairs
+    input  wire [`ALP_PAIRS*`ALP_LINE_W-1:0]            tx_lines,
+    input  wire [`ALP_GROUP_W-1:0]                      grp_phase,
+
+    // Sequencer controls
+    input  wire                                         ec_adapt,
+    input  wire                                         next_adapt,
+    input  wire                                         ffe_adapt,
+    input  wire                                         dfe_adapt,
+    input  wire                                         canc_off,
+    input  wire [5:0]                                   coef_clear,
+    input  wire [`ALP_MU_W-1:0]                         ec_mu,
+    input  wire [`ALP_MU_W-1:0]                         next_mu,
+    input  wire [`ALP_MU_W-1:0]                         ffe_mu,
+    input  wire [`ALP_MU_W-1:0]                         dfe_mu,
+    input  wire [`ALP_MU_W-1:0]                         agc_mu,
+    input  wire [`ALP_MU_W-1:0]                         blw_mu,
+    input  wire                                         agc_clear,
+    input  wire                                         agc_meas_echo,
+    input  wire                                         agc_meas_far,
+    input  wire                                         agc_set,
+    input  wire                                         fine_run,
+    input  wire                                         blw_run,
+    input  wire                                         held_load,
+    input  wire [`ALP_PGA_W-1:0]                        held_pga,
+    input  wire [`ALP_FINE_W-1:0]                       held_fine,
+
+    // Configuration
+    input  wire                                         cfg_loopback,
+    input  wire                                         cfg_mode_100tx,
+    input  wire [3:0]                                   cfg_err_shift,
+    input  wire [15:0]                                  cfg_agc_target,
+    input  wire                                         cfg_pga_manual_en,
+    input  wire [`ALP_PGA_W-1:0]                        cfg_pga_manual,
+    input  wire [3:0]                                   cfg_ffe_cursor,
+    input  wire [`ALP_FFE_C_W-1:0]                      cfg_ffe_init,
+
+    // Coefficient transfer: bank order ec, next0, next1, next2, ffe, dfe
+    input  wire [5:0]                                   op_sel,
+    input  wire                                         op_snapshot,
+    input  wire                                         op_preload,
+    input  wire [`ALP_XFER_W-1:0]                       pre_data,
+    output wire                                         cap_valid,
+    output wire [`ALP_GROUP_W-1:0]                      cap_group,
+    output wire [`ALP_XFER_W-1:0]                       cap_data,
+
+    // Receive outputs
+    output wire [2*`ALP_ADC_W-1:0]                      rx_dc,
+    output wire [2*`ALP_FFE_X_W-1:0]                    ffe_x,
+    output wire [2*`ALP_SYM_W-1:0]                      dec_sym,
+    output wire [2*`ALP_SOFT_W-1:0]                     dec_soft,
+    output wire [2*`ALP_EQERR_W-1:0]                    eq_err,
+    output wire [`ALP_FINE_W-1:0]                       fine_gain,
+    output wire [1:0]                                   clip_inc,
+    output wire                                         agc_settled,
+    output wire [`ALP_SAT_W-1:0]                        sat_event
+);
+
+    localparam integer LW = `ALP_LINE_W;
+
+    wire [2*`ALP_CANC_W-1:0]  ec_est;
+    wire [2*`ALP_CANC_W-1:0]  next_est;
+    wire [2*`ALP_CERR_W-1:0]  canc_err;
+    wire [2*`ALP_EQ_W-1:0]    ffe_y;
+
+    wire                      ec_cap_valid;
+    wire [`ALP_GROUP_W-1:0]   ec_cap_group;
+    wire [`ALP_XFER_W-1:0]    ec_cap_data;
+    wire                      next_cap_valid;
+    wire [`ALP_GROUP_W-1:0]   next_cap_group;
+    wire [`ALP_XFER_W-1:0]    next_cap_data;
+    wire                      ffe_cap_valid;
+    wire [`ALP_GROUP_W-1:0]   ffe_cap_group;
+    wire [`ALP_XFER_W-1:0]    ffe_cap_data;
+    wire                      dfe_cap_valid;
+    wire [`ALP_GROUP_W-1:0]   dfe_cap_group;
+    wire [`ALP_XFER_W-1:0]    dfe_cap_data;
+
+    wire                      ec_sat;
+    wire                      next_sat;
+    wire                      ffe_sat;
+    wire                      dfe_sat;
+    wire                      afe_sat;
+
+    // Select the other pairs' lines for NEXT, in ascending pair order
+    wire [3*LW-1:0]           other_lines;
+
+    generate
+        if (PAIR == 0) begin : g_other0
+            assign other_lines = tx_lines[4*LW-1:1*LW];
+        end else if (PAIR == 3) begin : g_other3
+            assign other_lines = tx_lines[3*LW-1:0];
+        end else begin : g_other_mid
+            assign other_lines = {tx_lines[4*LW-1:(PAIR+1)*LW], tx_lines[PAIR*LW-1:0]};
+        end
+    endgenerate
+
+    // Converter control and subtraction point
+    alp_afe_ctl #(
+        .BUILD_T(BUILD_T)
+    ) u_afe_ctl (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .adc_sample       (adc_sample),
+        .dac_code         (dac_code),
+        .ec_est           (ec_est),
+        .next_est         (next_est),
+        .dec_sym          (dec_sym),
+        .eq_err           (eq_err),
+        .agc_mu           (agc_mu),
+        .blw_mu           (blw_mu),
+        .agc_clear        (agc_clear),
+        .agc_meas_echo    (agc_meas_echo),
+        .agc_meas_far     (agc_meas_far),
+        .agc_set          (agc_set),
+        .fine_run         (fine_run),
+        .blw_run          (blw_run),
+        .held_load        (held_load),
+        .held_pga         (held_pga),
+        .held_fine        (held_fine),
+        .cfg_loopback     (cfg_loopback),
+        .cfg_mode_100tx   (cfg_mode_100tx),
+        .cfg_err_shift    (cfg_err_shift),
+        .cfg_agc_target   (cfg_agc_target),
+        .cfg_pga_manual_en(cfg_pga_manual_en),
+        .cfg_pga_manual   (cfg_pga_manual),
+        .canc_err         (canc_err),
+        .rx_dc            (rx_dc),
+        .ffe_x            (ffe_x),
+        .pga_code         (pga_code),
+        .fine_gain        (fine_gain),
+        .clip_inc         (clip_inc),
+        .agc_settled      (agc_settled),
+        .sat_event        (afe_sat)
+    );
+
+    // Echo canceller
+    alp_ec u_ec (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .tx_line    (tx_lines[PAIR*LW +: LW]),
+        .canc_err   (canc_err),
+        .mu         (ec_mu),
+        .adapt      (ec_adapt),
+        .canc_off   (canc_off),
+        .clear      (coef_clear[0]),
+        .grp_phase  (grp_phase),
+        .op_sel     (op_sel[0]),
+        .op_snapshot(op_snapshot),
+        .op_preload (op_preload),
+        .pre_data   (pre_data),
+        .cap_valid  (ec_cap_valid),
+        .cap_group  (ec_cap_group),
+        .cap_data   (ec_cap_data),
+        .est        (ec_est),
+        .sat_event  (ec_sat)
+    );
+
+    // NEXT cancellers
+    alp_next u_next (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .tx_lines   (other_lines),
+        .canc_err   (canc_err),
+        .mu         (next_mu),
+        .adapt      (next_adapt),
+        .canc_off   (canc_off),
+        .clear      (coef_clear[3:1]),
+        .grp_phase  (grp_phase),
+        .op_sel     (op_sel[3:1]),
+        .op_snapshot(op_snapshot),
+        .op_preload (op_preload),
+        .pre_data   (pre_data),
+        .cap_valid  (next_cap_valid),
+        .cap_group  (next_cap_group),
+        .cap_data   (next_cap_data),
+        .est        (next_est),
+        .sat_event  (next_sat)
+    );
+
+    // Feed-forward equalizer
+    alp_ffe u_ffe (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .x          (ffe_x),
+        .eq_err     (eq_err),
+        .mu         (ffe_mu),
+        .adapt      (ffe_adapt),
+        .clear      (coef_clear[4]),
+        .cfg_cursor (cfg_ffe_cursor),
+        .cfg_init   (cfg_ffe_init),
+        .grp_phase  (grp_phase),
+        .op_sel     (op_sel[4]),
+        .op_snapshot(op_snapshot),
+        .op_preload (op_preload),
+        .pre_data   (pre_data),
+        .cap_valid  (ffe_cap_valid),
+        .cap_group  (ffe_cap_group),
+        .cap_data   (ffe_cap_data),
+        .y          (ffe_y),
+        .sat_event  (ffe_sat)
+    );
+
+    // Decision-feedback equalizer and slicer
+    alp_dfe #(
+        .BUILD_T(BUILD_T)
+    ) u_dfe (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .y             (ffe_y),
+        .mu            (dfe_mu),
+        .adapt         (dfe_adapt),
+        .clear         (coef_clear[5]),
+        .cfg_mode_100tx(cfg_mode_100tx),
+        .grp_phase     (grp_phase),
+        .op_sel        (op_sel[5]),
+        .op_snapshot   (op_snapshot),
+        .op_preload    (op_preload),
+        .pre_data      (pre_data),
+        .cap_valid     (dfe_cap_valid),
+        .cap_group     (dfe_cap_group),
+        .cap_data      (dfe_cap_data),
+        .dec_sym       (dec_sym),
+        .dec_soft      (dec_soft),
+        .eq_err        (eq_err),
+        .sat_event     (dfe_sat)
+    );
+
+    // Combine capture buses; only the selected bank drives a nonzero value
+    assign cap_valid = ec_cap_valid | next_cap_valid | ffe_cap_valid | dfe_cap_valid;
+    assign cap_group = ec_cap_group | next_cap_group | ffe_cap_group | dfe_cap_group;
+    assign cap_data  = ec_cap_data | next_cap_data | ffe_cap_data | dfe_cap_data;
+
+    // Collect saturation events by class
+    assign sat_event = {1'b0, afe_sat, dfe_sat, ffe_sat, next_sat, ec_sat};
+
+endmodule
