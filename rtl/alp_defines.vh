@@ -45,6 +45,10 @@
 `define ALP_CANC_W           16
 `define ALP_CANC_FRAC        3
 `define ALP_CERR_W           6
+// Clocks from the line contents to the canceller estimate output
+`define ALP_CANC_LAT         2
+// Clocks from an ADC sample on the port to the estimate it is subtracted from
+`define ALP_AFE_SUB_LAT      1
 // Clocks from a canceller estimate leaving its output register to its error at the canceller input
 `define ALP_CANC_ERR_LAT     2
 
@@ -65,6 +69,10 @@
 `define ALP_MU_W             4
 `define ALP_GEARS            4
 `define ALP_GEAR_W           2
+
+// PGA: gain of code c is 2^((c - 16) / 8), reset code 16
+`define ALP_PGA_RESET        5'd16
+`define ALP_PGA_STEPS_PER_OCTAVE 8
 
 // Fine gain: unsigned, 1.0 is 2^ALP_FINE_FRAC
 `define ALP_FINE_W           12
@@ -93,9 +101,14 @@
 `define ALP_TXM_TRAIN        2'd1
 `define ALP_TXM_DATA         2'd2
 
-// Training frame: period in symbols, marker and flags at the frame start
+// Training frame on every pair: symbols 0-3 are the marker +2 -2 +2 -2, symbol 4 the
+// receiver-ready flag and symbol 5 the short-retrain flag (+2 set, -2 clear), and
+// symbols 6-255 the three-level PRBS pattern
 `define ALP_FRAME_SYMS       256
 `define ALP_FRAME_CLKS       128
+`define ALP_MARKER_SYMS      4
+`define ALP_FLAG_READY_POS   4
+`define ALP_FLAG_SHORT_POS   5
 
 // Timer unit: sequencer timers count in units of 16 clocks
 `define ALP_TIMER_W          16

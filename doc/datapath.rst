@@ -1,0 +1,112 @@
+Datapath timing and coefficient transfer
+========================================
+
+Every pair carries two symbols per clock, and every stage of the receive path
+handles them as a pair (even, odd) in one clock. A packed bus of two samples
+holds the even sample in its low half. A bus over the four pairs holds pair A in
+its lowest slice, then B, C and D.
+
+This page fixes the timing relations between units that the reference model and
+the tests rely on. Each unit's own page gives its internal arithmetic.
+
+Transmit symbol lines
+---------------------
+
+alp_tx keeps one symbol line per pair of ``ALP_LINE_SYMS`` (112) symbols.
+Position 0 holds the newest symbol, which is the odd symbol of the newest clock,
+and position *i* holds the symbol *i* symbols older. In a clock *t*, let
+*s[n]* be the odd symbol whose tap-0 term of the shaping FIR is on
+``afe_dac_code`` in that clock. With a bulk delay *b*, line position *i* then
+holds *s[n - b - i]*.
+
+The bulk delay is applied once, at the head of the lines, so it is the same for
+every canceller. In cable diagnostic mode the line of the selected pair is fed
+through the 48-symbol extension, which adds 48 symbols to every position of that
+line.
+
+Canceller estimate alignment
+----------------------------
+
+A canceller computes its two outputs from the line as it stood ``ALP_CANC_LAT``
+(2) clocks earlier. In clock *t*, with line contents *L* taken in clock
+*t - 2*, the echo estimate is
+
+.. math::
+
+   \mathrm{est}_{even}(t) = \sum_{k=0}^{95} c_k L[k + 1], \qquad
+   \mathrm{est}_{odd}(t) = \sum_{k=0}^{95} c_k L[k]
+
+where *c_k* is the coefficient used by the filter for tap *k*. The NEXT
+cancellers do the same over the other pairs' lines with 40 taps each. alp_afe_ctl
+subtracts the estimate that is on its ``ec_est`` and ``next_est`` inputs in clock
+*t + 1* from the ADC samples that were on ``afe_adc_sample`` in clock *t*. Tap
+*k* therefore cancels the echo of the symbol sent *k + b + 2* symbol periods
+before the sample, counted from the DAC output port to the ADC input port.
+
+The canceller error for the estimate that left the canceller in clock *t*
+reaches the canceller's ``canc_err`` input in clock *t + 2*
+(``ALP_CANC_ERR_LAT``).
+
+Update slots
+------------
+
+Every coefficient bank is split into four update groups by tap index modulo 4.
+alp_coef_ctl drives one free-running group counter, ``grp_phase``, which counts
+0, 1, 2, 3 and repeats from the end of core reset. In a clock where
+``grp_phase`` is *g*, the lanes of every filter read group *g* (lane *l* serves
+tap *4l + g*), compute the new values and load their write registers at the end
+of the clock. The bank takes the write registers in the high phase of the next
+clock, three clocks before group *g* is read again. The group gate enable for
+group *g* is therefore raised in the clock in which the lanes compute.
+
+In a slot, a lane loads one of these values, highest priority first:
+
+1. the preload word, when the filter's ``op_sel`` and ``op_preload`` are high,
+2. zero, when the filter's ``clear`` is high (the FFE loads ``cfg_init`` into
+   its cursor tap ``cfg_cursor`` and zero elsewhere),
+3. the adapted value, when ``adapt`` is high,
+4. nothing: the group is not written.
+
+The sequencer holds ``clear`` for at least four clocks, so every group is cleared
+once.
+
+Snapshot
+--------
+
+A snapshot of one filter runs for four consecutive clocks *t0* to *t0 + 3*, in
+which alp_coef_ctl holds that filter's ``op_sel`` and ``op_snapshot`` high. In
+each of these clocks the filter presents, one clock later on ``cap_data``, the
+values that its lanes read from the bank in that clock, with ``cap_valid`` high
+and ``cap_group`` equal to the group read. Lane *l* drives bits
+``[16l + 15 : 16l]`` with tap *4l + g*, sign-extended to 16 bits. A filter that is
+not selected drives zero on all three outputs, so the buses of all filters are
+combined by OR.
+
+Each group is read exactly once in the four clocks, and its last write was issued
+at least four clocks before its read. The snapshot therefore holds every update
+issued in a slot before *t0* and none issued at or after *t0*, whatever the
+filter was doing. A snapshot does not stop adaptation.
+
+Preload
+-------
+
+A preload of one filter runs for four consecutive clocks in which alp_coef_ctl
+holds that filter's ``op_sel`` and ``op_preload`` high. In each of these clocks
+the shadow buffer presents on ``pre_data`` the words of group ``grp_phase``
+(lane *l* carries word *4l + g*) and the filter loads them in place of its
+update. The filter's own updates are suspended in those four clocks only. The
+FFE and DFE saturate each 16-bit word to their coefficient width.
+
+Filter index
+------------
+
+Software, the valid bits and ``op_sel`` use one index for all 24 banks.
+
+======  ==============================================
+Index   Bank
+======  ==============================================
+0-3     echo canceller of pair A to D
+4-15    NEXT canceller 4 + 3p + k of pair p, where k counts the other pairs in ascending order
+16-19   FFE of pair A to D
+20-23   DFE of pair A to D
+======  ==============================================
