@@ -12,7 +12,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
 
-.PHONY: all lint test elab synth synth-units help clean
+.PHONY: all lint test elab synth synth-units coverage formal mutants pnr gls xreset help clean
 
 all: lint elab test
 
@@ -21,14 +21,17 @@ help:
 	@echo "elab   Yosys elaboration checks on both builds"
 	@echo "test   self-checking unit and top-level tests"
 	@echo "synth  Yosys synthesis of both builds on IHP SG13G2 with area per unit"
+	@echo "synth-units  Yosys synthesis of alp_ec and alp_next alone"
 
-# Lint each shipped build; waivers and their reasons are in dv/lint/waivers.vlt
+# Lint each shipped build; Verilator waivers and their reasons are in dv/lint/waivers.vlt.
+# slang fails on any warning except unused-but-set-net: nets named unused_* collect
+# bits that are dropped on purpose, and Verilator's UNUSEDSIGNAL check reports the rest.
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator build $$b"; \
 	  $(VERILATOR) --lint-only -Wall dv/lint/waivers.vlt -f rtl/alp_build_$$b.f --top-module alp_top; \
 	  echo "lint: slang build $$b"; \
-	  $(SLANG) -f rtl/alp_build_$$b.f --top alp_top -Weverything -Wno-unused-but-set-net -q; \
+	  $(SLANG) -f rtl/alp_build_$$b.f --top alp_top -Weverything -Wno-unused-but-set-net -Werror -q; \
 	done; echo "lint: clean"
 
 elab:
@@ -39,6 +42,29 @@ elab:
 
 test:
 	$(PYTHON) dv/scripts/run_tests.py $(TESTS)
+
+# Full builds; reports go to build/synth/
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	@set -e; for b in $(BUILDS); do \
+	  echo "synth: build $$b"; \
+	  ALP_TOP=alp_top ALP_FLIST=rtl/alp_build_$$b.f ALP_LIBERTY=$(LIB_TYP) \
+	    $(YOSYS) -q -c syn/synth.tcl > $(BUILD_DIR)/synth/alp_top_$$b.log 2>&1; \
+	  $(PYTHON) syn/area_report.py $(BUILD_DIR)/synth/alp_top_$$b.log; \
+	done
+
+synth-units:
+	@mkdir -p $(BUILD_DIR)/synth
+	@set -e; for u in alp_ec alp_next; do \
+	  echo "synth: $$u"; \
+	  ALP_TOP=$$u ALP_FLIST=rtl/alp_build_g.f ALP_LIBERTY=$(LIB_TYP) \
+	    $(YOSYS) -q -c syn/synth.tcl > $(BUILD_DIR)/synth/$$u.log 2>&1; \
+	  $(PYTHON) syn/area_report.py $(BUILD_DIR)/synth/$$u.log; \
+	done
+
+# Targets that join once every unit runs at the top level
+coverage formal mutants pnr gls xreset:
+	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:
 	rm -rf $(BUILD_DIR)

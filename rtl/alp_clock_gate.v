@@ -24,7 +24,15 @@ module alp_clock_gate (
         end
     end
 
-    assign gated_clk = clk & enable_latch;
+    reg gated_reg;
+
+    // Change the gated clock in the update region of the edge, so that flops on clk sample the
+    // latches behind this gate before they open, as the cell delay ensures in silicon
+    always @(posedge clk or negedge clk) begin
+        gated_reg <= clk & enable_latch;
+    end
+
+    assign gated_clk = gated_reg;
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 
 `include "alp_defines.vh"
 
-module alp_deskew (
+module alp_deskew #(
+    parameter integer BUILD_T = `ALP_BUILD_T_DEFAULT
+) (
     input  wire                                          clk,
     input  wire                                          rst_n,
     input  wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]            dec_sym,
@@ -25,18 +27,357 @@ module alp_deskew (
     output wire                                          far_short
 );
 
-    // Interface stub: outputs held at zero until the unit body lands
-    assign m_pcs_rx_symbol = {($bits(m_pcs_rx_symbol)){1'b0}};
-    assign m_pcs_rx_soft = {($bits(m_pcs_rx_soft)){1'b0}};
-    assign m_pcs_rx_valid = {($bits(m_pcs_rx_valid)){1'b0}};
-    assign done = {($bits(done)){1'b0}};
-    assign fail_skew = {($bits(fail_skew)){1'b0}};
-    assign fail_timeout = {($bits(fail_timeout)){1'b0}};
-    assign offset = {($bits(offset)){1'b0}};
-    assign pattern_ok = {($bits(pattern_ok)){1'b0}};
-    assign marker_seen = {($bits(marker_seen)){1'b0}};
-    assign far_flags_valid = {($bits(far_flags_valid)){1'b0}};
-    assign far_ready = {($bits(far_ready)){1'b0}};
-    assign far_short = {($bits(far_short)){1'b0}};
+    localparam integer NP = `ALP_PAIRS;
+    localparam integer SW = `ALP_SYM_W;
+    localparam integer FW = `ALP_SOFT_W;
+    localparam integer XW = SW + FW;
+    localparam integer DELAY_MAX = 8;
+    localparam integer HIST_SYMS = DELAY_MAX + 2;
+    localparam integer OLD_SYMS = HIST_SYMS - 2;
+    localparam integer POS_W = 9;
+    localparam integer LAG_W = 8;
+    localparam integer OFS_W = 4;
+    localparam integer TIMEOUT_W = 11;
+
+    // Frame positions counted from the last symbol of a marker
+    localparam [POS_W-1:0] POS_READY = 9'd1;
+    localparam [POS_W-1:0] POS_SHORT = 9'd2;
+    localparam [POS_W-1:0] POS_PATTERN_FIRST = 9'd3;
+    localparam [POS_W-1:0] POS_PATTERN_LAST = 9'd252;
+    localparam [POS_W-1:0] POS_FRAME_END = 9'd256;
+    localparam [POS_W-1:0] POS_LOST = 9'd257;
+
+    localparam [SW-1:0] SYM_PLUS2 = 3'b010;
+    localparam [SW-1:0] SYM_MINUS2 = 3'b110;
+    localparam [SW-1:0] SYM_PLUS1 = 3'b001;
+    localparam [SW-1:0] SYM_ZERO = 3'b000;
+    localparam [SW-1:0] SYM_MINUS1 = 3'b111;
+
+    localparam signed [LAG_W:0] SKEW_MAX = 9'sd8;
+
+    // Search states
+    localparam [2:0] ST_IDLE = 3'd0;
+    localparam [2:0] ST_SEARCH = 3'd1;
+    localparam [2:0] ST_MEASURE = 3'd2;
+    localparam [2:0] ST_APPLY = 3'd3;
+    localparam [2:0] ST_DONE = 3'd4;
+
+    // Classify one symbol at its frame position
+    function automatic symbol_bad(input [POS_W-1:0] position, input [SW-1:0] symbol);
+        reg is_flag;
+        reg is_three;
+        begin
+            is_flag = (symbol == SYM_PLUS2) || (symbol == SYM_MINUS2);
+            is_three = (symbol == SYM_PLUS1) || (symbol == SYM_ZERO) || (symbol == SYM_MINUS1);
+            symbol_bad = ((position == POS_READY || position == POS_SHORT) && !is_flag) ||
+                         (position >= POS_PATTERN_FIRST && position <= POS_PATTERN_LAST && !is_three);
+        end
+    endfunction
+
+    // Build T receive mode
+    wire mode_100tx;
+
+    generate
+        if (BUILD_T != 0) begin : g_build_t
+            assign mode_100tx = cfg_mode_100tx;
+        end else begin : g_build_g
+            assign mode_100tx = 1'b0;
+        end
+    endgenerate
+
+    reg  [2:0]          state_reg;
+    reg  [NP-1:0]       pattern_ok_reg;
+    reg  [NP*POS_W-1:0] pos_reg;
+    wire [NP-1:0]       frame_end;
+    wire [NP*XW-1:0]    current_even;
+    wire [NP*XW-1:0]    current_odd;
+    reg  [NP*OLD_SYMS*XW-1:0] history_reg;
+    wire [NP*HIST_SYMS*XW-1:0] history_all;
+    reg  [NP*OFS_W-1:0] offset_reg;
+    reg                 ready_flag_reg;
+    reg                 short_flag_reg;
+
+    // Frame checker per pair
+    genvar p;
+    generate
+        for (p = 0; p < NP; p = p + 1) begin : g_check
+            wire [HIST_SYMS*XW-1:0] history;
+            wire [SW-1:0]    sym [0:4];
+            wire             marker_even;
+            wire             marker_odd;
+            wire [POS_W-1:0] pos_even;
+            wire [POS_W-1:0] pos_mid;
+            wire [POS_W-1:0] pos_odd;
+            wire [POS_W-1:0] pos_next;
+            wire             accept_even;
+            wire             accept_odd;
+            wire             end_even;
+            wire             end_odd;
+            wire             good_mid;
+            wire             good_next;
+            reg              good_reg;
+            genvar k;
+
+            assign current_even[p*XW+:XW] = {dec_soft[p*2*FW+:FW], dec_sym[p*2*SW+:SW]};
+            assign current_odd[p*XW+:XW] = {dec_soft[p*2*FW+FW+:FW], dec_sym[p*2*SW+SW+:SW]};
+            assign history = {history_reg[p*OLD_SYMS*XW+:OLD_SYMS*XW], current_even[p*XW+:XW], current_odd[p*XW+:XW]};
+            assign history_all[p*HIST_SYMS*XW+:HIST_SYMS*XW] = history;
+
+            // Keep the last symbols, newest at index 0
+            always @(posedge clk) begin
+                history_reg[p*OLD_SYMS*XW+:OLD_SYMS*XW] <= history[OLD_SYMS*XW-1:0];
+            end
+
+            for (k = 0; k < 5; k = k + 1) begin : g_sym
+                assign sym[k] = history[k*XW+:SW];
+            end
+
+            // Find a marker ending on the even or the odd symbol
+            assign marker_even = (sym[4] == SYM_PLUS2) && (sym[3] == SYM_MINUS2) &&
+                                 (sym[2] == SYM_PLUS2) && (sym[1] == SYM_MINUS2);
+            assign marker_odd = (sym[3] == SYM_PLUS2) && (sym[2] == SYM_MINUS2) &&
+                                (sym[1] == SYM_PLUS2) && (sym[0] == SYM_MINUS2);
+
+            // Step the even symbol and ignore a marker that overlaps the last one
+            assign pos_even = pos_reg[p*POS_W+:POS_W] + 1'b1;
+            assign accept_even = marker_even && (pos_even != POS_READY) && (pos_even != POS_SHORT);
+            assign end_even = accept_even && good_reg && (pos_even == POS_FRAME_END);
+            assign good_mid = accept_even || (good_reg && !symbol_bad(pos_even, sym[1]));
+            assign pos_mid = accept_even ? {POS_W{1'b0}} : pos_even;
+
+            // Step the odd symbol
+            assign pos_odd = pos_mid + 1'b1;
+            assign accept_odd = marker_odd && (pos_odd != POS_READY) && (pos_odd != POS_SHORT);
+            assign end_odd = accept_odd && good_mid && (pos_odd == POS_FRAME_END);
+            assign good_next = accept_odd || (good_mid && !symbol_bad(pos_odd, sym[0]));
+            assign pos_next = accept_odd ? {POS_W{1'b0}} :
+                              (pos_odd > POS_LOST) ? POS_LOST : pos_odd;
+
+            assign frame_end[p] = end_even || end_odd;
+
+            always @(posedge clk) begin
+                if (!rst_n || start) begin
+                    pos_reg[p*POS_W+:POS_W] <= POS_LOST;
+                    good_reg <= 1'b0;
+                    pattern_ok_reg[p] <= 1'b0;
+                end else begin
+                    pos_reg[p*POS_W+:POS_W] <= pos_next;
+                    good_reg <= good_next;
+                    if (accept_odd) begin
+                        pattern_ok_reg[p] <= end_odd;
+                    end else if (accept_even) begin
+                        pattern_ok_reg[p] <= end_even;
+                    end else if (pos_odd > POS_FRAME_END) begin
+                        pattern_ok_reg[p] <= 1'b0;
+                    end
+                end
+            end
+
+            // Keep the flags of pair A
+            if (p == 0) begin : g_flags
+                always @(posedge clk) begin
+                    if (pos_odd == POS_READY) begin
+                        ready_flag_reg <= (sym[0] == SYM_PLUS2);
+                    end else if (pos_even == POS_READY) begin
+                        ready_flag_reg <= (sym[1] == SYM_PLUS2);
+                    end
+                    if (pos_odd == POS_SHORT) begin
+                        short_flag_reg <= (sym[0] == SYM_PLUS2);
+                    end else if (pos_even == POS_SHORT) begin
+                        short_flag_reg <= (sym[1] == SYM_PLUS2);
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    // Report frame events
+    reg marker_seen_reg;
+    reg far_flags_valid_reg;
+    reg far_ready_reg;
+    reg far_short_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            marker_seen_reg <= 1'b0;
+            far_flags_valid_reg <= 1'b0;
+            far_ready_reg <= 1'b0;
+            far_short_reg <= 1'b0;
+        end else begin
+            marker_seen_reg <= |frame_end;
+            far_flags_valid_reg <= frame_end[0];
+            if (frame_end[0]) begin
+                far_ready_reg <= ready_flag_reg;
+                far_short_reg <= short_flag_reg;
+            end
+        end
+    end
+
+    // Measure the lag of every pair behind pair A
+    reg  [NP*LAG_W-1:0] lag_reg;
+    wire                found;
+
+    assign found = (&pattern_ok_reg) || mode_100tx;
+
+    always @(posedge clk) begin
+        if (state_reg == ST_SEARCH && found) begin
+            lag_reg[0+:LAG_W] <= {LAG_W{1'b0}};
+            lag_reg[LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : pos_reg[0+:LAG_W] - pos_reg[POS_W+:LAG_W];
+            lag_reg[2*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : pos_reg[0+:LAG_W] - pos_reg[2*POS_W+:LAG_W];
+            lag_reg[3*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : pos_reg[0+:LAG_W] - pos_reg[3*POS_W+:LAG_W];
+        end
+    end
+
+    // Find the latest and earliest pairs
+    wire signed [LAG_W-1:0] lag [0:NP-1];
+    wire signed [LAG_W-1:0] max_ab;
+    wire signed [LAG_W-1:0] max_cd;
+    wire signed [LAG_W-1:0] min_ab;
+    wire signed [LAG_W-1:0] min_cd;
+    wire signed [LAG_W-1:0] lag_max;
+    wire signed [LAG_W-1:0] lag_min;
+    wire signed [LAG_W:0]   skew;
+    wire                    skew_fail;
+
+    generate
+        for (p = 0; p < NP; p = p + 1) begin : g_lag
+            assign lag[p] = $signed(lag_reg[p*LAG_W+:LAG_W]);
+        end
+    endgenerate
+
+    assign max_ab = (lag[0] > lag[1]) ? lag[0] : lag[1];
+    assign max_cd = (lag[2] > lag[3]) ? lag[2] : lag[3];
+    assign min_ab = (lag[0] < lag[1]) ? lag[0] : lag[1];
+    assign min_cd = (lag[2] < lag[3]) ? lag[2] : lag[3];
+    assign lag_max = (max_ab > max_cd) ? max_ab : max_cd;
+    assign lag_min = (min_ab < min_cd) ? min_ab : min_cd;
+    assign skew = $signed({lag_max[LAG_W-1], lag_max}) - $signed({lag_min[LAG_W-1], lag_min});
+    assign skew_fail = (skew > SKEW_MAX);
+
+    // Run the search
+    reg  [TIMEOUT_W-1:0] timeout_reg;
+    reg                  fail_skew_reg;
+    reg                  fail_timeout_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg <= ST_IDLE;
+            timeout_reg <= {TIMEOUT_W{1'b0}};
+            fail_skew_reg <= 1'b0;
+            fail_timeout_reg <= 1'b0;
+        end else if (start) begin
+            state_reg <= ST_SEARCH;
+            timeout_reg <= {TIMEOUT_W{1'b0}};
+            fail_skew_reg <= 1'b0;
+            fail_timeout_reg <= 1'b0;
+        end else begin
+            case (state_reg)
+                ST_SEARCH: begin
+                    timeout_reg <= timeout_reg + 1'b1;
+                    if (found) begin
+                        state_reg <= ST_MEASURE;
+                    end else if (&timeout_reg) begin
+                        state_reg <= ST_IDLE;
+                        fail_timeout_reg <= 1'b1;
+                    end
+                end
+                ST_MEASURE: begin
+                    if (skew_fail) begin
+                        state_reg <= ST_IDLE;
+                        fail_skew_reg <= 1'b1;
+                    end else begin
+                        state_reg <= ST_APPLY;
+                    end
+                end
+                ST_APPLY: begin
+                    state_reg <= ST_DONE;
+                end
+                ST_DONE: begin
+                    state_reg <= ST_DONE;
+                end
+                default: begin
+                    state_reg <= ST_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // Set the offsets from the latest pair
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            offset_reg <= {(NP * OFS_W) {1'b0}};
+        end else if (state_reg == ST_MEASURE && !start && !skew_fail) begin
+            offset_reg[0+:OFS_W] <= lag_max[OFS_W-1:0] - lag[0][OFS_W-1:0];
+            offset_reg[OFS_W+:OFS_W] <= lag_max[OFS_W-1:0] - lag[1][OFS_W-1:0];
+            offset_reg[2*OFS_W+:OFS_W] <= lag_max[OFS_W-1:0] - lag[2][OFS_W-1:0];
+            offset_reg[3*OFS_W+:OFS_W] <= lag_max[OFS_W-1:0] - lag[3][OFS_W-1:0];
+        end
+    end
+
+    // Read every pair at its delay
+    reg [NP*2*SW-1:0] out_sym_reg;
+    reg [NP*2*FW-1:0] out_soft_reg;
+
+    generate
+        for (p = 0; p < NP; p = p + 1) begin : g_read
+            wire [OFS_W-1:0] delay;
+            wire [XW-1:0]    read_even;
+            wire [XW-1:0]    read_odd;
+            wire [XW-1:0]    pass_even;
+            wire [XW-1:0]    pass_odd;
+            wire [XW-1:0]    stored [0:HIST_SYMS-1];
+            genvar k;
+
+            for (k = 0; k < HIST_SYMS; k = k + 1) begin : g_stored
+                assign stored[k] = history_all[(p*HIST_SYMS+k)*XW+:XW];
+            end
+
+            assign delay = offset_reg[p*OFS_W+:OFS_W];
+            assign read_odd = stored[delay];
+            assign read_even = stored[delay+1'b1];
+
+            // Pass the 100BASE-TX pair through in the pair A slot
+            if (p == 0) begin : g_pass_a
+                wire [XW-1:0] even_of [0:NP-1];
+                wire [XW-1:0] odd_of [0:NP-1];
+
+                for (k = 0; k < NP; k = k + 1) begin : g_of
+                    assign even_of[k] = current_even[k*XW+:XW];
+                    assign odd_of[k] = current_odd[k*XW+:XW];
+                end
+
+                assign pass_even = even_of[cfg_rx_pair];
+                assign pass_odd = odd_of[cfg_rx_pair];
+            end else begin : g_pass_other
+                assign pass_even = {XW{1'b0}};
+                assign pass_odd = {XW{1'b0}};
+            end
+
+            always @(posedge clk) begin
+                if (mode_100tx) begin
+                    out_sym_reg[p*2*SW+:2*SW] <= {pass_odd[SW-1:0], pass_even[SW-1:0]};
+                    out_soft_reg[p*2*FW+:2*FW] <= {pass_odd[XW-1:SW], pass_even[XW-1:SW]};
+                end else begin
+                    out_sym_reg[p*2*SW+:2*SW] <= {read_odd[SW-1:0], read_even[SW-1:0]};
+                    out_soft_reg[p*2*FW+:2*FW] <= {read_odd[XW-1:SW], read_even[XW-1:SW]};
+                end
+            end
+        end
+    endgenerate
+
+    assign m_pcs_rx_symbol = out_sym_reg;
+    assign m_pcs_rx_soft = out_soft_reg;
+    // Drop the results in the clock of start, so a sequencer that starts and waits in one
+    // step never sees the results of the previous search
+    assign done = (state_reg == ST_DONE) && !start;
+    assign fail_skew = fail_skew_reg && !start;
+    assign fail_timeout = fail_timeout_reg && !start;
+    assign m_pcs_rx_valid = rst_n && rx_enable && (done || mode_100tx);
+    assign offset = offset_reg;
+    assign pattern_ok = pattern_ok_reg;
+    assign marker_seen = marker_seen_reg;
+    assign far_flags_valid = far_flags_valid_reg;
+    assign far_ready = far_ready_reg;
+    assign far_short = far_short_reg;
 
 endmodule

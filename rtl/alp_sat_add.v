@@ -17,7 +17,8 @@ module alp_sat_add #(
     wire                     over;
     wire                     under;
 
-    assign full_sum = a + b;
+    // Sign-extend both operands to the full width
+    assign full_sum = $signed({{(FULL_W-A_W){a[A_W-1]}}, a}) + $signed({{(FULL_W-B_W){b[B_W-1]}}, b});
 
     // Clamp to the output range
     generate
@@ -25,13 +26,13 @@ module alp_sat_add #(
             wire signed [FULL_W-1:0] max_value;
             wire signed [FULL_W-1:0] min_value;
 
-            assign max_value = {{(FULL_W-OUT_W+1){1'b0}}, {(OUT_W-1){1'b1}}};
-            assign min_value = {{(FULL_W-OUT_W+1){1'b1}}, {(OUT_W-1){1'b0}}};
+            assign max_value = $signed({{(FULL_W-OUT_W+1){1'b0}}, {(OUT_W-1){1'b1}}});
+            assign min_value = $signed({{(FULL_W-OUT_W+1){1'b1}}, {(OUT_W-1){1'b0}}});
             assign over      = (full_sum > max_value);
             assign under     = (full_sum < min_value);
-            assign sum       = over  ? max_value[OUT_W-1:0] :
-                               under ? min_value[OUT_W-1:0] :
-                                       full_sum[OUT_W-1:0];
+            assign sum       = over  ? $signed(max_value[OUT_W-1:0]) :
+                               under ? $signed(min_value[OUT_W-1:0]) :
+                                       $signed(full_sum[OUT_W-1:0]);
         end else begin : g_wide
             assign over  = 1'b0;
             assign under = 1'b0;

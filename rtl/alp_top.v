@@ -207,7 +207,9 @@ module alp_top #(
     wire [`ALP_GROUP_W-1:0]           cap_group;
 
     // Transmit path and symbol delay lines
-    alp_tx u_tx (
+    alp_tx #(
+        .BUILD_T(BUILD_T)
+    ) u_tx (
         .clk               (clk),
         .rst_n             (core_rst_n),
         .s_pcs_tx_symbol   (s_pcs_tx_symbol),
@@ -338,7 +340,9 @@ module alp_top #(
     );
 
     // Pair deskew and PCS receive output
-    alp_deskew u_deskew (
+    alp_deskew #(
+        .BUILD_T(BUILD_T)
+    ) u_deskew (
         .clk              (clk),
         .rst_n            (core_rst_n),
         .dec_sym          (dec_sym),
@@ -365,7 +369,7 @@ module alp_top #(
     alp_diag u_diag (
         .clk              (clk),
         .rst_n            (core_rst_n),
-        .rx_dc            (rx_dc),
+        .ffe_x            (ffe_x),
         .eq_err           (eq_err),
         .cfg_ed_hi        (cfg_ed_hi),
         .cfg_ed_lo        (cfg_ed_lo),

@@ -23,7 +23,7 @@ close $fh
 
 puts "elab: build $build, [llength $files] files"
 yosys read_liberty -lib $liberty
-yosys read_slang -D ALP_SYNTH {*}$defines -I rtl {*}$files --top alp_top
+yosys read_slang -D ALP_SYNTH {*}$defines -I rtl {*}$files --top alp_top --keep-hierarchy
 yosys hierarchy -check -top alp_top
 yosys proc
 yosys opt_clean
@@ -36,7 +36,7 @@ foreach cell $latches {
     set cell [string trim $cell]
     if {$cell eq ""} { continue }
     incr count
-    if {![string match "*alp_coef_bank*" $cell]} {
+    if {![string match "alp_coef_bank*" $cell]} {
         puts "elab: latch outside a coefficient bank: $cell"
         incr bad
     }

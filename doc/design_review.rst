@@ -1,0 +1,185 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. A second reading of the plan against the
+requirements added the cases R1 to R6. Each row gives the failing case, its
+severity, the fix in the design, and the test or run that covers it. A test
+name refers to an entry of the test lists in ``dv/tests``. Where the covering
+test does not pass yet, the known-issues page says so.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Receiver-ready livelock. The master trains its equalizers last, so it
+       has already seen the slave's flag when it converges and switches to
+       data at once. Its own flag is never seen, the slave times out, and the
+       same order repeats on every attempt.
+     - high
+     - An end switches to data only after the far end's flag has passed its
+       flag filter and its own flag has been sent for K marker periods, with
+       K above the far end's filter.
+     - ``seq_ready_local_last``, ``seq_ready_far_last``; top level
+       ``top_b2b_*`` (master and slave converging last)
+   * - 2
+     - PGA set on one signal, frozen, then used on another. A master PGA set
+       on echo alone clips on a strong far end, a slave PGA set on the far end
+       leaves its echo too small or clips, and a PGA move after training
+       leaves the echo wrong by the step ratio.
+     - high
+     - Each end sets the PGA once for summed echo and far-end power before its
+       first canceller training. The slave measures its echo in a W2
+       sub-window with updates held. The fine gain compensates every PGA
+       step.
+     - ``afe_agc_sum``, ``afe_fine_gain_step``; top level ``top_b2b_*``
+   * - 3
+     - The slave AFE clock contract contradicted itself, so the slave's echo
+       moved with the loop or pairs B to D sampled at twice the loop phase.
+     - high
+     - Code A steers one clock for the DAC and every ADC. Codes B to D are
+       static offsets held from before W2.
+     - ``tb_afe_contract``
+   * - 4
+     - Saturation inside rearranged sums breaks bit-exactness of the unrolled
+       DFE and the fast-FIR FFE.
+     - medium
+     - Exact internal sums, one saturation at the slicer input and at the FFE
+       output, summed subfilter 11 x 15 bits.
+     - ``eq_dfe_serial``, ``eq_dfe_formal``, ``eq_ffe_frozen``
+   * - 5
+     - The area recounts to about 3.8 mm^2 once lanes, delay lines, tree
+       registers and snapshot paths are counted.
+     - high
+     - Bottom-up budget, one gradient term per update, errors scaled once per
+       pair, fast-FIR FFE, narrower widths from the fixed-point study,
+       tap-tapered range, early calibration by synthesis.
+     - ``make synth-units`` (cancellers alone) and ``make synth``
+   * - 6
+     - Tracking-gear updates are below one LSB of the 16-bit state, so
+       truncation biases them and round-to-nearest makes a dead zone.
+     - medium
+     - Unbiased dithered rounding of every update.
+     - ``canc_dither_bias``; bit-exact tracking run through the model
+   * - 7
+     - The ``make pnr`` top is itself past 40,000 cells.
+     - medium
+     - ``make pnr`` runs at reduced tap counts from one shared configuration.
+     - ``make pnr`` (not run yet)
+   * - 8
+     - Bit-exact replay of every coefficient every clock is too slow for CI.
+     - medium
+     - Vectorized model. Outputs and codes every clock, coefficient writes by
+       checksum, full sets at intervals.
+     - ``make test`` run time
+   * - 9
+     - A reset during snapshot or preload stops the core's half while the
+       register file carries on, so later operations are refused forever or a
+       half-written bank is used.
+     - high
+     - One core-side state machine. Either reset aborts it with status and an
+       error completion. A partly written bank is invalid and cleared before
+       use. The shadow buffer and window answer PSLVERR while busy.
+     - ``regs_reset_during_snapshot``, ``regs_reset_during_preload``,
+       ``tb_reset_during_snapshot``, ``tb_reset_during_preload``
+   * - 10
+     - A short reset of one end in link lets it restart unnoticed, and the
+       windows of the two ends then overlap.
+     - high
+     - Every entry to W1 begins with a quiet time longer than the far end's
+       loss detection, and an end in link that receives a training frame
+       declares the link lost.
+     - ``seq_quiet_every_w1``, ``seq_link_marker``; top level
+       ``top_b2b_short_reset``
+   * - 11
+     - Retrain from held coefficients under a new PGA and phase code leaves
+       the echo wrong, and a bank never written would be used.
+     - high
+     - Held state includes PGA, phase codes, fine gain and loop frequency. A
+       per-bank valid bit forces a clear.
+     - ``seq_held_retrain``, ``seq_bank_invalid_clear``
+   * - 12
+     - The phase code must wrap at 200 ppm, but a saturating accumulator pins
+       it.
+     - medium
+     - The code is a modulo-128 position stepped by one when a saturating
+       fractional register passes one code.
+     - ``timing_slave_wrap``
+   * - 13
+     - A 96-tap echo span reaches only about 85 m, so an open at the end of a
+       100 m cable is outside it.
+     - medium
+     - Two-pass measurement through a shared 48-symbol extension of the delay
+       line.
+     - ``tx_line_diag_ext``; fault location on open and short channels is
+       not built yet
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - With one PRBS at both ends and a loop-timed slave, the far-end pattern
+       can equal a delayed copy of the local one for the whole of W4, so an
+       echo tap learns part of the far-end signal and turns it into
+       interference once data starts.
+     - high
+     - Master and slave use different PRBS polynomials, selected by role.
+     - ``tx_pattern_correlation``
+   * - R2
+     - A held retrain that fails, for example after a cable change, restarts
+       with the same stale gain, phase and coefficients on every attempt.
+     - high
+     - A failed held or preloaded attempt invalidates all held state, so the
+       next attempt clears every bank and runs the full gain setting, phase
+       search and normal timers.
+     - ``seq_held_fail_invalidates``
+   * - R3
+     - The first end to enter link receives the other end's remaining
+       training frames and drops the link, whenever the ends become ready at
+       different times.
+     - high
+     - The in-link training-frame check is armed only after frames have been
+       absent for a programmable number of marker periods, and a timeout
+       restarts training if they never stop.
+     - ``seq_link_marker_arming``
+   * - R4
+     - At the slave, pairs B to D have no phase acquisition, so fractional
+       skew between pairs cancels the summed timing detector.
+     - high
+     - In slave W1 the loop locks on pair A alone while the energy search sets
+       codes B to D, and only then are the detectors summed.
+     - ``timing_slave_search_bcd``
+   * - R5
+     - Preloading after a core reset restores coefficients without the gain
+       and phase they were trained at.
+     - high
+     - PGA codes, phase codes, fine gains and loop frequency are readable and
+       loadable with a held-valid bit, and gain setting and phase search are
+       skipped only when these are held or loaded.
+     - ``seq_preload_needs_held``, ``regs_held_state``
+   * - R6
+     - The ends cannot agree on short retrain timers before the windows that
+       use them, so their windows overlap on every held attempt.
+     - high
+     - W1 and W2 keep full length. The slave sends its short-retrain flag in
+       W2, the master acknowledges it in W3, and only what follows the
+       acknowledgement is shortened.
+     - ``seq_short_retrain_ack``

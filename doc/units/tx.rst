@@ -1,0 +1,203 @@
+Transmitter
+===========
+
+alp_tx chooses two symbols per pair in every clock, shapes them into DAC codes
+with a 4-tap FIR and keeps the four transmit symbol lines that the cancellers
+read. A symbol comes from the PCS, from the training pattern, from the fixed
+pattern, or is zero when the pair is silent. Every symbol is 3-bit two's
+complement in the range -2 to +2.
+
+Ports
+-----
+
+=====================  =====  ==================================================
+Port                   Dir    Use
+=====================  =====  ==================================================
+``s_pcs_tx_symbol``    in     two symbols per pair, pair A lowest, even symbol low
+``s_pcs_tx_valid``     in     the PCS offers a symbol pair on every pair
+``s_pcs_tx_ready``     out    high exactly when ``rst_n`` is high and ``tx_mode`` is data
+``tx_mode``            in     silent, training or data (``ALP_TXM_*``)
+``tx_ready_flag``      in     value of the receiver-ready flag in training frames
+``tx_short_flag``      in     value of the short-retrain flag in training frames
+``seq_silence``        in     per pair silence from the sequencer
+``cfg_role_master``    in     selects the master or the slave PRBS
+``cfg_pattern_sel``    in     0 normal, 1 fixed pattern, 2 raw training, 3 as 0
+``cfg_fixed_pattern``  in     eight symbols, symbol *i* in bits ``3i+2:3i``
+``cfg_silence``        in     per pair silence from software
+``cfg_shape_taps``     in     four signed 8-bit taps, tap *i* in bits ``8i+7:8i``
+``cfg_bulk_delay``     in     bulk delay *b* of the lines, 0 to 15 symbols
+``cfg_diag_ext_en``    in     feeds one line through the 48-symbol extension
+``cfg_diag_ext_pair``  in     the pair whose line is extended
+``cfg_mode_100tx``     in     100BASE-TX transmit (build T only)
+``dac_code``           out    two 8-bit DAC codes per pair
+``tx_lines``           out    four lines of ``ALP_LINE_SYMS`` symbols
+``illegal_inc``        out    illegal PCS codes taken in this clock, 0 to 8
+=====================  =====  ==================================================
+
+Symbol selection
+----------------
+
+Pair *p* takes its two symbols in clock *t* by the first rule that applies:
+
+1. zero, while ``rst_n`` is low, while ``cfg_silence[p]`` is set, or in build T
+   with ``cfg_mode_100tx`` set for pairs B to D,
+2. the fixed pattern, when ``cfg_pattern_sel`` is 1,
+3. the training pattern with both flags clear, when ``cfg_pattern_sel`` is 2,
+4. zero, when ``tx_mode`` is silent or the unused value 3, or when
+   ``seq_silence[p]`` is set,
+5. the training pattern with the flags from ``tx_ready_flag`` and
+   ``tx_short_flag``, when ``tx_mode`` is training,
+6. the PCS symbols, when ``tx_mode`` is data and ``s_pcs_tx_valid`` is high,
+7. zero.
+
+Rules 2 and 3 ignore the sequencer, so you can send a test pattern on a pair
+while the sequencer is idle. The PCS handshake still follows ``tx_mode`` in
+those modes, and a symbol pair taken then is dropped.
+
+A PCS code of -4, -3 or +3 is illegal. It is sent as 0, and ``illegal_inc``
+counts it in the clock in which the symbols are taken (``s_pcs_tx_valid`` and
+``s_pcs_tx_ready`` both high). In 100BASE-TX mode only pair A is taken, its
+codes -2 and +2 are illegal as well, and the codes of pairs B to D are neither
+sent nor counted. An illegal code in the fixed pattern is sent as 0 and not
+counted.
+
+The fixed pattern steps through symbols 0 to 7 of ``cfg_fixed_pattern``, two
+per clock, and every pair sends the same symbols. It starts at symbol 0 in the
+first clock of rule 2 and restarts whenever rule 2 stops.
+
+Training frame
+--------------
+
+Every pair sends frames of 256 symbols (128 clocks), aligned across the pairs.
+Frame symbol 0 is the even symbol of frame clock 0.
+
+============  ====================================================
+Symbols       Value
+============  ====================================================
+0 to 3        marker +2, -2, +2, -2
+4             receiver-ready flag, +2 set, -2 clear
+5             short-retrain flag, +2 set, -2 clear
+6 to 255      three-level PRBS pattern, -1, 0 or +1
+============  ====================================================
+
+The training clock count *t* is 0 in the first clock in which rule 3 or rule 5
+applies and advances by one in every following clock in which one of them
+applies. It returns to 0 in any clock in which neither applies, so every
+training burst starts with frame symbol 0 and the PRBS seed. The flags are
+sampled in frame clock 2.
+
+PRBS pattern
+------------
+
+One binary sequence *a[k]* serves all four pairs of an end. The seed is
+*a[0]* to *a[19]* all ones, and later bits follow the recurrence of the role.
+
+=======  ==========================================================  ===================
+Role     Recurrence                                                  Polynomial
+=======  ==========================================================  ===================
+master   a[k] = a[k-20] xor a[k-17]                                  x^20 + x^3 + 1
+slave    a[k] = a[k-20] xor a[k-19] xor a[k-16] xor a[k-14]          x^20 + x^6 + x^4 + x + 1
+=======  ==========================================================  ===================
+
+Both are primitive, so the period is 2^20 - 1 bits. Pair *p* reads the sequence
+at the phase *d_p = p * 2^18* bits (2^17 symbols), four bits per clock. In
+training clock *t* its even and odd PRBS symbols are
+
+.. math::
+
+   e_p(t) = a[4t + d_p] - a[4t + d_p + 1], \qquad
+   o_p(t) = a[4t + d_p + 2] - a[4t + d_p + 3]
+
+with the bits taken as the integers 0 and 1. The mapping gives 0 with
+probability 1/2 and each of -1 and +1 with 1/4, with zero mean. The PRBS
+advances in every training clock, including the clocks of the marker and the
+flags, whose PRBS symbols are not sent.
+
+The generator holds *a[4t]* to *a[4t + 19]*. Pair A reads its bits directly.
+Pairs B to D form each bit as the parity of the state under a constant mask,
+which the script ``dv/tests/unit/tx/gen_prbs_masks.py`` writes into the
+generated table ``rtl/alp_tx_prbs_masks.vh``.
+
+The pairs of one end are at least 2^17 symbols apart, so within a training
+window of up to 2^17 symbols no two pairs share any part of the sequence. The
+correlation between pairs and between the roles is measured by the unit test
+described under Verification.
+
+Shaping FIR
+-----------
+
+With the taps *h_0* to *h_3* from ``cfg_shape_taps`` and *s[n]* the symbol
+sequence of a pair, the DAC code of symbol *n* is
+
+.. math::
+
+   \mathrm{dac}[n] = \mathrm{sat}_8\left(\left(\sum_{i=0}^{3} h_i\, s[n-i]\right) \gg 1\right)
+
+The sum is exact (12 bits), the shift is arithmetic (floor) by one bit and the
+result saturates to -128 to +127. The DAC code of a symbol that was sent as
+zero because its pair was silent (rule 1 or 4) is forced to 0, so a silent pair
+drives exactly 0 at once and the FIR tail of its last symbols is cut. The
+recommended reset value of the taps register is ``0x00001848``
+(*h* = 72, 24, 0, 0), the 0.75 and 0.25 shape. A run of +2 then gives code 96,
+inside the DAC range with 2.4 dB to spare.
+
+The symbols chosen in clock *t* are registered at the end of *t*, and their DAC
+codes are on ``dac_code`` in clock *t + 2*. The DAC codes are zero from the
+first clock edge in reset.
+
+Symbol lines
+------------
+
+Each pair has a line of ``ALP_LINE_SYMS`` (112) symbols with the timing of the
+datapath page. In a clock in which the odd symbol *s[n]* has its tap-0 term on
+``dac_code``, line position *i* holds *s[n - b - i]*. The bulk delay is taken
+from a 17-symbol history of each pair by a 16-way select of the two head
+symbols, and the rest of the line shifts by two symbols per clock. A change of
+``cfg_bulk_delay`` takes effect at the head at once, so the line holds a mix of
+both delays for the next 56 clocks.
+
+When ``cfg_diag_ext_en`` is set, the head symbols of pair
+``cfg_diag_ext_pair`` pass through one shared 24-clock delay before entering
+the line, so position *i* of that line holds *s[n - b - 48 - i]*. The extension
+is fed from the selected pair whether or not it is enabled. After you enable it,
+the whole line holds extended symbols 56 clocks later. After you move it to
+another pair, allow 24 more clocks for the extension to refill. The lines, the
+history and the extension have no reset.
+
+100BASE-TX mode
+---------------
+
+In build T, ``cfg_mode_100tx`` silences pairs B to D and limits pair A to the
+three levels -1, 0 and +1 of the PCS. The frame and the PRBS are unchanged if
+you select a pattern in this mode. In build G the input is ignored.
+
+Verification
+------------
+
+The unit tests drive the transmitter from a module testbench, write every
+clock's inputs and outputs to a file, and compare each clock against a Python
+model written from this page (``dv/tests/unit/tx/check_tx.py``). The bound
+checker ``dv/checkers/alp_tx_check.sv`` asserts the handshake, the illegal-code
+count, the zero DAC codes in reset and of silent pairs, and the symbol range.
+
+=====================  ===========================================================  =========================
+Test                   What it runs                                                 Result
+=====================  ===========================================================  =========================
+tx_frame_flags         training in both roles, flags, silence, raw training,        every clock matches
+                       fixed pattern, restarts
+tx_handshake_illegal   random ``tx_mode``, valid, illegal codes, silence and        every clock matches
+                       resets under traffic
+tx_fir                 random and extreme taps with saturation                      every clock matches
+tx_lines_bulk          random bulk delays and extension, with the line positions    every clock matches
+                       checked from the ports against the datapath page
+tx_mode100             100BASE-TX in build T                                        every clock matches
+tx_pattern_corr        2^17 symbols of raw training per role, pattern against the   largest value 0.0092,
+                       sequence above, normalized cross-correlation of the PRBS     bound 0.02
+                       symbols of all eight patterns at every offset up to 96
+=====================  ===========================================================  =========================
+
+The bound of 0.02 is about seven times the standard deviation
+(1/sqrt(2^17)) of the correlation of independent random sequences of that
+length. With the marker and flags kept in, the patterns of two pairs whose
+frames line up correlate at 0.17 at offset 0, which is why the measurement
+leaves them out.

@@ -1,0 +1,135 @@
+// Deskew checker
+
+`include "alp_defines.vh"
+
+module alp_deskew_check (
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]   dec_sym,
+    input wire [`ALP_PAIRS*2*`ALP_SOFT_W-1:0]  dec_soft,
+    input wire                                 rx_enable,
+    input wire                                 mode_100tx,
+    input wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]   m_pcs_rx_symbol,
+    input wire [`ALP_PAIRS*2*`ALP_SOFT_W-1:0]  m_pcs_rx_soft,
+    input wire                                 m_pcs_rx_valid,
+    input wire                                 done,
+    input wire                                 fail_skew,
+    input wire                                 fail_timeout,
+    input wire [`ALP_PAIRS*4-1:0]              offset,
+    input wire [`ALP_PAIRS-1:0]                pattern_ok,
+    input wire                                 marker_seen,
+    input wire                                 far_flags_valid
+);
+
+    localparam integer NP = `ALP_PAIRS;
+    localparam integer SW = `ALP_SYM_W;
+    localparam integer FW = `ALP_SOFT_W;
+    localparam integer XW = SW + FW;
+    localparam integer KEEP = 11;
+
+    // Keep an own copy of the inputs, newest at index 0
+    reg  [XW-1:0] kept_reg [0:NP-1][0:KEEP-1];
+    wire [XW-1:0] now_even [0:NP-1];
+    wire [XW-1:0] now_odd [0:NP-1];
+    reg  [2*XW-1:0] expected_reg [0:NP-1];
+    integer p;
+    integer i;
+
+    genvar g;
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_now
+            assign now_even[g] = {dec_soft[g*2*FW+:FW], dec_sym[g*2*SW+:SW]};
+            assign now_odd[g] = {dec_soft[g*2*FW+FW+:FW], dec_sym[g*2*SW+SW+:SW]};
+        end
+    endgenerate
+
+    // Predict the output from the inputs and the delay in force
+    always @(posedge clk) begin
+        for (p = 0; p < NP; p = p + 1) begin : l_pair
+            reg [XW-1:0] column [0:KEEP-1];
+            integer delay;
+
+            column[0] = now_odd[p];
+            column[1] = now_even[p];
+            for (i = 2; i < KEEP; i = i + 1) begin
+                column[i] = kept_reg[p][i-2];
+            end
+            delay = offset[p*4+:4];
+            if (delay + 1 < KEEP) begin
+                expected_reg[p] <= {column[delay], column[delay+1]};
+            end else begin
+                expected_reg[p] <= {(2 * XW) {1'bx}};
+            end
+            for (i = KEEP - 1; i >= 0; i = i - 1) begin
+                kept_reg[p][i] <= column[i];
+            end
+        end
+    end
+
+    // Delays stay in range and do not move while done is held
+    wire offsets_in_range;
+    wire latest_at_zero;
+
+    assign offsets_in_range = (offset[3:0] <= 4'd8) && (offset[7:4] <= 4'd8) &&
+                              (offset[11:8] <= 4'd8) && (offset[15:12] <= 4'd8);
+    assign latest_at_zero = (offset[3:0] == 4'd0) || (offset[7:4] == 4'd0) ||
+                            (offset[11:8] == 4'd0) || (offset[15:12] == 4'd0);
+
+    assert property (@(posedge clk) disable iff (!rst_n) done && !mode_100tx |-> offsets_in_range && latest_at_zero)
+    else $error("alp_deskew_check: offsets out of range while done");
+
+    assert property (@(posedge clk) disable iff (!rst_n) done && $past(done) |-> $stable(offset))
+    else $error("alp_deskew_check: offsets moved while done");
+
+    // Every input symbol leaves once, in order, at the fixed delay
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_fifo
+            wire [2*XW-1:0] leaving;
+            wire            aligned;
+
+            assign leaving = {m_pcs_rx_soft[g*2*FW+FW+:FW], m_pcs_rx_symbol[g*2*SW+SW+:SW],
+                              m_pcs_rx_soft[g*2*FW+:FW], m_pcs_rx_symbol[g*2*SW+:SW]};
+            assign aligned = (leaving == expected_reg[g]);
+
+            assert property (@(posedge clk) disable iff (!rst_n) done && !mode_100tx |-> aligned)
+            else $error("alp_deskew_check: pair %0d output is not its input at the set delay", g);
+        end
+    endgenerate
+
+    // Results and events are consistent
+    assert property (@(posedge clk) m_pcs_rx_valid |-> rst_n && rx_enable && (done || mode_100tx))
+    else $error("alp_deskew_check: m_pcs_rx_valid without rx_enable and done");
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(done && (fail_skew || fail_timeout)) && !(fail_skew && fail_timeout))
+    else $error("alp_deskew_check: done and a failure together");
+
+    assert property (@(posedge clk) disable iff (!rst_n) far_flags_valid |-> marker_seen)
+    else $error("alp_deskew_check: far flags without a valid frame");
+
+    generate
+        for (g = 0; g < NP; g = g + 1) begin : g_frame
+            assert property (@(posedge clk) disable iff (!rst_n) $rose(pattern_ok[g]) |-> marker_seen)
+            else $error("alp_deskew_check: pattern_ok of pair %0d rose without a valid frame", g);
+        end
+    endgenerate
+
+endmodule
+
+bind alp_deskew alp_deskew_check u_deskew_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dec_sym        (dec_sym),
+    .dec_soft       (dec_soft),
+    .rx_enable      (rx_enable),
+    .mode_100tx     (mode_100tx),
+    .m_pcs_rx_symbol(m_pcs_rx_symbol),
+    .m_pcs_rx_soft  (m_pcs_rx_soft),
+    .m_pcs_rx_valid (m_pcs_rx_valid),
+    .done           (done),
+    .fail_skew      (fail_skew),
+    .fail_timeout   (fail_timeout),
+    .offset         (offset),
+    .pattern_ok     (pattern_ok),
+    .marker_seen    (marker_seen),
+    .far_flags_valid(far_flags_valid)
+);
