@@ -5,7 +5,7 @@
 module alp_diag (
     input  wire                                          clk,
     input  wire                                          rst_n,
-    input  wire [`ALP_PAIRS*2*`ALP_ADC_W-1:0]            rx_dc,
+    input  wire [`ALP_PAIRS*2*`ALP_FFE_X_W-1:0]          ffe_x,
     input  wire [`ALP_PAIRS*2*`ALP_EQERR_W-1:0]          eq_err,
     input  wire [15:0]                                   cfg_ed_hi,
     input  wire [15:0]                                   cfg_ed_lo,
@@ -28,18 +28,373 @@ module alp_diag (
     output wire [15:0]                                   fault_amp
 );
 
-    // Interface stub: outputs held at zero until the unit body lands
-    assign mse = {($bits(mse)){1'b0}};
-    assign mse_valid = {($bits(mse_valid)){1'b0}};
-    assign snr = {($bits(snr)){1'b0}};
-    assign snr_margin = {($bits(snr_margin)){1'b0}};
-    assign energy_det = {($bits(energy_det)){1'b0}};
-    assign scan_addr = {($bits(scan_addr)){1'b0}};
-    assign scan_busy = {($bits(scan_busy)){1'b0}};
-    assign scan_done = {($bits(scan_done)){1'b0}};
-    assign fault_found = {($bits(fault_found)){1'b0}};
-    assign fault_tap = {($bits(fault_tap)){1'b0}};
-    assign fault_short = {($bits(fault_short)){1'b0}};
-    assign fault_amp = {($bits(fault_amp)){1'b0}};
+    localparam integer NP = `ALP_PAIRS;
+    localparam integer ERR_W = `ALP_EQERR_W;
+    localparam integer X_W = `ALP_FFE_X_W;
+    localparam integer MSE_W = `ALP_MSE_W;
+    localparam integer SNR_W = `ALP_SNR_W;
+    localparam integer ADDR_W = `ALP_SHADOW_ADDR_W;
+    localparam integer COEF_W = `ALP_COEF_W;
+
+    // MSE window of 2^15 clocks, energy window of 2^8 clocks
+    localparam integer WINDOW_W = 15;
+    localparam integer ED_WINDOW_W = 8;
+    localparam integer MAG_W = ERR_W - 1;
+    localparam integer SQ_W = 2 * MAG_W;
+    localparam integer MSE_ACC_W = 32;
+    localparam integer ED_ACC_W = X_W + ED_WINDOW_W + 1;
+    localparam integer ED_SHIFT = ED_WINDOW_W + 1;
+    localparam integer ED_LEVEL_W = ED_ACC_W - ED_SHIFT;
+
+    // SNR of 2^15 over the MSE in sixteenths of a quarter dB
+    localparam [11:0] SNR_FULL = 12'd2890;
+    localparam integer SNR_SUM_W = 13;
+    localparam integer LAST_TAP = `ALP_SHADOW_WORDS - 1;
+    localparam [2:0] SNR_LAST = 3'd3;
+    localparam [2:0] SNR_DONE = 3'd4;
+
+    // Window counter and the window flags of the accumulator stage
+    reg [WINDOW_W-1:0] window_count_reg;
+    reg                acc_first_reg;
+    reg                acc_last_reg;
+    reg                ed_first_reg;
+    reg                ed_last_reg;
+    reg                mse_update_reg;
+    reg                ed_update_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            window_count_reg <= {WINDOW_W{1'b0}};
+            acc_first_reg    <= 1'b0;
+            acc_last_reg     <= 1'b0;
+            ed_first_reg     <= 1'b0;
+            ed_last_reg      <= 1'b0;
+            mse_update_reg   <= 1'b0;
+            ed_update_reg    <= 1'b0;
+        end else begin
+            window_count_reg <= window_count_reg + 1'b1;
+            acc_first_reg    <= (window_count_reg == {WINDOW_W{1'b0}});
+            acc_last_reg     <= (window_count_reg == {WINDOW_W{1'b1}});
+            ed_first_reg     <= (window_count_reg[ED_WINDOW_W-1:0] == {ED_WINDOW_W{1'b0}});
+            ed_last_reg      <= (window_count_reg[ED_WINDOW_W-1:0] == {ED_WINDOW_W{1'b1}});
+            mse_update_reg   <= acc_last_reg;
+            ed_update_reg    <= ed_last_reg;
+        end
+    end
+
+    // Count -2048, which the DFE never produces, as 2047
+    function [MAG_W-1:0] magnitude;
+        input [ERR_W-1:0] value;
+        reg   [ERR_W-1:0] negated;
+        begin
+            negated   = ~value + 1'b1;
+            magnitude = !value[ERR_W-1] ? value[MAG_W-1:0] :
+                        negated[ERR_W-1] ? {MAG_W{1'b1}} : negated[MAG_W-1:0];
+        end
+    endfunction
+
+    // Square by the symmetric partial products, m^2 = sum of m_i 4^i (4 (m >> (i + 1)) + 1)
+    function [SQ_W-1:0] square;
+        input [MAG_W-1:0] value;
+        integer           i;
+        reg   [SQ_W-1:0]  row;
+        begin
+            square = {SQ_W{1'b0}};
+            for (i = 0; i < MAG_W; i = i + 1) begin
+                row    = {{(SQ_W - MAG_W - 2) {1'b0}}, value >> (i + 1), 2'b01} << (2 * i);
+                square = square + (value[i] ? row : {SQ_W{1'b0}});
+            end
+        end
+    endfunction
+
+    // Per-pair MSE and energy detect
+    wire [NP*MSE_W-1:0] mse_value;
+    wire [MSE_W-1:0]    mse_pair         [0:NP-1];
+    reg                 mse_seen_reg;
+    reg                 mse_valid_reg;
+
+    genvar p;
+    generate
+        for (p = 0; p < NP; p = p + 1) begin : g_pair
+            wire [ERR_W-1:0]     err_even;
+            wire [ERR_W-1:0]     err_odd;
+            wire [X_W-1:0]       x_even;
+            wire [X_W-1:0]       x_odd;
+            wire [MAG_W-1:0]     mag_even;
+            wire [MAG_W-1:0]     mag_odd;
+            wire [X_W-1:0]       level_even;
+            wire [X_W-1:0]       level_odd;
+            wire [SQ_W:0]        err_sq;
+            reg  [SQ_W:0]        err_sq_reg;
+            reg  [X_W:0]         level_reg;
+            reg  [MSE_ACC_W-1:0] mse_acc_reg;
+            reg                  mse_over_reg;
+            reg  [MSE_W-1:0]     mse_reg;
+            reg  [ED_ACC_W-1:0]  ed_acc_reg;
+            reg                  energy_reg;
+            wire [MSE_ACC_W:0]   mse_sum;
+            wire [MSE_ACC_W-1:0] mse_base;
+            wire                 mse_over;
+            wire [ED_ACC_W-1:0]  ed_base;
+            wire [ED_ACC_W-1:0]  ed_sum;
+            wire [ED_LEVEL_W-1:0] ed_level;
+
+            assign err_even = eq_err[(2*p)*ERR_W +: ERR_W];
+            assign err_odd  = eq_err[(2*p+1)*ERR_W +: ERR_W];
+            assign x_even   = ffe_x[(2*p)*X_W +: X_W];
+            assign x_odd    = ffe_x[(2*p+1)*X_W +: X_W];
+
+            // Square both symbols
+            assign mag_even = magnitude(err_even);
+            assign mag_odd  = magnitude(err_odd);
+            assign err_sq   = {1'b0, square(mag_even)} + {1'b0, square(mag_odd)};
+
+            // Take the magnitudes of the samples
+            assign level_even = x_even[X_W-1] ? (~x_even + 1'b1) : x_even;
+            assign level_odd  = x_odd[X_W-1] ? (~x_odd + 1'b1) : x_odd;
+
+            always @(posedge clk) begin
+                err_sq_reg <= err_sq;
+                level_reg  <= {1'b0, level_even} + {1'b0, level_odd};
+            end
+
+            // Accumulate the squared error with a sticky overflow
+            assign mse_base = acc_first_reg ? {MSE_ACC_W{1'b0}} : mse_acc_reg;
+            assign mse_sum  = {1'b0, mse_base} + {{(MSE_ACC_W - SQ_W) {1'b0}}, err_sq_reg};
+            assign mse_over = (mse_over_reg && !acc_first_reg) || mse_sum[MSE_ACC_W];
+
+            always @(posedge clk) begin
+                mse_acc_reg  <= mse_sum[MSE_ACC_W-1:0];
+                mse_over_reg <= mse_over;
+            end
+
+            // Scale the window sum to the MSE
+            always @(posedge clk) begin
+                if (mse_update_reg) begin
+                    mse_reg <= mse_over_reg ? {MSE_W{1'b1}} : mse_acc_reg[MSE_ACC_W-1:MSE_ACC_W-MSE_W];
+                end
+            end
+
+            // Accumulate the sample magnitude
+            assign ed_base  = ed_first_reg ? {ED_ACC_W{1'b0}} : ed_acc_reg;
+            assign ed_sum   = ed_base + {{(ED_ACC_W - X_W - 1) {1'b0}}, level_reg};
+            assign ed_level = ed_acc_reg[ED_ACC_W-1:ED_SHIFT];
+
+            always @(posedge clk) begin
+                ed_acc_reg <= ed_sum;
+            end
+
+            // Compare with the hysteresis thresholds
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    energy_reg <= 1'b0;
+                end else if (ed_update_reg) begin
+                    if ({{(16 - ED_LEVEL_W) {1'b0}}, ed_level} >= cfg_ed_hi) begin
+                        energy_reg <= 1'b1;
+                    end else if ({{(16 - ED_LEVEL_W) {1'b0}}, ed_level} < cfg_ed_lo) begin
+                        energy_reg <= 1'b0;
+                    end
+                end
+            end
+
+            assign mse_value[p*MSE_W +: MSE_W] = mse_reg;
+            assign mse_pair[p]                  = mse_reg;
+            assign energy_det[p]                = energy_reg;
+        end
+    endgenerate
+
+    // Flag the first complete window
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mse_seen_reg  <= 1'b0;
+            mse_valid_reg <= 1'b0;
+        end else begin
+            mse_valid_reg <= mse_update_reg;
+            if (mse_update_reg) begin
+                mse_seen_reg <= 1'b1;
+            end
+        end
+    end
+
+    assign mse       = mse_seen_reg ? mse_value : {(NP * MSE_W) {1'b0}};
+    assign mse_valid = mse_valid_reg;
+
+    // SNR, one pair per clock after the window end
+    reg  [2:0]           snr_pair_reg;
+    reg                  snr_seen_reg;
+    reg  [SNR_W-1:0]     snr_reg          [0:NP-1];
+    wire [MSE_W-1:0]     snr_mse;
+    reg  [3:0]           snr_exponent;
+    reg  [4:0]           snr_mantissa;
+    wire [11:0]          snr_exp_term;
+    wire [7:0]           snr_mant_term;
+    wire [SNR_SUM_W-1:0] snr_sum;
+    wire [SNR_SUM_W-1:0] snr_rounded;
+    wire [SNR_W-1:0]     snr_value;
+    reg  [4:0]           bit_index;
+    reg  [3:0]           mant_index;
+
+    assign snr_mse = mse_pair[snr_pair_reg[1:0]];
+
+    // Find the leading one
+    always @(*) begin
+        snr_exponent = 4'd0;
+        for (bit_index = 5'd1; bit_index < 5'd16; bit_index = bit_index + 5'd1) begin
+            if (snr_mse[bit_index[3:0]]) begin
+                snr_exponent = bit_index[3:0];
+            end
+        end
+    end
+
+    // Take the five bits below the leading one
+    always @(*) begin
+        snr_mantissa = 5'd0;
+        for (mant_index = 4'd0; mant_index < 4'd5; mant_index = mant_index + 4'd1) begin
+            if (snr_exponent > mant_index) begin
+                snr_mantissa[3'd4-mant_index[2:0]] = snr_mse[snr_exponent-4'd1-mant_index];
+            end
+        end
+    end
+
+    alp_diag_log u_log (
+        .exponent (snr_exponent),
+        .mantissa (snr_mantissa),
+        .exp_term (snr_exp_term),
+        .mant_term(snr_mant_term)
+    );
+
+    assign snr_sum = {1'b0, SNR_FULL} + 13'd8 - {1'b0, snr_exp_term} - {5'd0, snr_mant_term};
+    assign snr_rounded = {{4{snr_sum[SNR_SUM_W-1]}}, snr_sum[SNR_SUM_W-1:4]};
+
+    // Clamp to 0 and 255, with 255 for an MSE of zero
+    assign snr_value = (snr_mse == {MSE_W{1'b0}}) ? {SNR_W{1'b1}} :
+                       snr_rounded[SNR_SUM_W-1] ? {SNR_W{1'b0}} :
+                       (snr_rounded[SNR_SUM_W-2:SNR_W] != 0) ? {SNR_W{1'b1}} :
+                       snr_rounded[SNR_W-1:0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            snr_pair_reg <= 3'd0;
+            snr_seen_reg <= 1'b0;
+        end else if (mse_valid_reg) begin
+            snr_pair_reg <= 3'd1;
+        end else if (snr_pair_reg != 3'd0) begin
+            snr_pair_reg <= (snr_pair_reg == SNR_DONE) ? 3'd0 : snr_pair_reg + 3'd1;
+            if (snr_pair_reg == SNR_LAST) begin
+                snr_seen_reg <= 1'b1;
+            end
+        end
+    end
+
+    // Store one pair per clock
+    always @(posedge clk) begin
+        if (mse_valid_reg || (snr_pair_reg != 3'd0 && snr_pair_reg != SNR_DONE)) begin
+            snr_reg[snr_pair_reg[1:0]] <= snr_value;
+        end
+    end
+
+    // Margin over the required SNR
+    generate
+        for (p = 0; p < NP; p = p + 1) begin : g_margin
+            wire signed [SNR_W+1:0] margin_full;
+            wire [SNR_W-1:0]        snr_shown;
+
+            assign snr_shown   = snr_seen_reg ? snr_reg[p] : {SNR_W{1'b0}};
+            assign margin_full = $signed({2'b00, snr_shown}) - $signed({2'b00, cfg_snr_req});
+            assign snr[p*SNR_W +: SNR_W] = snr_shown;
+            assign snr_margin[p*SNR_W +: SNR_W] =
+                (margin_full > $signed(10'sd127)) ? 8'sd127 :
+                (margin_full < -$signed(10'sd128)) ? -8'sd128 :
+                margin_full[SNR_W-1:0];
+        end
+    endgenerate
+
+    // Fault scan
+    reg                  scan_issue_reg;
+    reg                  scan_tail_reg;
+    reg                  scan_done_reg;
+    reg [ADDR_W-1:0]     scan_addr_reg;
+    reg                  stage_valid_reg;
+    reg [COEF_W-1:0]     stage_data_reg;
+    reg [ADDR_W-1:0]     stage_tap_reg;
+    reg [15:0]           best_amp_reg;
+    reg [ADDR_W-1:0]     best_tap_reg;
+    reg                  best_short_reg;
+    reg                  found_reg;
+    wire                 scan_begin;
+    wire                 scan_empty;
+    wire                 scan_final;
+    wire [15:0]          stage_amp;
+    wire                 stage_better;
+    wire [15:0]          best_amp_next;
+
+    assign scan_begin    = scan_start && !scan_issue_reg && !scan_tail_reg;
+    assign scan_empty    = (cfg_diag_start_tap > LAST_TAP[ADDR_W-1:0]);
+    assign scan_final    = (scan_addr_reg == LAST_TAP[ADDR_W-1:0]);
+    assign stage_amp     = stage_data_reg[COEF_W-1] ? (~stage_data_reg + 16'd1) : stage_data_reg;
+    assign stage_better  = stage_valid_reg && (stage_amp > best_amp_reg);
+    assign best_amp_next = stage_better ? stage_amp : best_amp_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            scan_issue_reg  <= 1'b0;
+            scan_tail_reg   <= 1'b0;
+            scan_done_reg   <= 1'b0;
+            scan_addr_reg   <= {ADDR_W{1'b0}};
+            stage_valid_reg <= 1'b0;
+            best_amp_reg    <= 16'd0;
+            best_tap_reg    <= {ADDR_W{1'b0}};
+            best_short_reg  <= 1'b0;
+            found_reg       <= 1'b0;
+        end else begin
+            scan_done_reg   <= scan_tail_reg;
+            stage_valid_reg <= scan_issue_reg;
+
+            // Start a scan
+            if (scan_begin) begin
+                scan_issue_reg <= !scan_empty;
+                scan_tail_reg  <= scan_empty;
+                scan_addr_reg  <= cfg_diag_start_tap;
+                best_amp_reg   <= 16'd0;
+                best_tap_reg   <= cfg_diag_start_tap;
+                best_short_reg <= 1'b0;
+            end else begin
+                scan_tail_reg <= scan_issue_reg && scan_final;
+                if (scan_issue_reg) begin
+                    if (scan_final) begin
+                        scan_issue_reg <= 1'b0;
+                    end else begin
+                        scan_addr_reg <= scan_addr_reg + 1'b1;
+                    end
+                end
+
+                // Keep the largest magnitude
+                if (stage_better) begin
+                    best_amp_reg   <= stage_amp;
+                    best_tap_reg   <= stage_tap_reg;
+                    best_short_reg <= stage_data_reg[COEF_W-1];
+                end
+            end
+
+            // Compare the final peak with the threshold
+            if (scan_tail_reg) begin
+                found_reg <= (best_amp_next > cfg_diag_thresh);
+            end
+        end
+    end
+
+    // Register the entry read this clock
+    always @(posedge clk) begin
+        stage_data_reg <= scan_data;
+        stage_tap_reg  <= scan_addr_reg;
+    end
+
+    assign scan_addr   = scan_addr_reg;
+    assign scan_busy   = scan_issue_reg || scan_tail_reg;
+    assign scan_done   = scan_done_reg;
+    assign fault_found = found_reg;
+    assign fault_tap   = {1'b0, best_tap_reg};
+    assign fault_short = best_short_reg;
+    assign fault_amp   = best_amp_reg;
 
 endmodule

@@ -1,0 +1,178 @@
+Link diagnostics
+================
+
+alp_diag measures the mean squared slicer error and the SNR of every pair,
+detects the far end's energy on every pair, and locates a cable fault from a
+snapshot of an echo canceller.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``eq_err``
+     - in
+     - slicer errors, two 12-bit values per pair (even in the low half)
+   * - ``ffe_x``
+     - in
+     - FFE inputs, two 10-bit values per pair, for energy detect
+   * - ``mse``, ``mse_valid``
+     - out
+     - 16-bit MSE per pair, pulse at every window end
+   * - ``snr``, ``snr_margin``
+     - out
+     - SNR and margin per pair, 8 bits each in quarter dB
+   * - ``energy_det``
+     - out
+     - energy detected, one bit per pair
+   * - ``scan_start``, ``scan_busy``, ``scan_done``
+     - in, out, out
+     - fault scan control
+   * - ``scan_addr``, ``scan_data``
+     - out, in
+     - shadow buffer read port
+   * - ``fault_found``, ``fault_tap``, ``fault_short``, ``fault_amp``
+     - out
+     - result of the last scan
+
+MSE
+---
+
+A window is 2^15 clocks, which is 2^16 symbols per pair. Windows follow one
+another without a gap from the end of core reset. Per pair, the window sum is
+
+.. math::
+
+   S = \sum e^2
+
+over both symbols of every clock of the window, where *e* is the signed 12-bit
+``eq_err`` value. The sum is exact. The DFE never produces -2048, and the
+squarer counts it as 2047. At the window end the pair's MSE is
+
+.. math::
+
+   \mathrm{mse} = \min(\lfloor S / 2^{16} \rfloor, 65535)
+
+which is the mean square error per symbol in slicer units squared, saturated to
+``ALP_MSE_W`` bits. All four values change together in the third clock after
+the clock of the window's last symbol, and ``mse_valid`` is high for one clock
+in that clock. ``mse`` reads 0 until the first window
+has ended. The sequencer compares ``mse`` with ``cfg_mse_thresh``.
+
+SNR and margin
+--------------
+
+The five PAM-5 levels 0, +-128 and +-256 have a mean power of 2^15 in slicer
+units, so the SNR of a pair in quarter dB is
+
+.. math::
+
+   \mathrm{snr} = 40 \log_{10}(2^{15} / \mathrm{mse})
+
+computed from a constant table. Write mse = 2^e (1 + m/32 + r) with the leading
+one at bit *e*, *m* the next five bits (zero-filled below bit 0) and
+0 <= r < 1/32. The result is
+
+.. math::
+
+   \mathrm{snr} = \mathrm{clamp}_{0}^{255}\left(\left\lfloor
+   (2890 - A[e] - B[m] + 8) / 16 \right\rfloor\right)
+
+with A[e] = round(16 * 40 log10(2) * e) and B[m] = round(16 * 40 log10(1 + m/32)).
+An mse of 0 gives 255. Truncating *r* makes the result at most 0.54 quarter dB
+high, and the rounding adds at most half a quarter dB. The tables are in
+``rtl/alp_diag_log.v``, which ``dv/scripts/gen_diag_log_table.py`` generates.
+
+``snr_margin`` is snr - ``cfg_snr_req`` as a signed 8-bit value, saturated to
+-128 and +127. The SNR is computed for one pair per clock, pair A in the clock
+of ``mse_valid``, and all four values show from the fourth clock after it. The
+margin follows the SNR and ``cfg_snr_req`` at once. Both read 0 until the first
+window has ended.
+
+Energy detect
+-------------
+
+Energy detect works on ``ffe_x``, after the canceller subtraction, so an end
+that transmits does not see its own echo as far-end energy once its cancellers
+are trained. An energy window is 256 clocks (512 samples per pair) and lies on
+the same grid as the MSE windows. Per pair, the window level is
+
+.. math::
+
+   L = \lfloor \textstyle\sum |x| / 2^9 \rfloor
+
+over both samples of every clock, the mean magnitude in ADC LSB. A magnitude
+needs no multiplier and serves detection as well as the power would. At each
+window end, ``energy_det`` of the pair is set when L >= ``cfg_ed_hi`` and
+cleared when L < ``cfg_ed_lo``. Otherwise it keeps its value. It is low after
+reset. The new value appears in the third clock after the clock of the
+window's last sample, so energy that starts or stops is detected within two
+windows plus three clocks.
+
+Fault scan
+----------
+
+A ``scan_start`` pulse while ``scan_busy`` is low starts one scan of the shadow
+buffer. ``scan_addr`` steps from ``cfg_diag_start_tap`` to 95, one entry per
+clock, and ``scan_data`` must carry the entry of ``scan_addr`` in the same clock.
+The scan keeps the entry with the largest magnitude by a running compare. On a
+tie the lower tap stays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - ``fault_tap``
+     - tap of the largest magnitude
+   * - ``fault_amp``
+     - its magnitude as a 16-bit unsigned value
+   * - ``fault_short``
+     - high when the entry is negative (a short inverts the reflection)
+   * - ``fault_found``
+     - high when ``fault_amp`` is above ``cfg_diag_thresh``
+
+``scan_busy`` is high from the clock after ``scan_start`` until the results are
+valid, and ``scan_done`` pulses in the clock where they are. A scan of *n*
+entries takes *n* + 2 clocks from ``scan_start`` to ``scan_done``. A start tap
+above 95 gives an empty scan with ``fault_found`` low, ``fault_amp`` 0 and
+``fault_tap`` equal to the start tap. The results keep their values until the
+next scan and are 0 after reset.
+
+The tap is that of the echo canceller. When the 48-symbol diagnostic extension
+was on during the snapshot, you add 48 to it.
+
+Verification
+------------
+
+The unit testbench in ``dv/tests/unit/diag/`` checks the unit against a
+reference written from this page. You run a test with
+``dv/tests/unit/diag/run.sh NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``diag_unit_mse``
+     - MSE of three windows of random errors (small, full scale with
+       saturation, tiny) against the exact sum, SNR and margin of every pair,
+       every error value through the squarer, and the SNR of every MSE value
+       from 0 to 65535 against the formula above
+   * - ``diag_unit_energy``
+     - 40 windows of random levels per pair against the thresholds and the
+       hysteresis, in the clock after each window and in the middle of the next
+   * - ``diag_unit_scan``
+     - fault tap, amplitude, sign and found flag for an open, a short, no
+       fault, a full-scale entry at the last tap, a tie, a single entry, an
+       empty scan, a scan from tap 0 and a start while busy, and the scan
+       length of *n* + 2 clocks
+
+The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
+``mse_valid`` and ``scan_done`` pulses, the end of every scan with
+``scan_done``, and an address that only counts up and stays within the 96
+entries.

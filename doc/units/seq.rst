@@ -1,0 +1,569 @@
+Startup sequencer
+=================
+
+alp_seq brings a link up between two Alphard-PHY ends, one master and one
+slave (``cfg_role_master``). Each end trains its echo and NEXT cancellers while
+the far end is silent, then trains its equalizers against the far-end signal,
+and the two ends meet in a ready handshake before they switch to PCS data. The
+ends coordinate through the line only. A transmitter is either on or silent,
+and each receiver sees the far end through its energy detect and through the
+flags of the training frames. Every wait has a timer, and a timer that runs out
+restarts training with a reason.
+
+The sequencer also selects the step-size gears, clears coefficient banks before
+they are used, watches the link and retrains, and runs the cable diagnostic.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Direction
+     - Meaning
+   * - ``cfg_*``
+     - in
+     - registers, described where they are used below
+   * - ``energy_det``, ``mse``, ``mse_valid``
+     - in
+     - energy detect and MSE windows from alp_diag
+   * - ``agc_settled``, ``tim_search_done``
+     - in
+     - levels from alp_afe_ctl and alp_timing
+   * - ``dsk_done``, ``dsk_fail_skew``, ``dsk_fail_timeout``, ``marker_seen``,
+       ``far_flags_valid``, ``far_ready``, ``far_short``
+     - in
+     - deskew results and the far end's frames and flags from alp_deskew
+   * - ``bank_valid``, ``diag_done``
+     - in
+     - coefficient bank state and diagnostic completion from alp_coef_ctl
+   * - ``tx_mode``, ``tx_ready_flag``, ``tx_short_flag``, ``tx_silence``
+     - out
+     - transmitter mode and frame flags to alp_tx
+   * - ``ec_adapt``, ``next_adapt``, ``ffe_adapt``, ``dfe_adapt``, ``canc_off``
+     - out
+     - adaptation enables per pair
+   * - ``coef_clear``, ``bank_cleared``
+     - out
+     - bank clears and their completion, one bit per bank
+   * - ``ec_mu`` to ``tim_ki``
+     - out
+     - step exponents of the gear in use
+   * - ``agc_clear``, ``agc_meas_echo``, ``agc_meas_far``, ``agc_set``,
+       ``fine_run``, ``blw_run``, ``held_load``
+     - out
+     - AGC, fine gain and baseline-wander commands and the held-state load
+   * - ``tim_search_start``, ``tim_loop_run``, ``tim_loop_hold``
+     - out
+     - timing commands
+   * - ``dsk_start``, ``rx_enable``
+     - out
+     - deskew start and PCS receive enable
+   * - ``diag_snap_req``, ``diag_busy``, ``seq_idle``
+     - out
+     - diagnostic snapshot request and status, idle for preload
+   * - ``state``, ``gear``, ``reason``, ``link_up``, ``ev_*``
+     - out
+     - status and event pulses to alp_regs
+
+Timers
+------
+
+Every timer register counts units of 16 clocks (``ALP_TIMER_UNIT_LOG2``). The
+units are taken from a free-running prescaler, so a timer of *n* units lasts
+between 16(*n* - 1) + 1 and 16 *n* clocks. A timer of 0 expires at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Use
+   * - ``cfg_t_quiet``
+     - quiet time at every entry to W1
+   * - ``cfg_t_w1``
+     - W1 length (master), W1 timeout (slave, plus the guard), listening
+       timeout (slave), W1 length (100BASE-TX)
+   * - ``cfg_t_w2sub``
+     - the AGC measurement sub-window of both ends
+   * - ``cfg_t_w2``
+     - slave W2 training after the gap and the sub-window, and the master W2
+       timeout together with ``cfg_t_w2sub`` and three guards
+   * - ``cfg_t_w3``
+     - W3 length (master), W3 length without the guard (slave), cable
+       diagnostic training
+   * - ``cfg_t_w4``
+     - W4 length
+   * - ``cfg_t_ready``
+     - ready handshake timeout, training-frame stop timeout in link, diagnostic
+       snapshot timeout
+   * - ``cfg_gear_timer``
+     - lengths of gears 0, 1 and 2 (timer *g* in bits 16 *g* + 15 : 16 *g*)
+
+The guard is a fixed 64 units (1024 clocks). It covers the latency of the far
+end's energy detect, which is at most two energy windows of alp_diag (512 clocks)
+plus a few pipeline clocks.
+
+The timer values must be the same at both ends. ``cfg_t_quiet`` must be at least
+64 units, so that a far end in link has declared the link lost before the quiet
+time ends.
+
+Window sequence
+---------------
+
+An entry to W1 always passes through the quiet state first. This holds after
+either reset, after the link is enabled, and after every restart. In the quiet
+state the transmitter is silent for ``cfg_t_quiet`` and the coefficient banks
+are cleared.
+
+The ends move from window to window in this order. One end ends a window on its
+own timer, and the other end follows when it sees the far end's energy appear
+or go away. An end only watches the energy while it is silent itself, because its
+own echo is present otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Master
+     - Slave
+     - Window ends
+   * - quiet
+     - silent, banks cleared
+     - silent, banks cleared
+     - ``cfg_t_quiet``, after which the slave listens until every used pair detects energy
+   * - W1
+     - transmits training, measures its own echo power
+     - silent, measures far-end power for ``cfg_t_w2sub``, sets a provisional
+       PGA, then starts the phase search of codes B to D and runs the timing
+       loop, FFE and DFE
+     - master timer ``cfg_t_w1``, and the slave follows when no used pair has energy
+   * - W2
+     - silent, and once the far energy has gone away and come back on every pair,
+       measures far-end power for ``cfg_t_w2sub``, sets its PGA for the sum,
+       then runs the phase search
+     - stays silent for the guard, then transmits with the loop frequency
+       held, measures its own echo for ``cfg_t_w2sub`` with canceller updates
+       held, sets its PGA for the sum, then trains EC and NEXT for ``cfg_t_w2``
+     - slave timer, and the master follows when no pair has energy
+   * - W3
+     - transmits, trains EC and NEXT
+     - silent, timing loop and equalizers tracking
+     - master timer ``cfg_t_w3``, slave timer ``cfg_t_w3`` plus the guard
+   * - W4
+     - transmits, trains FFE and DFE, cancellers tracking
+     - transmits, everything tracking
+     - timer ``cfg_t_w4``
+   * - ready
+     - as W4, deskew, ready flag
+     - as W4, deskew, ready flag
+     - ready handshake
+   * - link
+     - PCS data, every filter in the tracking gear
+     - PCS data, every filter in the tracking gear
+     - link monitor
+
+The slave's W3 is longer than the master's by the guard, so the slave cannot
+start to transmit while the master still trains its cancellers. The silent gap
+at the start of the slave's W2 lets the master's energy detect drop after its
+own W1 transmission, so the master sees the slave's energy arrive as a new
+event.
+
+The PGA is set for the sum of the own echo and the far-end signal before the
+first canceller training at each end. The master has measured its echo in W1 and
+measures the far end in W2. The slave sets a provisional PGA from the far end in
+W1, so that its timing loop and equalizers see a sensible level, and sets the
+final one in the W2 sub-window. The AGC in alp_afe_ctl scales the fine gain by
+the step ratio, so the slave's equalizers keep their scale across the move.
+
+Two patterns of the same generator would let a canceller learn the far-end
+signal as if it were echo. alp_tx therefore uses a different PRBS polynomial for
+master and slave, and no local pattern correlates with a far-end pattern.
+
+Outputs per window
+------------------
+
+The table gives the outputs that are not zero. "Acquire" means that the class
+adapts with the step of the current gear, and "track" means the step of gear 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``tx_mode``
+     - EC, NEXT
+     - FFE, DFE, AGC, BLW, timing gains
+     - Other outputs
+   * - idle
+     - SILENT
+     - off
+     - off
+     - ``seq_idle``
+   * - quiet
+     - SILENT
+     - off
+     - off
+     - ``coef_clear`` for 8 clocks, ``agc_clear`` and ``held_load`` pulses
+   * - master W1
+     - TRAIN
+     - off
+     - off
+     - ``agc_meas_echo``
+   * - master W2
+     - SILENT
+     - off
+     - off
+     - ``agc_meas_far``, ``agc_set`` pulse, ``tim_search_start`` pulse
+   * - master W3
+     - TRAIN
+     - acquire
+     - off
+     - ``tx_short_flag`` when acknowledging
+   * - master W4
+     - TRAIN
+     - track
+     - acquire
+     - ``fine_run``, ``blw_run``
+   * - slave W1
+     - SILENT
+     - off
+     - acquire
+     - ``agc_meas_far``, ``agc_set``, ``tim_search_start`` pulse,
+       ``tim_loop_run``, ``fine_run``, ``blw_run``, ``dsk_start`` pulse
+   * - slave W2
+     - TRAIN
+     - acquire after the sub-window
+     - off
+     - ``agc_meas_echo``, ``agc_set``, ``tim_loop_hold``, ``tx_short_flag``
+       in a held attempt
+   * - slave W3
+     - SILENT
+     - off
+     - track
+     - ``tim_loop_run``, ``fine_run``, ``blw_run``, ``dsk_start`` pulse
+   * - slave W4
+     - TRAIN
+     - track
+     - track
+     - ``tim_loop_run``, ``fine_run``, ``blw_run``
+   * - ready
+     - TRAIN
+     - as W4
+     - as W4
+     - ``dsk_start`` pulse, ``tx_ready_flag``
+   * - link
+     - DATA
+     - track
+     - track
+     - ``rx_enable``, ``link_up``
+
+The AGC measurement, the PGA setting and the phase search run in this order in a
+window. ``agc_set`` is one clock long and follows the measurement sub-window.
+The sequencer then waits for every used pair's ``agc_settled`` before it goes
+on. ``tim_search_start`` is one clock long. The master waits for
+``tim_search_done`` before W2 can end, and the slave before W1 can end. The
+adaptive classes of the slave W1 start when the provisional PGA has settled.
+``agc_settled`` and ``tim_search_done`` are levels, and the sequencer reads them
+only from the second timer unit after its command, so a level left over from
+the previous command is not taken for the new one.
+
+The gear counter restarts at gear 0 at every window entry and again when the
+window's adaptation starts after its AGC steps. It moves to the next gear when
+the current gear's timer expires and stays in gear 3. The ready state and the
+link set it to gear 3. With
+``cfg_gear_manual`` set, the gear is ``cfg_gear_force``. The step outputs are
+fields of the ``cfg_gear`` word of the gear in use for each class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of each 32-bit gear word
+     - Output
+   * - 3:0, 7:4
+     - ``ec_mu``, ``next_mu``
+   * - 11:8, 15:12
+     - ``ffe_mu``, ``dfe_mu``
+   * - 19:16, 23:20
+     - ``agc_mu``, ``blw_mu``
+   * - 27:24, 31:28
+     - ``tim_kp``, ``tim_ki``
+
+The cancellers use the current gear while they acquire and gear 3 otherwise. The
+FFE, DFE, AGC, baseline-wander and timing steps follow the same rule for the
+receiver. Gear word *g* sits in bits 32 *g* + 31 : 32 *g* of ``cfg_gear``.
+
+Coefficient clearing
+--------------------
+
+The quiet state holds ``coef_clear`` for 8 clocks on every bank that must be
+cleared and then pulses ``bank_cleared`` for one clock on the same banks. In a
+full training every bank is cleared. In a held attempt only the banks whose
+``bank_valid`` bit is low are cleared, so a bank that was never written or that
+an aborted preload left behind is never used. In 100BASE-TX mode the canceller
+banks are not cleared, because their clocks are gated.
+
+Ready handshake
+---------------
+
+An end enters the ready state when W4 ends. It pulses ``dsk_start`` and raises its
+own ready flag (``tx_ready_flag``) once its receiver is converged and deskewed,
+which means that ``dsk_done`` has been seen and the last MSE window of every
+used pair was at or below ``cfg_mse_thresh``.
+
+The far end's ready flag counts as seen after ``cfg_flag_filter`` consecutive
+valid frames (``far_flags_valid``) with ``far_ready`` set. A valid frame without
+the flag starts the count again. A filter of 0 acts as 1.
+
+When the own flag is up and the far flag has been seen, the end counts
+``cfg_ready_k`` + 2 frame periods of 128 clocks and then switches to PCS data.
+Every frame that starts in that time carries the flag, so at least
+``cfg_ready_k`` complete frames with the flag leave the end after it has seen
+the far flag. ``cfg_ready_k`` must be larger than ``cfg_flag_filter``.
+
+This rule holds whichever end converges last. The end that converges first
+keeps its flag on the line until it has seen the other's flag and then for
+``cfg_ready_k`` more frames. The end that converges last therefore sees at least
+``cfg_ready_k`` flagged frames after its own receiver is ready, which is enough
+for its filter, and it sends ``cfg_ready_k`` flagged frames of its own before it
+switches. Neither end can switch before the other has seen its flag.
+
+``cfg_t_ready`` bounds the whole ready state. A deskew skew failure restarts with
+``ALP_RSN_SKEW`` and a deskew marker timeout with ``ALP_RSN_MARKER``.
+
+Link monitor
+------------
+
+The first end to switch sees the other end's remaining training frames. It arms
+the training-frame check only after ``cfg_marker_quiet`` frame periods without
+``marker_seen``. If the frames have not stopped within ``cfg_t_ready`` of the
+link entry, it restarts with ``ALP_RSN_MARKER_STUCK``.
+
+Once the check is armed, the link is lost when any of these happens:
+
+* a valid training frame arrives (``marker_seen``), reason ``ALP_RSN_LINK_MARKER``,
+* any used pair loses energy, reason ``ALP_RSN_ENERGY``,
+* the MSE of any used pair is above ``cfg_mse_thresh`` in ``cfg_mse_windows``
+  consecutive windows (0 acts as 1), reason ``ALP_RSN_MSE``.
+
+Energy and MSE are watched from the link entry on. A lost link pulses
+``ev_link_down`` and ``ev_restart`` and goes through the quiet state, which makes
+the far end lose the link too.
+
+Restarts
+--------
+
+A restart records its reason in ``reason``, pulses ``ev_restart`` and enters the
+quiet state. ``reason`` keeps its value until the next restart and reads
+``ALP_RSN_NONE`` after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Cause
+   * - ``ALP_RSN_ENERGY``
+     - the slave hears no far end for ``cfg_t_w1`` after the quiet time, the
+       far energy in slave W3 goes away after it appeared or never appears, or
+       energy is lost in link
+   * - ``ALP_RSN_W1_TIMEOUT``
+     - in slave W1, the far end is still on after ``cfg_t_w1`` plus the guard, or it
+       went silent before the PGA was set, the phase search was done and a valid
+       frame was seen
+   * - ``ALP_RSN_W2_TIMEOUT``
+     - the master W2 is not finished (far energy, PGA, phase search, far end
+       silent again) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus three guards, or
+       the slave's PGA has not settled by the end of its W2
+   * - ``ALP_RSN_READY_TIMEOUT``
+     - the ready state ran for ``cfg_t_ready``
+   * - ``ALP_RSN_SKEW``, ``ALP_RSN_MARKER``
+     - deskew failure in the ready state
+   * - ``ALP_RSN_MSE``, ``ALP_RSN_LINK_MARKER``
+     - link lost by the monitor
+   * - ``ALP_RSN_MARKER_STUCK``
+     - training frames did not stop after the link entry
+   * - ``ALP_RSN_SOFTWARE``
+     - a rising edge of ``cfg_restart``, or a change of ``cfg_force_en``
+
+The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, because
+W3 and W4 have no wait of their own.
+
+Clearing ``cfg_link_en`` returns the sequencer to idle from any state, silent and
+without a reason. A link that was up pulses ``ev_link_down``.
+
+Retrain and held state
+----------------------
+
+Held state is the trained coefficients together with the PGA codes, phase codes,
+fine gains and loop frequency that they were trained under. It is valid for a
+held retrain when the link was reached and no core reset has happened since.
+Software can supply it instead. With ``cfg_use_loaded`` and ``cfg_held_valid``
+set, the quiet state pulses ``held_load``, which loads the held PGA codes, fine
+gains, phase codes and loop frequency from the registers into alp_afe_ctl and
+alp_timing, and the coefficients come from preloaded banks.
+
+An attempt is held when it starts from loaded state, or when
+``cfg_retrain_held`` is set and the held state is valid. A held attempt clears
+only invalid banks, keeps the PGA and phase codes, and skips the AGC
+measurements, the PGA setting and the phase search. The windows keep their
+lengths, so the two ends stay in step.
+
+A held or loaded attempt that restarts before it reaches the link invalidates
+all held state. The next attempt clears every bank and runs the full gain
+setting, phase search and timers, so stale state is never tried twice. Loaded
+state is used again only after ``cfg_held_valid`` has been cleared and set by
+software.
+
+A held end keeps its equalizers, so the master can read the slave's frames in
+W2. The short-retrain exchange uses this:
+
+1. The slave in a held attempt sets ``tx_short_flag`` in W2. W1 and W2 keep their
+   full length because the ends cannot agree on anything shorter before then.
+2. A master in a held attempt that sees the slave's short flag (filtered like the
+   ready flag) in W2 acknowledges it with its own short flag throughout W3.
+3. From the acknowledgement on, both ends shift ``cfg_t_w3``, ``cfg_t_w4`` and
+   the gear timers right by ``cfg_short_shift``. The master shortens from its
+   W3 entry. The slave shortens once it has seen the acknowledgement, measured
+   from its own W3 entry, and keeps the guard.
+
+Both ends measure W3 from their own W3 entry, which the energy detect aligns to
+within the guard, so the shortened windows still meet. The shortened W3 must be
+longer than ``cfg_flag_filter`` + 2 frame periods plus the guard, so that the
+slave sees the acknowledgement in time.
+
+100BASE-TX mode
+---------------
+
+With ``cfg_mode_100tx`` set (build T), the partner is a standard 100BASE-TX
+transmitter. The sequencer uses only pair ``cfg_rx_pair``. After the quiet state
+it listens for energy, then runs the slave W1 steps without the phase search and
+without the frame check for ``cfg_t_w1``, and enters the link with PCS data.
+``canc_off`` is high, the canceller banks are not cleared, and the link monitor
+watches MSE and energy only.
+
+Force mode
+----------
+
+For bring-up and tests, ``cfg_force_en`` holds the sequencer in window
+``cfg_force_window`` (1 to 4 for W1 to W4, 5 for the link) with that window's
+normal outputs. The sequencer enters the forced window from the quiet state,
+skips the energy wait at its start, runs the window's steps and gears, and
+neither leaves it nor restarts on a timer or on the link monitor. Other values
+of ``cfg_force_window`` hold it in the quiet state after the clear. Setting or
+clearing ``cfg_force_en`` while the link is enabled restarts training with
+``ALP_RSN_SOFTWARE``, and ``cfg_force_window`` is read when the quiet state
+ends.
+
+A master forced into W3 transmits training and trains its cancellers with a far
+end that is absent or silent, which is how the echo target is measured.
+
+Cable diagnostic
+----------------
+
+A rising edge of ``cfg_diag_start`` while the sequencer is idle starts the
+cable diagnostic. The sequencer clears every bank, transmits training on pair
+``cfg_diag_pair`` alone and trains that pair's echo canceller through the gears
+for ``cfg_t_w3``. It then pulses ``diag_snap_req``. alp_coef_ctl snapshots the
+echo canceller and alp_diag scans it. The sequencer returns to idle on
+``diag_done`` or after ``cfg_t_ready``, whichever comes first. ``diag_busy`` is
+high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
+early. A start that arrives while the sequencer is not idle, or in 100BASE-TX mode,
+is ignored.
+
+The second pass with the 48-symbol extension is run by software, which sets the
+extension in alp_tx and starts the diagnostic again.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``state``
+     - Meaning
+   * - 0
+     - idle
+   * - 1
+     - quiet
+   * - 2
+     - slave listening for the far end
+   * - 3 to 6
+     - W1 to W4
+   * - 7
+     - ready handshake
+   * - 8
+     - link
+   * - 9
+     - cable diagnostic
+
+``seq_idle`` is high in the idle state while ``cfg_link_en`` is low. Preload is
+accepted only then. ``gear`` is the gear counter, or ``cfg_gear_force`` while
+``cfg_gear_manual`` is set. ``link_up`` is high in the
+link state, and ``ev_link_up``, ``ev_link_down`` and ``ev_restart`` are
+one-clock pulses.
+
+Control inputs
+--------------
+
+``cfg_restart`` and ``cfg_diag_start`` act on their rising edges and
+``cfg_force_en`` on both edges, so a register that holds them high has no
+further effect. Every other input is read as a level.
+
+Verification
+------------
+
+The unit testbench in ``dv/tests/unit/seq/`` runs two sequencers, a master and a
+slave, through a scripted line. The line model delays each transmitter,
+raises energy detect per 256-clock window with hysteresis, shows the own echo
+until the echo canceller has adapted, and delivers the far end's flags after
+every complete training frame that the receiver can decode. It also answers
+``agc_set``, ``tim_search_start``, ``dsk_start`` and ``diag_snap_req`` and
+produces MSE windows. Each end checks its outputs every clock against the
+window table above, that the cancellers acquire only while the far end is
+silent, and that every W1 entry follows the full quiet time. You run a test
+with ``dv/tests/unit/seq/run.sh NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``seq_link``
+     - both ends through W1 to W4 to the link in the window order, window
+       lengths, one PGA setting and search per end, every bank cleared
+   * - ``seq_ready_master_last``, ``seq_ready_slave_last``
+     - the handshake with either end converging last, no restart
+   * - ``seq_timeout_energy``, ``seq_timeout_w1``, ``seq_timeout_search``,
+       ``seq_timeout_w2``, ``seq_timeout_ready``, ``seq_timeout_skew``,
+       ``seq_timeout_marker``, ``seq_w3_energy``
+     - every wait's timeout and its reason
+   * - ``seq_monitor_mse``, ``seq_monitor_marker``, ``seq_monitor_stuck``,
+       ``seq_software``
+     - link loss by MSE and by a training frame, frames that never stop,
+       software restart on an edge only
+   * - ``seq_quiet``
+     - quiet time at W1 entries after reset, link enable and restart
+   * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
+     - a failed held or loaded attempt is followed by a full attempt
+   * - ``seq_case_marker_quiet``
+     - the first end in link sees training frames and keeps the link
+   * - ``seq_case_slave_search``
+     - the slave searches codes B to D in W1 with the loop running
+   * - ``seq_case_preload_reset``
+     - full training after a reset, held training only from loaded state
+   * - ``seq_case_short``, ``seq_case_short_one_side``
+     - shortened W3 and W4 after the acknowledgement, full lengths otherwise
+   * - ``seq_reset_master_in_link``, ``seq_reset_slave_in_link``
+     - a four-clock reset of one end in link retrains both ends
+   * - ``seq_stale_retrain``
+     - a held retrain after link loss clears only the invalid bank
+   * - ``seq_force``, ``seq_diag``, ``seq_mode100``
+     - force mode, the cable diagnostic and its timeout, 100BASE-TX mode
+
+The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
+and event pulses, clears of at least four clocks, ``bank_cleared`` only after a
+clear, PCS data only in the link, no adaptation before the first quiet state,
+and a reason that changes only with ``ev_restart``.
+
+The review case of the training pattern (different PRBS polynomials for master
+and slave) belongs to alp_tx and is tested there. This testbench checks the
+sequencer's side of it, that no canceller acquires while the far end transmits.

@@ -1,0 +1,43 @@
+// Diagnostics checker
+
+`include "alp_defines.vh"
+
+module alp_diag_check (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            mse_valid,
+    input wire                            scan_start,
+    input wire [`ALP_SHADOW_ADDR_W-1:0]   scan_addr,
+    input wire                            scan_busy,
+    input wire                            scan_done
+);
+
+    localparam integer LAST_TAP = `ALP_SHADOW_WORDS - 1;
+
+    // Window and scan pulses last one clock
+    assert property (@(posedge clk) disable iff (!rst_n) mse_valid |=> !mse_valid)
+        else $error("alp_diag_check: mse_valid longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) scan_done |=> !scan_done)
+        else $error("alp_diag_check: scan_done longer than one clock");
+
+    // A scan reads each entry once, in order, and ends with done
+    assert property (@(posedge clk) disable iff (!rst_n) scan_done |-> !scan_busy)
+        else $error("alp_diag_check: scan_done while busy");
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(scan_busy) |-> scan_done)
+        else $error("alp_diag_check: scan ended without done");
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     scan_busy && $past(scan_busy) && scan_addr != $past(scan_addr) |->
+                     scan_addr == $past(scan_addr) + 1'b1 && scan_addr <= LAST_TAP)
+        else $error("alp_diag_check: scan address out of order");
+
+endmodule
+
+bind alp_diag alp_diag_check u_alp_diag_check (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .mse_valid (mse_valid),
+    .scan_start(scan_start),
+    .scan_addr (scan_addr),
+    .scan_busy (scan_busy),
+    .scan_done (scan_done)
+);

@@ -1,0 +1,145 @@
+// Sequencer checker
+
+`include "alp_defines.vh"
+
+module alp_seq_check (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [1:0]                 tx_mode,
+    input wire                       tx_ready_flag,
+    input wire [`ALP_PAIRS-1:0]      ec_adapt,
+    input wire [`ALP_PAIRS-1:0]      next_adapt,
+    input wire [`ALP_PAIRS-1:0]      ffe_adapt,
+    input wire [`ALP_PAIRS-1:0]      dfe_adapt,
+    input wire [`ALP_FILTERS-1:0]    coef_clear,
+    input wire [`ALP_FILTERS-1:0]    bank_cleared,
+    input wire                       agc_meas_echo,
+    input wire                       agc_meas_far,
+    input wire                       agc_set,
+    input wire                       agc_clear,
+    input wire                       held_load,
+    input wire                       tim_search_start,
+    input wire                       tim_loop_run,
+    input wire                       tim_loop_hold,
+    input wire                       dsk_start,
+    input wire                       rx_enable,
+    input wire                       diag_snap_req,
+    input wire                       seq_idle,
+    input wire [4:0]                 state,
+    input wire [`ALP_RSN_W-1:0]      reason,
+    input wire                       link_up,
+    input wire                       ev_link_up,
+    input wire                       ev_link_down,
+    input wire                       ev_restart
+);
+
+    localparam [4:0] ST_READY = 5'd7;
+    localparam [4:0] ST_DIAG = 5'd9;
+
+    // Pulses last one clock
+    assert property (@(posedge clk) disable iff (!rst_n) ev_restart |=> !ev_restart)
+        else $error("alp_seq_check: ev_restart longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) ev_link_up |=> !ev_link_up)
+        else $error("alp_seq_check: ev_link_up longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) ev_link_down |=> !ev_link_down)
+        else $error("alp_seq_check: ev_link_down longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) agc_set |=> !agc_set)
+        else $error("alp_seq_check: agc_set longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) agc_clear |=> !agc_clear)
+        else $error("alp_seq_check: agc_clear longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) held_load |=> !held_load)
+        else $error("alp_seq_check: held_load longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) tim_search_start |=> !tim_search_start)
+        else $error("alp_seq_check: tim_search_start longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) dsk_start |=> !dsk_start)
+        else $error("alp_seq_check: dsk_start longer than one clock");
+    assert property (@(posedge clk) disable iff (!rst_n) diag_snap_req |=> !diag_snap_req)
+        else $error("alp_seq_check: diag_snap_req longer than one clock");
+
+    // Hold every clear for at least four clocks, then report it
+    genvar i;
+    generate
+        for (i = 0; i < `ALP_FILTERS; i = i + 1) begin : g_bank
+            assert property (@(posedge clk) disable iff (!rst_n)
+                             $rose(coef_clear[i]) |-> coef_clear[i] [* 4])
+                else $error("alp_seq_check: clear of bank %0d shorter than four clocks", i);
+            assert property (@(posedge clk) disable iff (!rst_n)
+                             bank_cleared[i] |-> $past(coef_clear[i]))
+                else $error("alp_seq_check: bank %0d reported cleared without a clear", i);
+        end
+    endgenerate
+
+    // Legal modes and commands
+    assert property (@(posedge clk) disable iff (!rst_n) tx_mode != 2'd3)
+        else $error("alp_seq_check: illegal tx_mode");
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (tx_mode == `ALP_TXM_DATA) == link_up && rx_enable == link_up)
+        else $error("alp_seq_check: PCS data outside the link state");
+    assert property (@(posedge clk) disable iff (!rst_n) !(agc_meas_echo && agc_meas_far))
+        else $error("alp_seq_check: both AGC measurements at once");
+    assert property (@(posedge clk) disable iff (!rst_n) !(tim_loop_run && tim_loop_hold))
+        else $error("alp_seq_check: timing loop run and hold at once");
+    assert property (@(posedge clk) disable iff (!rst_n) state <= ST_DIAG)
+        else $error("alp_seq_check: illegal state %0d", state);
+    assert property (@(posedge clk) disable iff (!rst_n) tx_ready_flag |-> state == ST_READY)
+        else $error("alp_seq_check: ready flag outside the ready state");
+
+    // Nothing runs while the sequencer is idle
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     seq_idle |-> tx_mode == `ALP_TXM_SILENT && ec_adapt == 0 && next_adapt == 0 &&
+                                  ffe_adapt == 0 && dfe_adapt == 0 && coef_clear == 0)
+        else $error("alp_seq_check: activity while idle");
+
+    // Pass the quiet or diagnostic clear before any adaptation out of reset
+    localparam [4:0] ST_QUIET = 5'd1;
+
+    reg quiet_seen_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            quiet_seen_reg <= 1'b0;
+        end else if (state == ST_QUIET || state == ST_DIAG) begin
+            quiet_seen_reg <= 1'b1;
+        end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (|{ec_adapt, next_adapt, ffe_adapt, dfe_adapt}) |-> quiet_seen_reg)
+        else $error("alp_seq_check: adaptation before the banks were cleared");
+
+    // Change the reason only with a restart
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(reason) |-> ev_restart)
+        else $error("alp_seq_check: reason changed without a restart");
+
+endmodule
+
+bind alp_seq alp_seq_check u_alp_seq_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tx_mode         (tx_mode),
+    .tx_ready_flag   (tx_ready_flag),
+    .ec_adapt        (ec_adapt),
+    .next_adapt      (next_adapt),
+    .ffe_adapt       (ffe_adapt),
+    .dfe_adapt       (dfe_adapt),
+    .coef_clear      (coef_clear),
+    .bank_cleared    (bank_cleared),
+    .agc_meas_echo   (agc_meas_echo),
+    .agc_meas_far    (agc_meas_far),
+    .agc_set         (agc_set),
+    .agc_clear       (agc_clear),
+    .held_load       (held_load),
+    .tim_search_start(tim_search_start),
+    .tim_loop_run    (tim_loop_run),
+    .tim_loop_hold   (tim_loop_hold),
+    .dsk_start       (dsk_start),
+    .rx_enable       (rx_enable),
+    .diag_snap_req   (diag_snap_req),
+    .seq_idle        (seq_idle),
+    .state           (state),
+    .reason          (reason),
+    .link_up         (link_up),
+    .ev_link_up      (ev_link_up),
+    .ev_link_down    (ev_link_down),
+    .ev_restart      (ev_restart)
+);

@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Build the diagnostics unit testbench once and run one of its tests
+set -euo pipefail
+
+test_name=${1:?usage: run.sh TEST [SEED]}
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../../../.." && pwd)
+build="$root/build/seqdiag/diag"
+sources=(
+    "$root/rtl/alp_diag_log.v"
+    "$root/rtl/alp_diag.v"
+    "$root/dv/checkers/alp_diag_check.sv"
+    "$root/dv/tests/unit/diag/tb_diag.sv"
+)
+
+# Rebuild when a source is newer than the binary
+rebuild=0
+if [[ ! -x "$build/tb_diag" ]]; then
+    rebuild=1
+else
+    for file in "${sources[@]}" "$root/rtl/alp_defines.vh"; do
+        [[ "$file" -nt "$build/tb_diag" ]] && rebuild=1
+    done
+fi
+if [[ $rebuild -eq 1 ]]; then
+    echo "run.sh: building the diagnostics testbench in $build"
+    mkdir -p "$build"
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-initial unique --x-assign unique \
+        -I"$root/rtl" -I"$root/dv/checkers" \
+        --top-module tb_diag -Mdir "$build/obj" -o "$build/tb_diag" \
+        "${sources[@]}" > "$build/build.log" 2>&1 || { tail -30 "$build/build.log"; echo "FAIL $test_name: build"; exit 1; }
+fi
+
+echo "run.sh: running $test_name with seed $seed"
+log="$build/$test_name.log"
+"$build/tb_diag" +test="$test_name" +verilator+rand+reset+2 +verilator+seed+"$seed" 2>&1 | tee "$log"
+if grep -q "^PASS $test_name" "$log" && ! grep -q "%Error" "$log"; then
+    exit 0
+fi
+exit 1

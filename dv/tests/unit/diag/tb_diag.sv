@@ -1,0 +1,389 @@
+// Diagnostics unit testbench
+
+`timescale 1ns / 1ps
+
+`include "alp_defines.vh"
+
+module tb_diag;
+
+    localparam integer NP = `ALP_PAIRS;
+    localparam integer WINDOW = 32768;
+    localparam integer ED_WINDOW = 256;
+    localparam integer WATCHDOG = 400000;
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+
+    always #8 clk = ~clk;
+
+    reg  [NP*2*10-1:0]  ffe_x = '0;
+    reg  [NP*2*12-1:0]  eq_err = '0;
+    reg  [15:0]         cfg_ed_hi = 16'd20;
+    reg  [15:0]         cfg_ed_lo = 16'd8;
+    reg  [7:0]          cfg_snr_req = 8'd100;
+    reg  [6:0]          cfg_diag_start_tap = 7'd10;
+    reg  [15:0]         cfg_diag_thresh = 16'd500;
+    reg                 scan_start = 1'b0;
+    reg  [15:0]         shadow [0:127];
+    wire [NP*16-1:0]    mse;
+    wire                mse_valid;
+    wire [NP*8-1:0]     snr;
+    wire [NP*8-1:0]     snr_margin;
+    wire [NP-1:0]       energy_det;
+    wire [6:0]          scan_addr;
+    wire                scan_busy;
+    wire                scan_done;
+    wire                fault_found;
+    wire [7:0]          fault_tap;
+    wire                fault_short;
+    wire [15:0]         fault_amp;
+
+    alp_diag u_diag (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .ffe_x             (ffe_x),
+        .eq_err            (eq_err),
+        .cfg_ed_hi         (cfg_ed_hi),
+        .cfg_ed_lo         (cfg_ed_lo),
+        .cfg_snr_req       (cfg_snr_req),
+        .cfg_diag_start_tap(cfg_diag_start_tap),
+        .cfg_diag_thresh   (cfg_diag_thresh),
+        .mse               (mse),
+        .mse_valid         (mse_valid),
+        .snr               (snr),
+        .snr_margin        (snr_margin),
+        .energy_det        (energy_det),
+        .scan_start        (scan_start),
+        .scan_addr         (scan_addr),
+        .scan_data         (shadow[scan_addr]),
+        .scan_busy         (scan_busy),
+        .scan_done         (scan_done),
+        .fault_found       (fault_found),
+        .fault_tap         (fault_tap),
+        .fault_short       (fault_short),
+        .fault_amp         (fault_amp)
+    );
+
+    integer errors = 0;
+    integer checks = 0;
+    integer cycle = 0;
+    string  test_name;
+
+    initial begin
+        repeat (WATCHDOG) @(posedge clk);
+        $display("FAIL %s: watchdog after %0d clocks", test_name, WATCHDOG);
+        $finish;
+    end
+
+    always @(posedge clk) cycle <= cycle + 1;
+
+    task automatic check(input string what, input longint seen, input longint expected);
+        begin
+            checks = checks + 1;
+            if (seen != expected) begin
+                errors = errors + 1;
+                $display("[%0d] ERROR %s: %0d, expected %0d", cycle, what, seen, expected);
+            end
+        end
+    endtask
+
+    // Reference SNR from the specification's formula and tables
+    function automatic integer ref_snr(input integer value);
+        integer exponent;
+        integer mantissa;
+        integer exp_term;
+        integer mant_term;
+        integer sum;
+        begin
+            if (value == 0) begin
+                return 255;
+            end
+            exponent = 0;
+            for (int b = 0; b < 16; b++) if (value >= (1 << b)) exponent = b;
+            mantissa  = (exponent >= 5) ? ((value >> (exponent - 5)) & 31) : ((value << (5 - exponent)) & 31);
+            exp_term  = $rtoi(16.0 * 40.0 * $log10(2.0) * exponent + 0.5);
+            mant_term = $rtoi(16.0 * 40.0 * $log10(1.0 + mantissa / 32.0) + 0.5);
+            sum       = 2890 - exp_term - mant_term + 8;
+            sum       = (sum < 0) ? -((-sum + 15) / 16) : sum / 16;
+            if (sum < 0) return 0;
+            if (sum > 255) return 255;
+            return sum;
+        end
+    endfunction
+
+    // Reset and release on a clock edge so that clock 0 is the first window clock
+    task automatic do_reset;
+        begin
+            rst_n = 1'b0;
+            repeat (3) @(posedge clk);
+            #1 rst_n = 1'b1;
+        end
+    endtask
+
+    // MSE, SNR and margin over three windows of random errors
+    task automatic test_mse;
+        longint sum [0:NP-1];
+        integer amplitude;
+        integer value;
+        integer expected_mse;
+        integer exact_qdb;
+        begin
+            do_reset();
+            for (int w = 0; w < 3; w++) begin
+                amplitude = (w == 0) ? 40 : (w == 1) ? 2047 : 3;
+                for (int p = 0; p < NP; p++) sum[p] = 0;
+                $display("[%0d] window %0d, error amplitude %0d", cycle, w, amplitude);
+                for (int c = 0; c < WINDOW; c++) begin
+                    for (int i = 0; i < 2 * NP; i++) begin
+                        value = $urandom_range(2 * amplitude, 0) - amplitude;
+                        if (w == 1 && c == 7) value = -2048;
+                        if (w == 0 && i / 2 == 3) value = value / 4;
+                        eq_err[i*12 +: 12] = value[11:0];
+                        // The specification counts -2048 as 2047
+                        sum[i/2] = sum[i/2] + ((value == -2048) ? 2047 * 2047 : value * value);
+                    end
+                    @(posedge clk);
+                    #1;
+                end
+
+                // Wait for the window end and the SNR pass
+                eq_err = '0;
+                while (!mse_valid) begin
+                    @(posedge clk);
+                    #1;
+                end
+                for (int p = 0; p < NP; p++) begin
+                    expected_mse = (sum[p] >> 16) > 65535 ? 65535 : (sum[p] >> 16);
+                    check($sformatf("window %0d pair %0d mse", w, p), mse[p*16 +: 16], expected_mse);
+                end
+                repeat (6) @(posedge clk);
+                #1;
+                for (int p = 0; p < NP; p++) begin
+                    expected_mse = mse[p*16 +: 16];
+                    check($sformatf("window %0d pair %0d snr", w, p), snr[p*8 +: 8], ref_snr(expected_mse));
+                    check($sformatf("window %0d pair %0d margin", w, p), $signed(snr_margin[p*8 +: 8]),
+                          (int'(snr[p*8 +: 8]) - int'(cfg_snr_req) > 127) ? 127 :
+                          (int'(snr[p*8 +: 8]) - int'(cfg_snr_req) < -128) ? -128 :
+                          int'(snr[p*8 +: 8]) - int'(cfg_snr_req));
+                    if (expected_mse > 0 && expected_mse < 65535) begin
+                        exact_qdb = $rtoi(40.0 * $log10(32768.0 / expected_mse));
+                        if (snr[p*8 +: 8] < exact_qdb - 1 || snr[p*8 +: 8] > exact_qdb + 2) begin
+                            errors = errors + 1;
+                            $display("[%0d] ERROR snr %0d far from the exact %0d", cycle, snr[p*8 +: 8], exact_qdb);
+                        end
+                    end
+                    $display("[%0d] window %0d pair %0d: mse %0d, snr %0d quarter dB, margin %0d", cycle, w, p,
+                             mse[p*16 +: 16], snr[p*8 +: 8], $signed(snr_margin[p*8 +: 8]));
+                end
+                // Realign to the next window start
+                while (u_diag.window_count_reg != 0) begin
+                    @(posedge clk);
+                    #1;
+                end
+                cfg_snr_req = 8'd200;
+            end
+
+            // Sweep every error value through the squarer by the accumulator step
+            while (u_diag.window_count_reg != 16) begin
+                @(posedge clk);
+                #1;
+            end
+            for (int value = -2048; value < 2048; value++) begin
+                longint square;
+                eq_err = '0;
+                eq_err[11:0] = value[11:0];
+                eq_err[12 +: 12] = value[11:0];
+                @(posedge clk);
+                #1;
+                square = (value == -2048) ? 2047 * 2047 : value * value;
+                check($sformatf("square of %0d", value), u_diag.g_pair[0].err_sq_reg, 2 * square);
+                if (errors > 10) break;
+            end
+            eq_err = '0;
+
+            // Sweep the SNR conversion over every MSE value
+            for (int value = 0; value < 65536; value++) begin
+                force u_diag.snr_mse = value[15:0];
+                #1;
+                check($sformatf("snr of mse %0d", value), u_diag.snr_value, ref_snr(value));
+                if (errors > 10) break;
+            end
+            release u_diag.snr_mse;
+        end
+    endtask
+
+    // Energy detect with hysteresis on window power
+    task automatic test_energy;
+        integer amplitude [0:NP-1];
+        longint sum [0:NP-1];
+        reg [NP-1:0] expected;
+        reg [NP-1:0] expected_next;
+        integer value;
+        integer power;
+        begin
+            do_reset();
+            expected = '0;
+            expected_next = '0;
+            check("energy after reset", energy_det, 0);
+            for (int w = 0; w < 40; w++) begin
+                for (int p = 0; p < NP; p++) begin
+                    case ($urandom_range(3, 0))
+                        0: amplitude[p] = 5;
+                        1: amplitude[p] = 25;
+                        2: amplitude[p] = 60;
+                        default: amplitude[p] = 511;
+                    endcase
+                    sum[p] = 0;
+                end
+                for (int c = 0; c < ED_WINDOW; c++) begin
+                    for (int i = 0; i < 2 * NP; i++) begin
+                        value = $urandom_range(2 * amplitude[i/2], 0) - amplitude[i/2];
+                        if (value < -512) value = -512;
+                        if (value > 511) value = 511;
+                        if (c == 3 && amplitude[i/2] == 511) value = -512;
+                        ffe_x[i*10 +: 10] = value[9:0];
+                        sum[i/2] = sum[i/2] + ((value < 0) ? -value : value);
+                    end
+                    @(posedge clk);
+                    #1;
+                    if (c == 0) begin
+                        check($sformatf("window %0d energy two clocks after the window before", w), energy_det,
+                              expected_next);
+                    end
+                    if (c == 1 || c == 200) begin
+                        check($sformatf("window %0d energy of the window before", w), energy_det, expected);
+                    end
+                    if (c == 0) check("window alignment", u_diag.window_count_reg[7:0], 1);
+                end
+                expected_next = expected;
+                for (int p = 0; p < NP; p++) begin
+                    power = sum[p] >> 9;
+                    if (power >= cfg_ed_hi) expected[p] = 1'b1;
+                    else if (power < cfg_ed_lo) expected[p] = 1'b0;
+                end
+                $display("[%0d] window %0d: amplitudes %0d %0d %0d %0d, expected energy %b", cycle, w,
+                         amplitude[0], amplitude[1], amplitude[2], amplitude[3], expected);
+            end
+            repeat (2) @(posedge clk);
+            #1;
+            check("last window energy", energy_det, expected);
+        end
+    endtask
+
+    // Fault scan against a running maximum
+    task automatic run_scan(input string what, input integer start_tap);
+        integer best_amp;
+        integer best_tap;
+        integer best_neg;
+        integer magnitude;
+        integer clocks;
+        begin
+            cfg_diag_start_tap = start_tap[6:0];
+            best_amp = 0;
+            best_tap = start_tap;
+            best_neg = 0;
+            for (int t = start_tap; t < 96; t++) begin
+                magnitude = $signed(shadow[t]) < 0 ? -$signed(shadow[t]) : $signed(shadow[t]);
+                if (magnitude > best_amp) begin
+                    best_amp = magnitude;
+                    best_tap = t;
+                    best_neg = shadow[t][15];
+                end
+            end
+            scan_start = 1'b1;
+            @(posedge clk);
+            #1;
+            scan_start = 1'b0;
+            clocks = 1;
+            while (!scan_done && clocks < 200) begin
+                if (!scan_busy) begin
+                    errors = errors + 1;
+                    $display("[%0d] ERROR %s: busy low before done", cycle, what);
+                end
+                @(posedge clk);
+                #1;
+                clocks = clocks + 1;
+            end
+            check({what, " clocks"}, clocks, (start_tap > 95 ? 0 : 96 - start_tap) + 2);
+            check({what, " tap"}, fault_tap, best_tap);
+            check({what, " amplitude"}, fault_amp, best_amp);
+            check({what, " short"}, fault_short, best_neg);
+            check({what, " found"}, fault_found, best_amp > cfg_diag_thresh);
+            $display("[%0d] %s: tap %0d, amplitude %0d, short %0d, found %0d", cycle, what, fault_tap,
+                     fault_amp, fault_short, fault_found);
+            @(posedge clk);
+            #1;
+        end
+    endtask
+
+    task automatic fill_shadow(input integer peak_tap, input integer peak_value);
+        integer value;
+        begin
+            for (int t = 0; t < 128; t++) begin
+                value = $urandom_range(800, 0) - 400;
+                shadow[t] = value[15:0];
+            end
+            for (int t = 0; t < 10; t++) shadow[t] = 16'h7000;
+            if (peak_tap >= 0) shadow[peak_tap] = peak_value[15:0];
+        end
+    endtask
+
+    task automatic test_scan;
+        begin
+            do_reset();
+            check("fault result after reset", {fault_found, fault_tap, fault_short, fault_amp}, 0);
+            fill_shadow(57, 3000);
+            run_scan("open", 10);
+            fill_shadow(88, -2500);
+            run_scan("short", 10);
+            fill_shadow(-1, 0);
+            run_scan("no fault", 10);
+            fill_shadow(95, -32768);
+            run_scan("full scale at the last tap", 10);
+            fill_shadow(40, 1200);
+            shadow[70] = 16'd1200;
+            run_scan("tie keeps the lower tap", 12);
+            run_scan("single entry", 95);
+            run_scan("empty", 100);
+            run_scan("from tap 0", 0);
+
+            // A start while busy is ignored
+            fill_shadow(30, 2000);
+            cfg_diag_start_tap = 7'd20;
+            scan_start = 1'b1;
+            @(posedge clk);
+            #1;
+            repeat (5) @(posedge clk);
+            #1;
+            cfg_diag_start_tap = 7'd50;
+            repeat (3) @(posedge clk);
+            #1;
+            scan_start = 1'b0;
+            while (!scan_done) @(posedge clk);
+            #1;
+            check("start while busy ignored", fault_tap, 30);
+        end
+    endtask
+
+    initial begin
+        if (!$value$plusargs("test=%s", test_name)) test_name = "mse";
+        $display("tb_diag: running %s", test_name);
+        case (test_name)
+            "mse":    test_mse();
+            "energy": test_energy();
+            "scan":   test_scan();
+            default: begin
+                errors = errors + 1;
+                $display("ERROR unknown test %s", test_name);
+            end
+        endcase
+        $display("tb_diag: %0d checks", checks);
+        if (errors == 0 && checks > 0) begin
+            $display("PASS %s", test_name);
+        end else begin
+            $display("FAIL %s: %0d errors", test_name, errors);
+        end
+        $finish;
+    end
+
+endmodule

@@ -1,0 +1,605 @@
+// One end of the sequencer testbench
+
+`include "alp_defines.vh"
+
+module seq_end #(
+    parameter integer FRAME_OFFSET = 0,
+    parameter string  NAME = "end"
+) (
+    input  wire       clk,
+    input  wire [1:0] far_tx_mode,
+    input  wire       far_ready_flag,
+    input  wire       far_short_flag,
+    input  wire       line_on,
+    output wire [1:0] tx_mode,
+    output wire       tx_ready_flag,
+    output wire       tx_short_flag
+);
+
+    localparam integer NP = `ALP_PAIRS;
+    localparam integer NF = `ALP_FILTERS;
+    localparam integer LINE_DELAY = 16;
+    localparam integer ED_WINDOW = 256;
+    localparam integer TRAIN_CLKS = 300;
+    localparam integer ECHO_CLKS = 200;
+    localparam integer SETTLE_CLKS = 20;
+    localparam integer DSK_FRAMES = 3;
+    localparam integer MSE_PERIOD = 2048;
+    localparam integer GAP_CLKS = 1024;
+    localparam [15:0] MSE_GOOD = 16'd100;
+    localparam [15:0] MSE_BAD = 16'd5000;
+
+    // Controls set by the test
+    reg                       rst_n = 1'b0;
+    reg                       cfg_link_en = 1'b0;
+    reg                       cfg_role_master = 1'b0;
+    reg                       cfg_retrain_held = 1'b0;
+    reg                       cfg_use_loaded = 1'b0;
+    reg                       cfg_held_valid = 1'b0;
+    reg                       cfg_restart = 1'b0;
+    reg                       cfg_mode_100tx = 1'b0;
+    reg  [1:0]                cfg_rx_pair = 2'd1;
+    reg  [3:0]                cfg_flag_filter = 4'd2;
+    reg  [3:0]                cfg_ready_k = 4'd4;
+    reg  [3:0]                cfg_mse_windows = 4'd2;
+    reg  [3:0]                cfg_marker_quiet = 4'd3;
+    reg  [2:0]                cfg_short_shift = 3'd1;
+    reg  [15:0]               cfg_t_quiet = 16'd128;
+    reg  [15:0]               cfg_t_w1 = 16'd200;
+    reg  [15:0]               cfg_t_w2 = 16'd200;
+    reg  [15:0]               cfg_t_w2sub = 16'd16;
+    reg  [15:0]               cfg_t_w3 = 16'd200;
+    reg  [15:0]               cfg_t_w4 = 16'd200;
+    reg  [15:0]               cfg_t_ready = 16'd400;
+    reg  [127:0]              cfg_gear = {32'h4444_4444, 32'h3333_3333, 32'h2222_2222, 32'h1111_1111};
+    reg  [47:0]               cfg_gear_timer = {16'd16, 16'd16, 16'd16};
+    reg                       cfg_gear_manual = 1'b0;
+    reg  [1:0]                cfg_gear_force = 2'd0;
+    reg                       cfg_force_en = 1'b0;
+    reg  [2:0]                cfg_force_window = 3'd0;
+    reg  [15:0]               cfg_mse_thresh = 16'd1000;
+    reg                       cfg_diag_start = 1'b0;
+    reg  [1:0]                cfg_diag_pair = 2'd2;
+
+    // Environment knobs
+    reg                       block_flags = 1'b0;
+    reg                       inject_skew = 1'b0;
+    reg                       inject_dsk_timeout = 1'b0;
+    reg                       inject_marker = 1'b0;
+    reg                       search_never = 1'b0;
+    reg                       diag_never = 1'b0;
+    reg                       mse_force_bad = 1'b0;
+    integer                   mse_good_delay = 0;
+    integer                   search_clks = 500;
+
+    // Model state
+    reg  [NP-1:0]             energy_det;
+    reg  [NP*16-1:0]          mse;
+    reg                       mse_valid;
+    reg  [NP-1:0]             agc_settled;
+    reg                       tim_search_done;
+    reg                       dsk_done;
+    reg                       dsk_fail_skew;
+    reg                       dsk_fail_timeout;
+    reg                       marker_seen;
+    reg                       far_flags_valid;
+    reg                       far_ready;
+    reg                       far_short;
+    reg  [NF-1:0]             bank_valid;
+    reg                       diag_done;
+
+    wire [NP-1:0]             tx_silence;
+    wire [NP-1:0]             ec_adapt;
+    wire [NP-1:0]             next_adapt;
+    wire [NP-1:0]             ffe_adapt;
+    wire [NP-1:0]             dfe_adapt;
+    wire                      canc_off;
+    wire [NF-1:0]             coef_clear;
+    wire [NF-1:0]             bank_cleared;
+    wire [3:0]                ec_mu;
+    wire [3:0]                next_mu;
+    wire [3:0]                ffe_mu;
+    wire [3:0]                dfe_mu;
+    wire [3:0]                agc_mu;
+    wire [3:0]                blw_mu;
+    wire [3:0]                tim_kp;
+    wire [3:0]                tim_ki;
+    wire                      agc_clear;
+    wire                      agc_meas_echo;
+    wire                      agc_meas_far;
+    wire                      agc_set;
+    wire                      fine_run;
+    wire                      blw_run;
+    wire                      held_load;
+    wire                      tim_search_start;
+    wire                      tim_loop_run;
+    wire                      tim_loop_hold;
+    wire                      dsk_start;
+    wire                      rx_enable;
+    wire                      diag_snap_req;
+    wire                      diag_busy;
+    wire                      seq_idle;
+    wire [4:0]                state;
+    wire [1:0]                gear;
+    wire [3:0]                reason;
+    wire                      link_up;
+    wire                      ev_link_up;
+    wire                      ev_link_down;
+    wire                      ev_restart;
+
+    alp_seq u_seq (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_link_en      (cfg_link_en),
+        .cfg_role_master  (cfg_role_master),
+        .cfg_retrain_held (cfg_retrain_held),
+        .cfg_use_loaded   (cfg_use_loaded),
+        .cfg_held_valid   (cfg_held_valid),
+        .cfg_restart      (cfg_restart),
+        .cfg_mode_100tx   (cfg_mode_100tx),
+        .cfg_rx_pair      (cfg_rx_pair),
+        .cfg_flag_filter  (cfg_flag_filter),
+        .cfg_ready_k      (cfg_ready_k),
+        .cfg_mse_windows  (cfg_mse_windows),
+        .cfg_marker_quiet (cfg_marker_quiet),
+        .cfg_short_shift  (cfg_short_shift),
+        .cfg_t_quiet      (cfg_t_quiet),
+        .cfg_t_w1         (cfg_t_w1),
+        .cfg_t_w2         (cfg_t_w2),
+        .cfg_t_w2sub      (cfg_t_w2sub),
+        .cfg_t_w3         (cfg_t_w3),
+        .cfg_t_w4         (cfg_t_w4),
+        .cfg_t_ready      (cfg_t_ready),
+        .cfg_gear         (cfg_gear),
+        .cfg_gear_timer   (cfg_gear_timer),
+        .cfg_gear_manual  (cfg_gear_manual),
+        .cfg_gear_force   (cfg_gear_force),
+        .cfg_force_en     (cfg_force_en),
+        .cfg_force_window (cfg_force_window),
+        .cfg_mse_thresh   (cfg_mse_thresh),
+        .cfg_diag_start   (cfg_diag_start),
+        .cfg_diag_pair    (cfg_diag_pair),
+        .energy_det       (energy_det),
+        .mse              (mse),
+        .mse_valid        (mse_valid),
+        .agc_settled      (agc_settled),
+        .tim_search_done  (tim_search_done),
+        .dsk_done         (dsk_done),
+        .dsk_fail_skew    (dsk_fail_skew),
+        .dsk_fail_timeout (dsk_fail_timeout),
+        .marker_seen      (marker_seen),
+        .far_flags_valid  (far_flags_valid),
+        .far_ready        (far_ready),
+        .far_short        (far_short),
+        .bank_valid       (bank_valid),
+        .diag_done        (diag_done),
+        .tx_mode          (tx_mode),
+        .tx_ready_flag    (tx_ready_flag),
+        .tx_short_flag    (tx_short_flag),
+        .tx_silence       (tx_silence),
+        .ec_adapt         (ec_adapt),
+        .next_adapt       (next_adapt),
+        .ffe_adapt        (ffe_adapt),
+        .dfe_adapt        (dfe_adapt),
+        .canc_off         (canc_off),
+        .coef_clear       (coef_clear),
+        .bank_cleared     (bank_cleared),
+        .ec_mu            (ec_mu),
+        .next_mu          (next_mu),
+        .ffe_mu           (ffe_mu),
+        .dfe_mu           (dfe_mu),
+        .agc_mu           (agc_mu),
+        .blw_mu           (blw_mu),
+        .tim_kp           (tim_kp),
+        .tim_ki           (tim_ki),
+        .agc_clear        (agc_clear),
+        .agc_meas_echo    (agc_meas_echo),
+        .agc_meas_far     (agc_meas_far),
+        .agc_set          (agc_set),
+        .fine_run         (fine_run),
+        .blw_run          (blw_run),
+        .held_load        (held_load),
+        .tim_search_start (tim_search_start),
+        .tim_loop_run     (tim_loop_run),
+        .tim_loop_hold    (tim_loop_hold),
+        .dsk_start        (dsk_start),
+        .rx_enable        (rx_enable),
+        .diag_snap_req    (diag_snap_req),
+        .diag_busy        (diag_busy),
+        .seq_idle         (seq_idle),
+        .state            (state),
+        .gear             (gear),
+        .reason           (reason),
+        .link_up          (link_up),
+        .ev_link_up       (ev_link_up),
+        .ev_link_down     (ev_link_down),
+        .ev_restart       (ev_restart)
+    );
+
+    // Sequencer states and steps as the specification numbers them
+    localparam [4:0] S_IDLE = 5'd0;
+    localparam [4:0] S_QUIET = 5'd1;
+    localparam [4:0] S_LISTEN = 5'd2;
+    localparam [4:0] S_W1 = 5'd3;
+    localparam [4:0] S_W2 = 5'd4;
+    localparam [4:0] S_W3 = 5'd5;
+    localparam [4:0] S_W4 = 5'd6;
+    localparam [4:0] S_READY = 5'd7;
+    localparam [4:0] S_LINK = 5'd8;
+    localparam [4:0] S_DIAG = 5'd9;
+
+    // Line: far-end signal after the line delay
+    reg [LINE_DELAY-1:0] far_on_line = '0;
+    wire                 far_on;
+    wire                 far_train;
+
+    always @(posedge clk) begin
+        far_on_line <= {far_on_line[LINE_DELAY-2:0], line_on && (far_tx_mode != `ALP_TXM_SILENT)};
+    end
+
+    assign far_on    = far_on_line[LINE_DELAY-1];
+    assign far_train = line_on && (far_tx_mode == `ALP_TXM_TRAIN);
+
+    // Canceller and receiver training as the line sees them
+    integer ec_clks = 0;
+    integer rx_clks = 0;
+    wire    ec_trained = (ec_clks >= ECHO_CLKS);
+    wire    rx_trained = (rx_clks >= TRAIN_CLKS);
+    wire    own_echo = (tx_mode != `ALP_TXM_SILENT) && !ec_trained && !cfg_mode_100tx;
+
+    always @(posedge clk) begin
+        if (coef_clear[`ALP_FILT_EC]) begin
+            ec_clks <= 0;
+        end else if (ec_adapt[0] && !ec_trained) begin
+            ec_clks <= ec_clks + 1;
+        end
+        if (coef_clear[`ALP_FILT_FFE]) begin
+            rx_clks <= 0;
+        end else if ((ffe_adapt[0] || ffe_adapt[cfg_rx_pair]) && far_on && !rx_trained) begin
+            rx_clks <= rx_clks + 1;
+        end
+    end
+
+    // Energy detect over windows with hysteresis
+    integer ed_count = 0;
+    reg     ed_any = 1'b0;
+    reg     ed_all = 1'b1;
+    reg     ed_det = 1'b0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ed_count <= 0;
+            ed_any   <= 1'b0;
+            ed_all   <= 1'b1;
+            ed_det   <= 1'b0;
+        end else if (ed_count == ED_WINDOW - 1) begin
+            ed_count <= 0;
+            if (ed_all && (far_on || own_echo)) begin
+                ed_det <= 1'b1;
+            end else if (!ed_any && !(far_on || own_echo)) begin
+                ed_det <= 1'b0;
+            end
+            ed_any <= 1'b0;
+            ed_all <= 1'b1;
+        end else begin
+            ed_count <= ed_count + 1;
+            ed_any   <= ed_any || far_on || own_echo;
+            ed_all   <= ed_all && (far_on || own_echo);
+        end
+    end
+
+    always @(*) begin
+        energy_det = {NP{ed_det}};
+    end
+
+    // Far-end frames: flags sampled at the frame start, reported after a whole valid frame
+    integer frame_count = FRAME_OFFSET;
+    reg     frame_ok = 1'b0;
+    reg     frame_ready = 1'b0;
+    reg     frame_short = 1'b0;
+    wire    converged;
+    wire    decoding;
+    wire    decodable = rx_trained && !cfg_mode_100tx && decoding;
+
+    always @(posedge clk) begin
+        far_flags_valid <= 1'b0;
+        marker_seen     <= inject_marker;
+        frame_count     <= (frame_count == `ALP_FRAME_CLKS - 1) ? 0 : frame_count + 1;
+        if (frame_count == 0) begin
+            frame_ok    <= far_train;
+            frame_ready <= far_ready_flag;
+            frame_short <= far_short_flag;
+        end else begin
+            frame_ok <= frame_ok && far_train;
+        end
+        if (frame_count == `ALP_FRAME_CLKS - 1 && frame_ok && far_train && decodable && rst_n) begin
+            marker_seen <= 1'b1;
+            if (!block_flags) begin
+                far_flags_valid <= 1'b1;
+                far_ready       <= frame_ready;
+                far_short       <= frame_short;
+            end
+        end
+    end
+
+    // AGC, phase search and deskew responses
+    integer settle_count = 0;
+    integer search_count = 0;
+    integer dsk_frames = 0;
+    reg     dsk_running = 1'b0;
+
+    always @(posedge clk) begin
+        dsk_fail_skew    <= 1'b0;
+        dsk_fail_timeout <= 1'b0;
+        if (!rst_n) begin
+            agc_settled     <= {NP{1'b1}};
+            tim_search_done <= 1'b0;
+            dsk_done        <= 1'b0;
+            dsk_running     <= 1'b0;
+            settle_count    <= 0;
+            search_count    <= 0;
+        end else begin
+            if (agc_set) begin
+                agc_settled  <= {NP{1'b0}};
+                settle_count <= SETTLE_CLKS;
+            end else if (settle_count > 1) begin
+                settle_count <= settle_count - 1;
+            end else if (settle_count == 1) begin
+                settle_count <= 0;
+                agc_settled  <= {NP{1'b1}};
+            end
+
+            if (tim_search_start) begin
+                tim_search_done <= 1'b0;
+                search_count    <= search_never ? -1 : search_clks;
+            end else if (search_count > 1) begin
+                search_count <= search_count - 1;
+            end else if (search_count == 1) begin
+                search_count    <= 0;
+                tim_search_done <= 1'b1;
+            end
+
+            if (dsk_start) begin
+                dsk_done    <= 1'b0;
+                dsk_running <= 1'b1;
+                dsk_frames  <= 0;
+            end else if (dsk_running && marker_seen) begin
+                if (dsk_frames + 1 >= DSK_FRAMES) begin
+                    dsk_running <= 1'b0;
+                    if (inject_skew && state == S_READY) begin
+                        dsk_fail_skew <= 1'b1;
+                    end else if (inject_dsk_timeout && state == S_READY) begin
+                        dsk_fail_timeout <= 1'b1;
+                    end else begin
+                        dsk_done <= 1'b1;
+                    end
+                end
+                dsk_frames <= dsk_frames + 1;
+            end
+        end
+    end
+
+    // MSE windows; a receiver that converges late neither decodes frames nor shows a low MSE
+    integer mse_count = 0;
+    integer ready_clks = 0;
+
+    assign converged = (mse_good_delay == 0 || state == S_LINK ||
+                        (state == S_READY && ready_clks >= mse_good_delay));
+    assign decoding  = (state != S_READY || ready_clks >= mse_good_delay);
+
+    always @(posedge clk) begin
+        mse_valid <= 1'b0;
+        ready_clks <= (state == S_READY) ? ready_clks + 1 : 0;
+        mse_count <= (mse_count == MSE_PERIOD - 1) ? 0 : mse_count + 1;
+        if (mse_count == MSE_PERIOD - 1) begin
+            mse_valid <= 1'b1;
+            if (rx_trained && far_on && !mse_force_bad && converged) begin
+                mse <= {NP{MSE_GOOD}};
+            end else begin
+                mse <= {NP{MSE_BAD}};
+            end
+        end
+    end
+
+    // Bank valid bits as alp_coef_ctl keeps them
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bank_valid <= {NF{1'b0}};
+        end else begin
+            bank_valid <= bank_valid | bank_cleared;
+        end
+    end
+
+    // Diagnostic snapshot and scan
+    integer diag_count = 0;
+
+    always @(posedge clk) begin
+        diag_done <= 1'b0;
+        if (diag_snap_req && !diag_never) begin
+            diag_count <= 300;
+        end else if (diag_count > 1) begin
+            diag_count <= diag_count - 1;
+        end else if (diag_count == 1) begin
+            diag_count <= 0;
+            diag_done  <= 1'b1;
+        end
+    end
+
+    // Records for the test
+    integer cycle = 0;
+    integer restarts = 0;
+    integer links = 0;
+    integer link_downs = 0;
+    integer agc_set_count = 0;
+    integer agc_clear_count = 0;
+    integer meas_clks = 0;
+    integer search_starts = 0;
+    integer held_loads = 0;
+    integer clear_banks = 0;
+    integer short_flag_clks = 0;
+    integer markers_in_link = 0;
+    integer w1_entries = 0;
+    integer quiet_errors = 0;
+    integer control_errors = 0;
+    integer silent_clks = 0;
+    integer quiet_clks = 0;
+    integer state_cycle [0:15];
+    integer state_length [0:15];
+    integer ready_raised = -1;
+    reg [4:0] last_state = 5'd0;
+    integer in_state = 0;
+
+    initial begin
+        for (int i = 0; i < 16; i++) begin
+            state_cycle[i]  = 0;
+            state_length[i] = 0;
+        end
+    end
+    reg [3:0] last_reason = 4'd0;
+    string  path = "";
+
+    // Gear words make the acquisition fields differ from tracking
+    wire [3:0] ec_track = cfg_gear[96 +: 4];
+
+    reg live = 1'b0;
+
+    always @(posedge clk) begin
+        live <= rst_n;
+    end
+
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+    end
+
+    always @(posedge clk) if (live && rst_n) begin
+        if (ev_restart) begin
+            restarts    <= restarts + 1;
+            last_reason <= reason;
+            $display("[%0d] %s: restart, reason %0d, from state %0d", cycle, NAME, reason, last_state);
+        end
+        if (ev_link_up) begin
+            links <= links + 1;
+            $display("[%0d] %s: link up", cycle, NAME);
+        end
+        if (ev_link_down) begin
+            link_downs <= link_downs + 1;
+        end
+        if (agc_set) agc_set_count <= agc_set_count + 1;
+        if (agc_clear) agc_clear_count <= agc_clear_count + 1;
+        if (agc_meas_echo || agc_meas_far) meas_clks <= meas_clks + 1;
+        if (tim_search_start) search_starts <= search_starts + 1;
+        if (held_load) held_loads <= held_loads + 1;
+        if (|bank_cleared) clear_banks <= clear_banks + $countones(bank_cleared);
+        if (tx_short_flag) short_flag_clks <= short_flag_clks + 1;
+        if (link_up && marker_seen) markers_in_link <= markers_in_link + 1;
+        if (tx_ready_flag && ready_raised < 0) ready_raised <= cycle;
+
+        // Quiet time before every W1 entry
+        silent_clks <= (tx_mode == `ALP_TXM_SILENT) ? silent_clks + 1 : 0;
+        quiet_clks  <= (state == S_QUIET) ? quiet_clks + 1 : quiet_clks;
+        if (state != last_state) begin
+            state_cycle[state] <= cycle;
+            state_length[last_state] <= cycle - state_cycle[last_state];
+            if (state == S_QUIET) begin
+                quiet_clks <= 0;
+            end
+            if (state == S_W1) begin
+                w1_entries <= w1_entries + 1;
+                if (silent_clks < (cfg_t_quiet - 1) * 16 || quiet_clks < (cfg_t_quiet - 1) * 16) begin
+                    quiet_errors <= quiet_errors + 1;
+                    $display("[%0d] %s: ERROR W1 entered after %0d silent and %0d quiet clocks",
+                             cycle, NAME, silent_clks, quiet_clks);
+                end
+            end
+            path = $sformatf("%s %0d", path, state);
+            $display("[%0d] %s: state %0d -> %0d", cycle, NAME, last_state, state);
+        end
+        last_state <= state;
+        in_state   <= (state != last_state) ? 1 : in_state + 1;
+    end else begin
+        last_state <= state;
+        in_state   <= 0;
+    end
+
+    // Expected outputs per window, from the window table of the specification
+    task automatic check_controls;
+        reg master;
+        reg exp_train;
+        reg exp_data;
+        reg exp_rx;
+        reg exp_canc;
+        integer elapsed;
+        begin
+            elapsed   = (state != last_state) ? 0 : in_state;
+            master    = cfg_role_master && !cfg_mode_100tx;
+            exp_data  = (state == S_LINK);
+            exp_train = (master && (state == S_W1 || state == S_W3)) ||
+                        (!master && state == S_W2 && elapsed > GAP_CLKS + 16) ||
+                        state == S_W4 || state == S_READY;
+            exp_canc  = (state == S_W4 || state == S_READY || state == S_LINK) ||
+                        (master && state == S_W3) ||
+                        (!master && state == S_W2 && ec_adapt != 0);
+            exp_rx    = (state == S_READY || state == S_LINK) ||
+                        (!master && (state == S_W3 || state == S_W4)) ||
+                        (master && state == S_W4) ||
+                        (!master && state == S_W1 && ffe_adapt != 0);
+            if (cfg_mode_100tx || cfg_force_en || state == S_DIAG) begin
+                return;
+            end
+            if (!master && state == S_W2 && elapsed > GAP_CLKS - 16 &&
+                elapsed <= GAP_CLKS + 16) begin
+                exp_train = (tx_mode == `ALP_TXM_TRAIN);
+            end
+            if ((tx_mode == `ALP_TXM_DATA) != exp_data ||
+                (tx_mode == `ALP_TXM_TRAIN) != exp_train) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR tx_mode %0d in state %0d", cycle, NAME, tx_mode, state);
+            end
+            if ((ec_adapt != 0) != exp_canc || (next_adapt != 0) != exp_canc) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR canceller adapt %b in state %0d", cycle, NAME, ec_adapt, state);
+            end
+            if ((ffe_adapt != 0) != exp_rx || (dfe_adapt != 0) != exp_rx ||
+                fine_run != exp_rx || blw_run != exp_rx) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR receiver adapt %b in state %0d", cycle, NAME, ffe_adapt, state);
+            end
+            if (agc_meas_echo && !((master && state == S_W1) || (!master && state == S_W2))) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR echo measurement in state %0d", cycle, NAME, state);
+            end
+            if (agc_meas_far && !((master && state == S_W2) || (!master && state == S_W1))) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR far measurement in state %0d", cycle, NAME, state);
+            end
+            if (tim_loop_hold != (!master && state == S_W2)) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR loop hold in state %0d", cycle, NAME, state);
+            end
+            if (tim_loop_run && (master || state == S_W2)) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR loop run in state %0d", cycle, NAME, state);
+            end
+
+            // Cancellers acquire only while the far end is silent
+            if (ec_adapt != 0 && ec_mu != ec_track && far_on) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR canceller acquisition with the far end on", cycle, NAME);
+            end
+
+            // Tracking gear in the ready state and the link
+            if ((state == S_READY || state == S_LINK) && !cfg_gear_manual &&
+                (ec_mu != ec_track || ffe_mu != cfg_gear[104 +: 4])) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR not in the tracking gear in state %0d", cycle, NAME, state);
+            end
+        end
+    endtask
+
+    always @(posedge clk) begin
+        if (rst_n && live) begin
+            check_controls();
+        end
+    end
+
+endmodule

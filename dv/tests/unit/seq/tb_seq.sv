@@ -1,0 +1,802 @@
+// Sequencer unit testbench
+
+`timescale 1ns / 1ps
+
+`include "alp_defines.vh"
+
+module tb_seq;
+
+    localparam [4:0] S_IDLE = 5'd0;
+    localparam [4:0] S_QUIET = 5'd1;
+    localparam [4:0] S_LISTEN = 5'd2;
+    localparam [4:0] S_W1 = 5'd3;
+    localparam [4:0] S_W2 = 5'd4;
+    localparam [4:0] S_W3 = 5'd5;
+    localparam [4:0] S_W4 = 5'd6;
+    localparam [4:0] S_READY = 5'd7;
+    localparam [4:0] S_LINK = 5'd8;
+    localparam [4:0] S_DIAG = 5'd9;
+    localparam integer WATCHDOG = 400000;
+
+    reg clk = 1'b0;
+    reg m_to_s = 1'b1;
+    reg s_to_m = 1'b1;
+
+    always #8 clk = ~clk;
+
+    wire [1:0] m_tx_mode;
+    wire       m_ready_flag;
+    wire       m_short_flag;
+    wire [1:0] s_tx_mode;
+    wire       s_ready_flag;
+    wire       s_short_flag;
+
+    seq_end #(
+        .FRAME_OFFSET(17),
+        .NAME        ("master")
+    ) u_m (
+        .clk           (clk),
+        .far_tx_mode   (s_tx_mode),
+        .far_ready_flag(s_ready_flag),
+        .far_short_flag(s_short_flag),
+        .line_on       (s_to_m),
+        .tx_mode       (m_tx_mode),
+        .tx_ready_flag (m_ready_flag),
+        .tx_short_flag (m_short_flag)
+    );
+
+    seq_end #(
+        .FRAME_OFFSET(90),
+        .NAME        ("slave")
+    ) u_s (
+        .clk           (clk),
+        .far_tx_mode   (m_tx_mode),
+        .far_ready_flag(m_ready_flag),
+        .far_short_flag(m_short_flag),
+        .line_on       (m_to_s),
+        .tx_mode       (s_tx_mode),
+        .tx_ready_flag (s_ready_flag),
+        .tx_short_flag (s_short_flag)
+    );
+
+    integer errors = 0;
+    string  test_name;
+
+    // Watchdog
+    initial begin
+        repeat (WATCHDOG) @(posedge clk);
+        $display("FAIL %s: watchdog after %0d clocks", test_name, WATCHDOG);
+        $finish;
+    end
+
+    task automatic fail(input string message);
+        begin
+            errors = errors + 1;
+            $display("[%0d] ERROR %s", u_m.cycle, message);
+        end
+    endtask
+
+    task automatic expect_equal(input string what, input integer seen, input integer expected);
+        begin
+            if (seen != expected) begin
+                fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
+            end else begin
+                $display("[%0d] check %s = %0d", u_m.cycle, what, seen);
+            end
+        end
+    endtask
+
+    // Reset both ends and enable them
+    task automatic start_both;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_s.cfg_role_master = 1'b0;
+            u_m.rst_n = 1'b0;
+            u_s.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            u_s.rst_n = 1'b1;
+            repeat (3) @(posedge clk);
+            u_m.cfg_link_en = 1'b1;
+            u_s.cfg_link_en = 1'b1;
+        end
+    endtask
+
+    task automatic wait_state_m(input [4:0] target, input integer limit);
+        integer count;
+        begin
+            count = 0;
+            while (u_m.state != target && count < limit) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (u_m.state != target) fail($sformatf("master did not reach state %0d", target));
+            repeat (2) @(posedge clk);
+        end
+    endtask
+
+    task automatic wait_state_s(input [4:0] target, input integer limit);
+        integer count;
+        begin
+            count = 0;
+            while (u_s.state != target && count < limit) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (u_s.state != target) fail($sformatf("slave did not reach state %0d", target));
+            repeat (2) @(posedge clk);
+        end
+    endtask
+
+    task automatic wait_both_link(input integer limit);
+        integer count;
+        begin
+            count = 0;
+            while (!(u_m.link_up && u_s.link_up) && count < limit) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (!(u_m.link_up && u_s.link_up)) begin
+                fail("both ends did not reach the link");
+            end else begin
+                $display("[%0d] both ends in link", u_m.cycle);
+            end
+            repeat (2) @(posedge clk);
+        end
+    endtask
+
+    task automatic wait_restart_m(input integer limit);
+        integer count;
+        integer start_count;
+        begin
+            count  = 0;
+            start_count = u_m.restarts;
+            while (u_m.restarts == start_count && count < limit) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (u_m.restarts == start_count) fail("master did not restart");
+        end
+    endtask
+
+    task automatic wait_restart_s(input integer limit);
+        integer count;
+        integer start_count;
+        begin
+            count  = 0;
+            start_count = u_s.restarts;
+            while (u_s.restarts == start_count && count < limit) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (u_s.restarts == start_count) fail("slave did not restart");
+        end
+    endtask
+
+    task automatic hold_link(input integer clocks);
+        integer m_downs;
+        integer s_downs;
+        begin
+            m_downs = u_m.link_downs;
+            s_downs = u_s.link_downs;
+            repeat (clocks) @(posedge clk);
+            if (u_m.link_downs != m_downs || u_s.link_downs != s_downs || !u_m.link_up || !u_s.link_up) begin
+                fail("link dropped while it should hold");
+            end
+        end
+    endtask
+
+    // Pulse one end's core reset for four clocks
+    task automatic reset_m;
+        begin
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+        end
+    endtask
+
+    task automatic reset_s;
+        begin
+            u_s.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_s.rst_n = 1'b1;
+        end
+    endtask
+
+    task automatic software_restart_both;
+        begin
+            u_m.cfg_restart = 1'b1;
+            u_s.cfg_restart = 1'b1;
+            @(posedge clk);
+            u_m.cfg_restart = 1'b0;
+            u_s.cfg_restart = 1'b0;
+        end
+    endtask
+
+    // Master and slave through W1 to W4 to the link
+    task automatic test_link;
+        begin
+            start_both();
+            wait_both_link(60000);
+            hold_link(20000);
+            expect_equal("master restarts", u_m.restarts, 0);
+            expect_equal("slave restarts", u_s.restarts, 0);
+            if (u_m.path != " 1 3 4 5 6 7 8") fail($sformatf("master path%s", u_m.path));
+            if (u_s.path != " 1 2 3 4 5 6 7 8") fail($sformatf("slave path%s", u_s.path));
+            expect_equal("master search starts", u_m.search_starts, 1);
+            expect_equal("slave search starts", u_s.search_starts, 1);
+            expect_equal("master PGA settings", u_m.agc_set_count, 1);
+            expect_equal("slave PGA settings", u_s.agc_set_count, 2);
+            expect_equal("master banks cleared", u_m.clear_banks, `ALP_FILTERS);
+            expect_equal("slave banks cleared", u_s.clear_banks, `ALP_FILTERS);
+            expect_equal("master W1 length in units", (u_m.state_length[S_W1] + 15) / 16, u_m.cfg_t_w1);
+            expect_equal("master W3 length in units", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
+            expect_equal("slave W3 length in units", (u_s.state_length[S_W3] + 15) / 16, u_s.cfg_t_w3 + 64);
+            expect_equal("W4 length in units", (u_m.state_length[S_W4] + 15) / 16, u_m.cfg_t_w4);
+        end
+    endtask
+
+    // Ready handshake with one end converging late
+    task automatic test_ready(input bit master_last);
+        begin
+            if (master_last) begin
+                u_m.mse_good_delay = 2500;
+            end else begin
+                u_s.mse_good_delay = 2500;
+            end
+            start_both();
+            wait_both_link(80000);
+            hold_link(20000);
+            expect_equal("master restarts", u_m.restarts, 0);
+            expect_equal("slave restarts", u_s.restarts, 0);
+            $display("[%0d] ready flags raised: master %0d, slave %0d", u_m.cycle, u_m.ready_raised, u_s.ready_raised);
+            if (master_last && !(u_m.ready_raised > u_s.ready_raised + 1000)) fail("master did not converge last");
+            if (!master_last && !(u_s.ready_raised > u_m.ready_raised + 1000)) fail("slave did not converge last");
+        end
+    endtask
+
+    // Slave hears no master
+    task automatic test_timeout_energy;
+        begin
+            u_s.cfg_role_master = 1'b0;
+            u_s.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_s.rst_n = 1'b1;
+            u_s.cfg_link_en = 1'b1;
+            wait_restart_s(20000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
+            wait_state_s(S_LISTEN, 5000);
+        end
+    endtask
+
+    // Master never goes silent after W1
+    task automatic test_timeout_w1;
+        begin
+            u_m.cfg_force_en = 1'b1;
+            u_m.cfg_force_window = 3'd1;
+            start_both();
+            wait_restart_s(30000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_W1_TIMEOUT);
+            expect_equal("slave W1 length in units", (u_s.state_length[S_W1] + 15) / 16, u_s.cfg_t_w1 + 64);
+            expect_equal("master restarts", u_m.restarts, 0);
+        end
+    endtask
+
+    // Slave phase search never finishes
+    task automatic test_timeout_search;
+        begin
+            u_s.search_never = 1'b1;
+            start_both();
+            wait_restart_s(30000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_W1_TIMEOUT);
+            expect_equal("slave search starts", u_s.search_starts, 1);
+        end
+    endtask
+
+    // Slave absent: master waits in W2
+    task automatic test_timeout_w2;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            u_m.cfg_link_en = 1'b1;
+            wait_restart_m(40000);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
+            expect_equal("master W2 length in units", (u_m.state_length[S_W2] + 15) / 16,
+                         u_m.cfg_t_w2sub + u_m.cfg_t_w2 + 3 * 64);
+            wait_state_m(S_W1, 5000);
+        end
+    endtask
+
+    // Master never sees the slave's flags
+    task automatic test_timeout_ready;
+        begin
+            u_m.block_flags = 1'b1;
+            start_both();
+            wait_restart_m(60000);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_READY_TIMEOUT);
+            expect_equal("master ready length in units", (u_m.state_length[S_READY] + 15) / 16, u_m.cfg_t_ready);
+        end
+    endtask
+
+    task automatic test_timeout_deskew(input bit skew);
+        begin
+            if (skew) begin
+                u_m.inject_skew = 1'b1;
+            end else begin
+                u_m.inject_dsk_timeout = 1'b1;
+            end
+            start_both();
+            wait_restart_m(60000);
+            expect_equal("master reason", u_m.last_reason, skew ? `ALP_RSN_SKEW : `ALP_RSN_MARKER);
+        end
+    endtask
+
+    // Link monitor
+    task automatic test_monitor_mse;
+        begin
+            start_both();
+            wait_both_link(60000);
+            hold_link(8000);
+            u_s.mse_force_bad = 1'b1;
+            wait_restart_s(20000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_MSE);
+            u_s.mse_force_bad = 1'b0;
+            wait_restart_m(20000);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_ENERGY);
+            wait_both_link(80000);
+            hold_link(8000);
+        end
+    endtask
+
+    task automatic test_monitor_marker;
+        begin
+            start_both();
+            wait_both_link(60000);
+            hold_link(8000);
+            u_m.inject_marker = 1'b1;
+            @(posedge clk);
+            u_m.inject_marker = 1'b0;
+            wait_restart_m(100);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_LINK_MARKER);
+            wait_restart_s(20000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
+            wait_both_link(80000);
+            hold_link(8000);
+        end
+    endtask
+
+    task automatic test_monitor_stuck;
+        integer count;
+        begin
+            start_both();
+            wait_state_m(S_LINK, 60000);
+            count = 0;
+            while (u_m.restarts == 0 && count < 20000) begin
+                u_m.inject_marker = (u_m.cycle % 128 == 5);
+                @(posedge clk);
+                count = count + 1;
+            end
+            u_m.inject_marker = 1'b0;
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_MARKER_STUCK);
+            if (count < u_m.cfg_t_ready * 16 - 16) fail("stuck timeout too early");
+        end
+    endtask
+
+    task automatic test_software;
+        begin
+            start_both();
+            wait_state_m(S_W3, 40000);
+            u_m.cfg_restart = 1'b1;
+            repeat (3) @(posedge clk);
+            u_m.cfg_restart = 1'b0;
+            repeat (3) @(posedge clk);
+            expect_equal("master restarts", u_m.restarts, 1);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_SOFTWARE);
+            repeat (2000) @(posedge clk);
+            expect_equal("master restarts after a held restart input", u_m.restarts, 1);
+        end
+    endtask
+
+    task automatic test_w3_energy;
+        begin
+            start_both();
+            wait_state_s(S_W3, 40000);
+            repeat (3000) @(posedge clk);
+            m_to_s = 1'b0;
+            wait_restart_s(4000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
+        end
+    endtask
+
+    // Quiet time at each W1 entry: reset, link enable and restart
+    task automatic test_quiet;
+        begin
+            start_both();
+            wait_state_m(S_W2, 20000);
+            u_m.cfg_link_en = 1'b0;
+            u_s.cfg_link_en = 1'b0;
+            repeat (100) @(posedge clk);
+            u_m.cfg_link_en = 1'b1;
+            u_s.cfg_link_en = 1'b1;
+            wait_state_m(S_W3, 40000);
+            software_restart_both();
+            wait_both_link(80000);
+            reset_m();
+            wait_both_link(80000);
+            expect_equal("master quiet errors", u_m.quiet_errors, 0);
+            expect_equal("slave quiet errors", u_s.quiet_errors, 0);
+            if (u_m.w1_entries < 4 || u_s.w1_entries < 4) fail("too few W1 entries");
+        end
+    endtask
+
+    // Case 2: a failed held attempt invalidates held state
+    task automatic test_case_held_fail;
+        integer clears;
+        integer meas;
+        integer searches;
+        begin
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            clears   = u_m.clear_banks;
+            meas     = u_m.meas_clks;
+            searches = u_m.search_starts;
+
+            // Held attempt fails with the slave gone
+            u_s.cfg_link_en = 1'b0;
+            wait_restart_m(20000);
+            wait_state_m(S_W1, 5000);
+            expect_equal("held retrain clears no valid bank", u_m.clear_banks, clears);
+            wait_restart_m(40000);
+            expect_equal("failed held reason", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
+            expect_equal("held attempt measures nothing", u_m.meas_clks, meas);
+            expect_equal("held attempt skips the search", u_m.search_starts, searches);
+
+            // Next attempt runs in full
+            u_s.cfg_link_en = 1'b1;
+            wait_state_m(S_W1, 5000);
+            expect_equal("full attempt clears every bank", u_m.clear_banks, clears + `ALP_FILTERS);
+            wait_both_link(80000);
+            if (u_m.meas_clks <= meas) fail("full attempt did not measure");
+            expect_equal("full attempt searches", u_m.search_starts, searches + 1);
+            expect_equal("full timers W3", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
+        end
+    endtask
+
+    // Case 3: the first end in link sees the other's frames and keeps the link
+    task automatic test_case_marker_quiet;
+        begin
+            u_s.mse_good_delay = 2500;
+            start_both();
+            wait_both_link(80000);
+            hold_link(10000);
+            if (u_m.markers_in_link + u_s.markers_in_link == 0) fail("no end saw a training frame in link");
+            $display("[%0d] training frames seen in link: master %0d, slave %0d", u_m.cycle,
+                     u_m.markers_in_link, u_s.markers_in_link);
+            expect_equal("master restarts", u_m.restarts, 0);
+            expect_equal("slave restarts", u_s.restarts, 0);
+        end
+    endtask
+
+    // Case 4: slave phase search during W1 with the loop on pair A
+    task automatic test_case_slave_search;
+        integer count;
+        reg     search_seen;
+        reg     loop_seen;
+        begin
+            u_s.search_clks = 2500;
+            start_both();
+            wait_state_s(S_W1, 20000);
+            count = 0;
+            search_seen = 1'b0;
+            loop_seen = 1'b0;
+            while (u_s.state == S_W1 && count < 20000) begin
+                if (u_s.tim_search_start) search_seen = 1'b1;
+                if (search_seen && u_s.tim_loop_run) loop_seen = 1'b1;
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (!search_seen) fail("slave W1 did not start the phase search");
+            if (!loop_seen) fail("slave loop did not run with the search");
+            if (!u_s.tim_search_done) fail("slave left W1 start_count the search ended");
+            wait_both_link(60000);
+        end
+    endtask
+
+    // Case 5: after a reset, held state is used only when software loaded it
+    task automatic test_case_preload_reset;
+        integer meas;
+        integer searches;
+        integer clears;
+        begin
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+
+            // Reset without loaded state: full attempt
+            meas = u_m.meas_clks;
+            searches = u_m.search_starts;
+            clears = u_m.clear_banks;
+            reset_m();
+            wait_both_link(80000);
+            if (u_m.meas_clks <= meas) fail("attempt after reset did not measure");
+            expect_equal("search after reset", u_m.search_starts, searches + 1);
+            expect_equal("banks cleared after reset", u_m.clear_banks, clears + `ALP_FILTERS);
+
+            // Reset with software-loaded state and preloaded banks
+            u_m.cfg_use_loaded = 1'b1;
+            u_m.cfg_held_valid = 1'b1;
+            meas = u_m.meas_clks;
+            searches = u_m.search_starts;
+            clears = u_m.clear_banks;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            force u_m.bank_valid = {`ALP_FILTERS{1'b1}};
+            wait_both_link(80000);
+            release u_m.bank_valid;
+            expect_equal("held loads", u_m.held_loads, 1);
+            expect_equal("loaded attempt measures nothing", u_m.meas_clks, meas);
+            expect_equal("loaded attempt skips the search", u_m.search_starts, searches);
+            expect_equal("loaded attempt clears nothing", u_m.clear_banks, clears);
+        end
+    endtask
+
+    // Case 2 with loaded state: a failed loaded attempt is not repeated
+    task automatic test_case_loaded_fail;
+        integer clears;
+        integer meas;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.cfg_use_loaded = 1'b1;
+            u_m.cfg_held_valid = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            force u_m.bank_valid = {`ALP_FILTERS{1'b1}};
+            u_m.cfg_link_en = 1'b1;
+            wait_state_m(S_W1, 5000);
+            expect_equal("held loads", u_m.held_loads, 1);
+            expect_equal("loaded attempt clears nothing", u_m.clear_banks, 0);
+            clears = u_m.clear_banks;
+            meas = u_m.meas_clks;
+            wait_restart_m(40000);
+            expect_equal("failed loaded reason", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
+            wait_state_m(S_W1, 5000);
+            release u_m.bank_valid;
+            expect_equal("no second load", u_m.held_loads, 1);
+            expect_equal("next attempt clears every bank", u_m.clear_banks, clears + `ALP_FILTERS);
+            repeat (100) @(posedge clk);
+            if (u_m.meas_clks <= meas) fail("next attempt did not measure its echo");
+
+            // Software marks the loaded state valid again
+            u_m.cfg_held_valid = 1'b0;
+            repeat (2) @(posedge clk);
+            u_m.cfg_held_valid = 1'b1;
+            wait_restart_m(40000);
+            wait_state_m(S_W1, 5000);
+            expect_equal("load after held valid is set again", u_m.held_loads, 2);
+        end
+    endtask
+
+    // Case 6: short retrain after the master's acknowledgement
+    task automatic test_case_short(input bit master_held);
+        begin
+            u_m.cfg_retrain_held = master_held;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            software_restart_both();
+            wait_state_m(S_W1, 5000);
+            wait_both_link(80000);
+            expect_equal("master W1 length", (u_m.state_length[S_W1] + 15) / 16, u_m.cfg_t_w1);
+            if (master_held) begin
+                if (u_s.short_flag_clks == 0) fail("slave sent no short flag");
+                if (u_m.short_flag_clks == 0) fail("master sent no acknowledgement");
+                expect_equal("master W3 length", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3 >> 1);
+                expect_equal("master W4 length", (u_m.state_length[S_W4] + 15) / 16, u_m.cfg_t_w4 >> 1);
+                expect_equal("slave W4 length", (u_s.state_length[S_W4] + 15) / 16, u_s.cfg_t_w4 >> 1);
+            end else begin
+                expect_equal("master acknowledgement clocks", u_m.short_flag_clks, 0);
+                expect_equal("master W3 length", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
+                expect_equal("slave W4 length", (u_s.state_length[S_W4] + 15) / 16, u_s.cfg_t_w4);
+            end
+            hold_link(8000);
+        end
+    endtask
+
+    // Short reset of one end in link: both retrain
+    task automatic test_reset_in_link(input bit master_end);
+        integer m_links;
+        integer s_links;
+        begin
+            start_both();
+            wait_both_link(60000);
+            hold_link(8000);
+            m_links = u_m.links;
+            s_links = u_s.links;
+            if (master_end) reset_m(); else reset_s();
+            if (master_end) wait_restart_s(20000); else wait_restart_m(20000);
+            $display("[%0d] other end restarted with reason %0d", u_m.cycle,
+                     master_end ? u_s.last_reason : u_m.last_reason);
+            wait_both_link(100000);
+            if (u_m.links != m_links + 1 || u_s.links != s_links + 1) begin
+                fail($sformatf("both ends did not retrain once: master %0d to %0d, slave %0d to %0d",
+                               m_links, u_m.links, s_links, u_s.links));
+            end
+            hold_link(8000);
+        end
+    endtask
+
+    // Link drop with stale coefficients: held retrain clears only invalid banks
+    task automatic test_stale_retrain;
+        integer clears;
+        begin
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            clears = u_m.clear_banks;
+            force u_m.bank_valid = 24'hfeffff;
+            u_m.inject_marker = 1'b1;
+            @(posedge clk);
+            u_m.inject_marker = 1'b0;
+            wait_state_m(S_W1, 20000);
+            release u_m.bank_valid;
+            expect_equal("invalid banks cleared", u_m.clear_banks, clears + 1);
+            wait_both_link(80000);
+            hold_link(8000);
+        end
+    endtask
+
+    // Force mode holds a window
+    task automatic test_force;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.cfg_force_en = 1'b1;
+            u_m.cfg_force_window = 3'd3;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            u_m.cfg_link_en = 1'b1;
+            wait_state_m(S_W3, 5000);
+            repeat (u_m.cfg_t_w3 * 16 * 3) @(posedge clk);
+            expect_equal("forced state", u_m.state, S_W3);
+            expect_equal("forced restarts", u_m.restarts, 0);
+            expect_equal("forced gear", u_m.gear, 3);
+            if (u_m.ec_adapt != 4'hf || u_m.tx_mode != `ALP_TXM_TRAIN) fail("forced W3 outputs");
+            u_m.cfg_force_window = 3'd5;
+            u_m.cfg_force_en = 1'b0;
+            wait_restart_m(10);
+            expect_equal("leave force reason", u_m.last_reason, `ALP_RSN_SOFTWARE);
+            u_m.cfg_force_en = 1'b1;
+            wait_restart_m(10);
+            wait_state_m(S_LINK, 5000);
+            repeat (20000) @(posedge clk);
+            expect_equal("forced link state", u_m.state, S_LINK);
+            expect_equal("forced link restarts", u_m.restarts, 2);
+        end
+    endtask
+
+    // Cable diagnostic
+    task automatic test_diag;
+        integer count;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            repeat (4) @(posedge clk);
+            u_m.cfg_diag_start = 1'b1;
+            @(posedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            @(posedge clk);
+            if (!u_m.diag_busy) fail("diagnostic did not start");
+            @(posedge clk);
+            expect_equal("diag clears", u_m.coef_clear, 24'hffffff);
+            repeat (20) @(posedge clk);
+            expect_equal("diag tx silence", u_m.tx_silence, 4'b1011);
+            expect_equal("diag ec adapt", u_m.ec_adapt, 4'b0100);
+            expect_equal("diag tx mode", u_m.tx_mode, `ALP_TXM_TRAIN);
+            wait_state_m(S_IDLE, 10000);
+            expect_equal("seq idle after diag", u_m.seq_idle, 1);
+
+            // No completion: the timeout returns to idle
+            u_m.diag_never = 1'b1;
+            u_m.cfg_diag_start = 1'b1;
+            @(posedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            repeat (3) @(posedge clk);
+            count = 0;
+            while (u_m.state != S_IDLE && count < 20000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            expect_equal("diag timeout returns to idle", u_m.state, S_IDLE);
+            if (count < (u_m.cfg_t_w3 + u_m.cfg_t_ready - 2) * 16) fail("diag timeout too early");
+        end
+    endtask
+
+    // 100BASE-TX mode on one pair
+    task automatic test_mode100;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.cfg_force_en = 1'b1;
+            u_m.cfg_force_window = 3'd5;
+            u_s.cfg_mode_100tx = 1'b1;
+            u_s.cfg_rx_pair = 2'd1;
+            u_s.cfg_role_master = 1'b0;
+            u_m.rst_n = 1'b0;
+            u_s.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            u_s.rst_n = 1'b1;
+            u_m.cfg_link_en = 1'b1;
+            repeat (3000) @(posedge clk);
+            u_s.cfg_link_en = 1'b1;
+            wait_state_s(S_LINK, 30000);
+            if (u_s.path != " 1 2 3 8") fail($sformatf("100TX path%s", u_s.path));
+            expect_equal("100TX canc_off", u_s.canc_off, 1);
+            expect_equal("100TX ffe adapt", u_s.ffe_adapt, 4'b0010);
+            expect_equal("100TX ec adapt", u_s.ec_adapt, 4'b0000);
+            expect_equal("100TX banks cleared", u_s.clear_banks, 8);
+            repeat (10000) @(posedge clk);
+            expect_equal("100TX restarts", u_s.restarts, 0);
+        end
+    endtask
+
+    initial begin
+        if (!$value$plusargs("test=%s", test_name)) begin
+            test_name = "link";
+        end
+        $display("tb_seq: running %s", test_name);
+        repeat (2) @(posedge clk);
+        case (test_name)
+            "link":            test_link();
+            "ready_master_last": test_ready(1'b1);
+            "ready_slave_last": test_ready(1'b0);
+            "timeout_energy":  test_timeout_energy();
+            "timeout_w1":      test_timeout_w1();
+            "timeout_search":  test_timeout_search();
+            "timeout_w2":      test_timeout_w2();
+            "timeout_ready":   test_timeout_ready();
+            "timeout_skew":    test_timeout_deskew(1'b1);
+            "timeout_marker":  test_timeout_deskew(1'b0);
+            "monitor_mse":     test_monitor_mse();
+            "monitor_marker":  test_monitor_marker();
+            "monitor_stuck":   test_monitor_stuck();
+            "software":        test_software();
+            "w3_energy":       test_w3_energy();
+            "quiet":           test_quiet();
+            "case_held_fail":  test_case_held_fail();
+            "case_marker_quiet": test_case_marker_quiet();
+            "case_slave_search": test_case_slave_search();
+            "case_preload_reset": test_case_preload_reset();
+            "case_loaded_fail": test_case_loaded_fail();
+            "case_short":      test_case_short(1'b1);
+            "case_short_one_side": test_case_short(1'b0);
+            "reset_master_in_link": test_reset_in_link(1'b1);
+            "reset_slave_in_link": test_reset_in_link(1'b0);
+            "stale_retrain":   test_stale_retrain();
+            "force":           test_force();
+            "diag":            test_diag();
+            "mode100":         test_mode100();
+            default:           fail($sformatf("unknown test %s", test_name));
+        endcase
+        errors = errors + u_m.control_errors + u_s.control_errors + u_m.quiet_errors + u_s.quiet_errors;
+        if (errors == 0) begin
+            $display("PASS %s", test_name);
+        end else begin
+            $display("FAIL %s: %0d errors", test_name, errors);
+        end
+        $finish;
+    end
+
+endmodule

@@ -1,0 +1,27 @@
+// Sequencer states and steps
+
+`ifndef ALP_SEQ_STATES_VH
+`define ALP_SEQ_STATES_VH
+
+// States as the status register shows them
+`define ALP_SEQ_IDLE         5'd0
+`define ALP_SEQ_QUIET        5'd1
+`define ALP_SEQ_LISTEN       5'd2
+`define ALP_SEQ_W1           5'd3
+`define ALP_SEQ_W2           5'd4
+`define ALP_SEQ_W3           5'd5
+`define ALP_SEQ_W4           5'd6
+`define ALP_SEQ_READY        5'd7
+`define ALP_SEQ_LINK         5'd8
+`define ALP_SEQ_DIAG         5'd9
+
+// Steps inside a window
+`define ALP_SEQ_STEP_WAIT    3'd0
+`define ALP_SEQ_STEP_GAP     3'd1
+`define ALP_SEQ_STEP_MEAS    3'd2
+`define ALP_SEQ_STEP_SETTLE  3'd3
+`define ALP_SEQ_STEP_SEARCH  3'd4
+`define ALP_SEQ_STEP_RUN     3'd5
+`define ALP_SEQ_STEP_SNAP    3'd6
+
+`endif
