@@ -303,8 +303,9 @@ module alp_diag (
             assign margin_full = $signed({2'b00, snr_shown}) - $signed({2'b00, cfg_snr_req});
             assign snr[p*SNR_W +: SNR_W] = snr_shown;
             assign snr_margin[p*SNR_W +: SNR_W] =
-                (margin_full > $signed(10'sd127)) ? 8'sd127 :
-                (margin_full < -$signed(10'sd128)) ? -8'sd128 :
+                !snr_seen_reg                       ? {SNR_W{1'b0}} :
+                (margin_full > $signed(10'sd127))   ? 8'sd127 :
+                (margin_full < -$signed(10'sd128))  ? -8'sd128 :
                 margin_full[SNR_W-1:0];
         end
     endgenerate
