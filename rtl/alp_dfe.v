@@ -5,34 +5,311 @@
 module alp_dfe #(
     parameter integer BUILD_T = 0
 ) (
-    input  wire                                          clk,
-    input  wire                                          rst_n,
-    input  wire [2*`ALP_EQ_W-1:0]                        y,
-    input  wire [`ALP_MU_W-1:0]                          mu,
-    input  wire                                          adapt,
-    input  wire                                          clear,
-    input  wire                                          cfg_mode_100tx,
-    input  wire [`ALP_GROUP_W-1:0]                       grp_phase,
-    input  wire                                          op_sel,
-    input  wire                                          op_snapshot,
-    input  wire                                          op_preload,
-    input  wire [`ALP_XFER_W-1:0]                        pre_data,
-    output wire                                          cap_valid,
-    output wire [`ALP_GROUP_W-1:0]                       cap_group,
-    output wire [`ALP_XFER_W-1:0]                        cap_data,
-    output wire [2*`ALP_SYM_W-1:0]                       dec_sym,
-    output wire [2*`ALP_SOFT_W-1:0]                      dec_soft,
-    output wire [2*`ALP_EQERR_W-1:0]                     eq_err,
-    output wire                                          sat_event
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [   2*`ALP_EQ_W-1:0] y,
+    input  wire [     `ALP_MU_W-1:0] mu,
+    input  wire                      adapt,
+    input  wire                      clear,
+    input  wire                      cfg_mode_100tx,
+    input  wire [  `ALP_GROUP_W-1:0] grp_phase,
+    input  wire                      op_sel,
+    input  wire                      op_snapshot,
+    input  wire                      op_preload,
+    input  wire [   `ALP_XFER_W-1:0] pre_data,
+    output wire                      cap_valid,
+    output wire [  `ALP_GROUP_W-1:0] cap_group,
+    output wire [   `ALP_XFER_W-1:0] cap_data,
+    output wire [  2*`ALP_SYM_W-1:0] dec_sym,
+    output wire [ 2*`ALP_SOFT_W-1:0] dec_soft,
+    output wire [2*`ALP_EQERR_W-1:0] eq_err,
+    output wire                      sat_event
 );
 
-    // Interface stub: outputs held at zero until the unit body lands
-    assign cap_valid = {($bits(cap_valid)){1'b0}};
-    assign cap_group = {($bits(cap_group)){1'b0}};
-    assign cap_data = {($bits(cap_data)){1'b0}};
-    assign dec_sym = {($bits(dec_sym)){1'b0}};
-    assign dec_soft = {($bits(dec_soft)){1'b0}};
-    assign eq_err = {($bits(eq_err)){1'b0}};
-    assign sat_event = {($bits(sat_event)){1'b0}};
+    localparam integer TAPS = `ALP_DFE_TAPS;
+    localparam integer C_W = `ALP_DFE_C_W;
+    localparam integer LANES = `ALP_DFE_LANES;
+    localparam integer Y_W = `ALP_EQ_W;
+    localparam integer ERR_W = `ALP_EQERR_W;
+    localparam integer SYM_W = `ALP_SYM_W;
+    localparam integer SOFT_W = `ALP_SOFT_W;
+    localparam integer WORD_W = `ALP_COEF_W;
+    localparam integer FRAC = 2;
+    localparam integer SOFT_SHIFT = 2;
+    localparam integer HISTORY = TAPS + 1;
+    localparam integer LFSR_W = 16;
+    localparam [LFSR_W-1:0] LFSR_SEED = 16'h1D0F;
+    localparam integer DITHER_W = LFSR_W + 1;
+    localparam integer STEP_W = ERR_W + 2;
+
+    // Decision history, position m holds the decision m + 1 symbols back
+    reg  [ HISTORY*SYM_W-1:0] history_reg;
+    reg  [         2*Y_W-1:0] z_reg;
+
+    wire [         SYM_W-1:0] even_dec;
+    wire [         SYM_W-1:0] odd_dec;
+    wire [           Y_W-1:0] even_z;
+    wire [           Y_W-1:0] odd_z;
+    wire                      even_sat;
+    wire                      odd_sat;
+    wire                      three_level;
+
+    // Coefficients and lanes
+    wire [      TAPS*C_W-1:0] coef;
+    wire [     LANES*C_W-1:0] read_data;
+    wire [     LANES*C_W-1:0] write_next;
+    wire [         LANES-1:0] lane_saturated;
+    reg  [     LANES*C_W-1:0] write_data_reg;
+    wire [   `ALP_GROUPS-1:0] group_write;
+    wire                      preload;
+    wire                      capture;
+    wire                      write_any;
+    wire                      adapt_only;
+
+    // Step scaling
+    reg  [        LFSR_W-1:0] lfsr_reg;
+    wire [         ERR_W-1:0] error_slot;
+    wire [      DITHER_W-1:0] dither;
+    wire [      DITHER_W-1:0] dithered;
+    wire [      DITHER_W-1:0] scaled;
+    wire [DITHER_W-ERR_W-1:0] unused_scaled_high;
+    wire [        STEP_W-1:0] step_single;
+    wire [        STEP_W-1:0] step_single_neg;
+    wire [        STEP_W-1:0] step_double;
+    wire [        STEP_W-1:0] step_double_neg;
+
+    // Status and capture
+    reg                       sat_reg;
+    reg                       cap_valid_reg;
+    reg  [  `ALP_GROUP_W-1:0] cap_group_reg;
+    reg  [     LANES*C_W-1:0] cap_data_reg;
+
+    genvar k;
+    genvar l;
+
+    wire unused_pre_data;
+
+    assign unused_pre_data = ^pre_data[`ALP_XFER_W-1:LANES*WORD_W];
+
+    // Select the slicer levels
+    generate
+        if (BUILD_T != 0) begin : g_three_level
+            assign three_level = cfg_mode_100tx;
+        end else begin : g_five_level
+            wire unused_mode_100tx;
+
+            assign unused_mode_100tx = cfg_mode_100tx;
+            assign three_level       = 1'b0;
+        end
+    endgenerate
+
+    // Unrolled feedback and slicer
+    alp_dfe_core #(
+        .TAPS       (TAPS),
+        .C_W        (C_W),
+        .Y_W        (Y_W),
+        .FRAC       (FRAC),
+        .LEVEL_SHIFT(`ALP_LEVEL_SHIFT)
+    ) u_core (
+        .y_even     (y[Y_W-1:0]),
+        .y_odd      (y[2*Y_W-1:Y_W]),
+        .history    (history_reg[TAPS*SYM_W-1:0]),
+        .coef       (coef),
+        .three_level(three_level),
+        .even_dec   (even_dec),
+        .odd_dec    (odd_dec),
+        .even_z     (even_z),
+        .odd_z      (odd_z),
+        .even_sat   (even_sat),
+        .odd_sat    (odd_sat)
+    );
+
+    // Shift both decisions in, the odd one newest
+    always @(posedge clk) begin
+        history_reg <= {history_reg[(HISTORY-2)*SYM_W-1:0], even_dec, odd_dec};
+        z_reg       <= {odd_z, even_z};
+    end
+
+    assign dec_sym = {history_reg[0+:SYM_W], history_reg[SYM_W+:SYM_W]};
+
+    // Form soft values and errors
+    generate
+        for (k = 0; k < 2; k = k + 1) begin : g_output
+            wire [   Y_W-1:0] z;
+            wire [ SYM_W-1:0] decision;
+            wire [SOFT_W-1:0] soft_value;
+            wire              soft_saturated;
+
+            assign z        = z_reg[k*Y_W+:Y_W];
+            assign decision = history_reg[(1-k)*SYM_W+:SYM_W];
+
+            alp_ffe_clamp #(
+                .IN_W (Y_W - SOFT_SHIFT),
+                .OUT_W(SOFT_W)
+            ) u_soft_clamp (
+                .value    (z[Y_W-1:SOFT_SHIFT]),
+                .clamped  (soft_value),
+                .saturated(soft_saturated)
+            );
+
+            wire unused_soft_saturated;
+
+            assign unused_soft_saturated = soft_saturated;
+            assign dec_soft[k*SOFT_W+:SOFT_W] = soft_value;
+
+            // Subtract the level, which changes only the bits above the level step
+            assign eq_err[k*ERR_W+`ALP_LEVEL_SHIFT+:ERR_W-`ALP_LEVEL_SHIFT] =
+                z[Y_W-1:`ALP_LEVEL_SHIFT] - {{(ERR_W - `ALP_LEVEL_SHIFT - SYM_W) {decision[SYM_W-1]}}, decision};
+            assign eq_err[k*ERR_W+:`ALP_LEVEL_SHIFT] = z[`ALP_LEVEL_SHIFT-1:0];
+        end
+    endgenerate
+
+    // Coefficient bank
+    alp_coef_bank #(
+        .TAPS (TAPS),
+        .WIDTH(C_W)
+    ) u_bank (
+        .clk        (clk),
+        .test_enable(1'b0),
+        .group_write(group_write),
+        .write_data (write_data_reg),
+        .coef       (coef)
+    );
+
+    // Decode the slot. Writes are held off in reset, so the bank keeps its values.
+    assign preload    = op_sel & op_preload;
+    assign capture    = op_sel & op_snapshot;
+    assign write_any  = rst_n & (preload | clear | adapt);
+    assign adapt_only = adapt & ~preload & ~clear;
+
+    generate
+        for (k = 0; k < `ALP_GROUPS; k = k + 1) begin : g_group_write
+            assign group_write[k] = write_any & (grp_phase == k);
+        end
+    endgenerate
+
+    // Scale the error of this slot with dither
+    assign error_slot = grp_phase[0] ? eq_err[2*ERR_W-1:ERR_W] : eq_err[ERR_W-1:0];
+    assign dither = {2'b00, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
+    assign dithered = {{(DITHER_W - ERR_W) {error_slot[ERR_W-1]}}, error_slot} + dither;
+    assign scaled = $unsigned($signed(dithered) >>> mu);
+    assign unused_scaled_high = scaled[DITHER_W-1:ERR_W];
+    assign step_single = {{(STEP_W - ERR_W) {scaled[ERR_W-1]}}, scaled[ERR_W-1:0]};
+    assign step_single_neg = -step_single;
+    assign step_double = {step_single[STEP_W-2:0], 1'b0};
+    assign step_double_neg = {step_single_neg[STEP_W-2:0], 1'b0};
+
+    // Advance the dither register
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lfsr_reg <= LFSR_SEED;
+        end else begin
+            lfsr_reg <= {lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]};
+        end
+    end
+
+    // Update lanes
+    generate
+        for (l = 0; l < LANES; l = l + 1) begin : g_lane
+            wire        [   C_W-1:0] read_value;
+            wire signed [   C_W-1:0] adapted;
+            wire        [   C_W-1:0] preload_value;
+            wire                     preload_saturated;
+            wire        [ SYM_W-1:0] decision;
+            reg         [STEP_W-1:0] step;
+            wire                     adapt_saturated;
+            reg         [   C_W-1:0] group_value;
+
+            // Read tap 4l + g
+            always @(*) begin
+                case (grp_phase)
+                    2'd0: group_value = coef[(4*l)*C_W+:C_W];
+                    2'd1: group_value = coef[(4*l+1)*C_W+:C_W];
+                    2'd2: group_value = coef[(4*l+2)*C_W+:C_W];
+                    default: group_value = coef[(4*l+3)*C_W+:C_W];
+                endcase
+            end
+
+            assign read_value = group_value;
+
+            // Take the decision that met tap 4l + g in the error of this slot
+            assign decision   = grp_phase[1] ? history_reg[(4*l+4)*SYM_W+:SYM_W] : history_reg[(4*l+2)*SYM_W+:SYM_W];
+
+            always @(*) begin
+                case (decision)
+                    3'd1: step = step_single;
+                    3'd2: step = step_double;
+                    3'b111: step = step_single_neg;
+                    3'b110: step = step_double_neg;
+                    default: step = {STEP_W{1'b0}};
+                endcase
+            end
+
+            alp_sat_add #(
+                .A_W  (C_W),
+                .B_W  (STEP_W),
+                .OUT_W(C_W)
+            ) u_adapt (
+                .a        ($signed(read_value)),
+                .b        ($signed(step)),
+                .sum      (adapted),
+                .saturated(adapt_saturated)
+            );
+
+            alp_ffe_clamp #(
+                .IN_W (WORD_W),
+                .OUT_W(C_W)
+            ) u_preload_clamp (
+                .value    (pre_data[l*WORD_W+:WORD_W]),
+                .clamped  (preload_value),
+                .saturated(preload_saturated)
+            );
+
+            wire unused_preload_saturated;
+
+            assign unused_preload_saturated = preload_saturated;
+
+            // Pick by slot priority
+            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? {C_W{1'b0}} : $unsigned(adapted);
+            assign lane_saturated[l] = adapt_saturated;
+            assign read_data[l*C_W+:C_W] = read_value;
+        end
+    endgenerate
+
+    // Load the write registers every clock. The bank takes them only in a gated group.
+    always @(posedge clk) begin
+        write_data_reg <= write_next;
+        cap_data_reg   <= read_data;
+        cap_group_reg  <= grp_phase;
+    end
+
+    // Control state
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sat_reg       <= 1'b0;
+            cap_valid_reg <= 1'b0;
+        end else begin
+            sat_reg       <= even_sat | odd_sat | (adapt_only & (|lane_saturated));
+            cap_valid_reg <= capture;
+        end
+    end
+
+    assign sat_event = sat_reg;
+
+    // Drive the capture bus only when selected
+    assign cap_valid = cap_valid_reg;
+    assign cap_group = cap_valid_reg ? cap_group_reg : {`ALP_GROUP_W{1'b0}};
+
+    generate
+        for (l = 0; l < `ALP_XFER_LANES; l = l + 1) begin : g_capture
+            if (l < LANES) begin : g_used
+                assign cap_data[l*WORD_W+:WORD_W] = cap_valid_reg ?
+                    {{(WORD_W - C_W) {cap_data_reg[l*C_W+C_W-1]}}, cap_data_reg[l*C_W+:C_W]} :
+                    {WORD_W{1'b0}};
+            end else begin : g_unused
+                assign cap_data[l*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+            end
+        end
+    endgenerate
 
 endmodule

@@ -3,32 +3,369 @@
 `include "alp_defines.vh"
 
 module alp_ffe (
-    input  wire                                          clk,
-    input  wire                                          rst_n,
-    input  wire [2*`ALP_FFE_X_W-1:0]                     x,
-    input  wire [2*`ALP_EQERR_W-1:0]                     eq_err,
-    input  wire [`ALP_MU_W-1:0]                          mu,
-    input  wire                                          adapt,
-    input  wire                                          clear,
-    input  wire [3:0]                                    cfg_cursor,
-    input  wire [`ALP_FFE_C_W-1:0]                       cfg_init,
-    input  wire [`ALP_GROUP_W-1:0]                       grp_phase,
-    input  wire                                          op_sel,
-    input  wire                                          op_snapshot,
-    input  wire                                          op_preload,
-    input  wire [`ALP_XFER_W-1:0]                        pre_data,
-    output wire                                          cap_valid,
-    output wire [`ALP_GROUP_W-1:0]                       cap_group,
-    output wire [`ALP_XFER_W-1:0]                        cap_data,
-    output wire [2*`ALP_EQ_W-1:0]                        y,
-    output wire                                          sat_event
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [2*`ALP_FFE_X_W-1:0] x,
+    input  wire [2*`ALP_EQERR_W-1:0] eq_err,
+    input  wire [     `ALP_MU_W-1:0] mu,
+    input  wire                      adapt,
+    input  wire                      clear,
+    input  wire [               3:0] cfg_cursor,
+    input  wire [  `ALP_FFE_C_W-1:0] cfg_init,
+    input  wire [  `ALP_GROUP_W-1:0] grp_phase,
+    input  wire                      op_sel,
+    input  wire                      op_snapshot,
+    input  wire                      op_preload,
+    input  wire [   `ALP_XFER_W-1:0] pre_data,
+    output wire                      cap_valid,
+    output wire [  `ALP_GROUP_W-1:0] cap_group,
+    output wire [   `ALP_XFER_W-1:0] cap_data,
+    output wire [   2*`ALP_EQ_W-1:0] y,
+    output wire                      sat_event
 );
 
-    // Interface stub: outputs held at zero until the unit body lands
-    assign cap_valid = {($bits(cap_valid)){1'b0}};
-    assign cap_group = {($bits(cap_group)){1'b0}};
-    assign cap_data = {($bits(cap_data)){1'b0}};
-    assign y = {($bits(y)){1'b0}};
-    assign sat_event = {($bits(sat_event)){1'b0}};
+    localparam integer X_W = `ALP_FFE_X_W;
+    localparam integer C_W = `ALP_FFE_C_W;
+    localparam integer TAPS = `ALP_FFE_TAPS;
+    localparam integer SUB_TAPS = TAPS / 2;
+    localparam integer LANES = `ALP_FFE_LANES;
+    localparam integer Y_W = `ALP_EQ_W;
+    localparam integer ERR_W = `ALP_EQERR_W;
+    localparam integer WORD_W = `ALP_COEF_W;
+    localparam integer PROD_W = X_W + C_W;
+    localparam integer SUM_PROD_W = PROD_W + 2;
+    localparam integer SUB_W = PROD_W + 2;
+    localparam integer SUM_W = PROD_W + 3;
+    localparam integer OUT_SHIFT = 11;
+    localparam integer SHIFTED_W = SUM_W - OUT_SHIFT;
+    localparam integer SIGN_HIST = 9;
+    localparam integer SIGN_BASE = 3;
+    localparam integer LFSR_W = 16;
+    localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+    localparam integer DITHER_W = LFSR_W + 1;
+    localparam integer STEP_W = ERR_W + 1;
+
+    // Sample lines, position 0 newest
+    reg     [       SUB_TAPS*X_W-1:0] even_line_reg;
+    reg     [       SUB_TAPS*X_W-1:0] odd_line_reg;
+    reg     [ SIGN_HIST-SUB_TAPS-1:0] even_sign_reg;
+
+    // Subfilter sums
+    reg     [              SUB_W-1:0] a_sum;
+    reg     [              SUB_W-1:0] b_sum;
+    reg     [              SUM_W-1:0] c_sum;
+    wire    [          SHIFTED_W-1:0] even_sum_high;
+    wire    [          OUT_SHIFT-1:0] unused_even_fraction;
+    reg     [          SHIFTED_W-1:0] even_shifted_reg;
+    reg     [              SUM_W-1:0] odd_part_reg;
+    reg     [              SUB_W-1:0] b_sum_reg;
+
+    // Output stage
+    wire    [          OUT_SHIFT-1:0] unused_odd_fraction;
+    wire    [          SHIFTED_W-1:0] even_shifted;
+    wire    [          SHIFTED_W-1:0] odd_shifted;
+    wire    [                Y_W-1:0] even_clamped;
+    wire    [                Y_W-1:0] odd_clamped;
+    wire                              even_over;
+    wire                              odd_over;
+    reg     [              2*Y_W-1:0] y_reg;
+
+    // Coefficients and lanes
+    wire    [           TAPS*C_W-1:0] coef;
+    wire    [    SUB_TAPS*PROD_W-1:0] even_prod;
+    wire    [    SUB_TAPS*PROD_W-1:0] odd_prod;
+    wire    [SUB_TAPS*SUM_PROD_W-1:0] summed_prod;
+    wire    [          LANES*C_W-1:0] read_data;
+    wire    [          LANES*C_W-1:0] write_next;
+    wire    [              LANES-1:0] lane_saturated;
+    reg     [          LANES*C_W-1:0] write_data_reg;
+    wire    [        `ALP_GROUPS-1:0] group_write;
+    wire                              preload;
+    wire                              capture;
+    wire                              write_any;
+    wire                              adapt_only;
+
+    // Step scaling
+    reg     [             LFSR_W-1:0] lfsr_reg;
+    wire    [              ERR_W-1:0] error_slot;
+    wire    [           DITHER_W-1:0] dither;
+    wire    [           DITHER_W-1:0] dithered;
+    wire    [           DITHER_W-1:0] scaled;
+    wire    [    DITHER_W-STEP_W-1:0] unused_scaled_high;
+    wire    [             STEP_W-1:0] step_pos;
+    wire    [             STEP_W-1:0] step_neg;
+    wire    [          SIGN_HIST-1:0] even_sign;
+
+    // Status and capture
+    reg                               sat_reg;
+    reg                               cap_valid_reg;
+    reg     [       `ALP_GROUP_W-1:0] cap_group_reg;
+    reg     [          LANES*C_W-1:0] cap_data_reg;
+
+    integer                           i;
+    genvar k;
+    genvar l;
+
+    wire unused_pre_data;
+
+    assign unused_pre_data = ^pre_data[`ALP_XFER_W-1:LANES*WORD_W];
+
+    // Shift the sample lines
+    always @(posedge clk) begin
+        even_line_reg <= {even_line_reg[(SUB_TAPS-1)*X_W-1:0], x[X_W-1:0]};
+        odd_line_reg  <= {odd_line_reg[(SUB_TAPS-1)*X_W-1:0], x[2*X_W-1:X_W]};
+        even_sign_reg <= {even_sign_reg[SIGN_HIST-SUB_TAPS-2:0], even_line_reg[SUB_TAPS*X_W-1]};
+    end
+
+    // Form the products of the three subfilters
+    generate
+        for (k = 0; k < SUB_TAPS; k = k + 1) begin : g_tap
+            wire        [       X_W-1:0] even_x;
+            wire        [       X_W-1:0] odd_x;
+            wire        [         X_W:0] summed_x;
+            wire        [       C_W-1:0] even_c;
+            wire        [       C_W-1:0] odd_c;
+            wire        [         C_W:0] summed_c;
+            wire signed [    PROD_W-1:0] even_x_wide;
+            wire signed [    PROD_W-1:0] odd_x_wide;
+            wire signed [    PROD_W-1:0] even_c_wide;
+            wire signed [    PROD_W-1:0] odd_c_wide;
+            wire signed [SUM_PROD_W-1:0] summed_x_wide;
+            wire signed [SUM_PROD_W-1:0] summed_c_wide;
+            wire signed [    PROD_W-1:0] even_p;
+            wire signed [    PROD_W-1:0] odd_p;
+            wire signed [SUM_PROD_W-1:0] summed_p;
+
+            assign even_x = even_line_reg[k*X_W+:X_W];
+            assign odd_x = odd_line_reg[k*X_W+:X_W];
+            assign summed_x = {even_x[X_W-1], even_x} + {odd_x[X_W-1], odd_x};
+            assign even_c = coef[(2*k)*C_W+:C_W];
+            assign odd_c = coef[(2*k+1)*C_W+:C_W];
+            assign summed_c = {even_c[C_W-1], even_c} + {odd_c[C_W-1], odd_c};
+
+            // Sign-extend the operands. Synthesis trims the multipliers back to the operand widths.
+            assign even_x_wide = $signed({{(PROD_W - X_W) {even_x[X_W-1]}}, even_x});
+            assign odd_x_wide = $signed({{(PROD_W - X_W) {odd_x[X_W-1]}}, odd_x});
+            assign even_c_wide = $signed({{(PROD_W - C_W) {even_c[C_W-1]}}, even_c});
+            assign odd_c_wide = $signed({{(PROD_W - C_W) {odd_c[C_W-1]}}, odd_c});
+            assign summed_x_wide = $signed({{(SUM_PROD_W - X_W - 1) {summed_x[X_W]}}, summed_x});
+            assign summed_c_wide = $signed({{(SUM_PROD_W - C_W - 1) {summed_c[C_W]}}, summed_c});
+            assign even_p = even_x_wide * even_c_wide;
+            assign odd_p = odd_x_wide * odd_c_wide;
+            assign summed_p = summed_x_wide * summed_c_wide;
+
+            assign even_prod[k*PROD_W+:PROD_W] = $unsigned(even_p);
+            assign odd_prod[k*PROD_W+:PROD_W] = $unsigned(odd_p);
+            assign summed_prod[k*SUM_PROD_W+:SUM_PROD_W] = $unsigned(summed_p);
+        end
+    endgenerate
+
+    // Sum each subfilter
+    always @(*) begin
+        a_sum = {SUB_W{1'b0}};
+        b_sum = {SUB_W{1'b0}};
+        c_sum = {SUM_W{1'b0}};
+        for (i = 0; i < SUB_TAPS; i = i + 1) begin
+            a_sum = a_sum + {{(SUB_W - PROD_W) {even_prod[i*PROD_W+PROD_W-1]}}, even_prod[i*PROD_W+:PROD_W]};
+            b_sum = b_sum + {{(SUB_W - PROD_W) {odd_prod[i*PROD_W+PROD_W-1]}}, odd_prod[i*PROD_W+:PROD_W]};
+            c_sum = c_sum + {{(SUM_W - SUM_PROD_W) {summed_prod[i*SUM_PROD_W+SUM_PROD_W-1]}},
+                             summed_prod[i*SUM_PROD_W+:SUM_PROD_W]};
+        end
+    end
+
+    // Combine into even output and odd partial sum
+    assign {even_sum_high, unused_even_fraction} = {a_sum[SUB_W-1], a_sum} + {b_sum_reg[SUB_W-1], b_sum_reg};
+
+    // Keep the odd partial sum modulo 2^SUM_W. The odd output always fits SUM_W bits, so the
+    // dropped high bits of the summed subfilter cancel exactly.
+    always @(posedge clk) begin
+        even_shifted_reg <= even_sum_high;
+        odd_part_reg     <= c_sum - {a_sum[SUB_W-1], a_sum};
+        b_sum_reg        <= b_sum;
+    end
+
+    assign even_shifted = even_shifted_reg;
+    assign {odd_shifted, unused_odd_fraction} = odd_part_reg - {b_sum_reg[SUB_W-1], b_sum_reg};
+
+    // Saturate once at the output
+    alp_ffe_clamp #(
+        .IN_W (SHIFTED_W),
+        .OUT_W(Y_W)
+    ) u_even_clamp (
+        .value    (even_shifted),
+        .clamped  (even_clamped),
+        .saturated(even_over)
+    );
+
+    alp_ffe_clamp #(
+        .IN_W (SHIFTED_W),
+        .OUT_W(Y_W)
+    ) u_odd_clamp (
+        .value    (odd_shifted),
+        .clamped  (odd_clamped),
+        .saturated(odd_over)
+    );
+
+    always @(posedge clk) begin
+        y_reg <= {odd_clamped, even_clamped};
+    end
+
+    assign y = y_reg;
+
+    // Coefficient bank
+    alp_coef_bank #(
+        .TAPS (TAPS),
+        .WIDTH(C_W)
+    ) u_bank (
+        .clk        (clk),
+        .test_enable(1'b0),
+        .group_write(group_write),
+        .write_data (write_data_reg),
+        .coef       (coef)
+    );
+
+    // Decode the slot. Writes are held off in reset, so the bank keeps its values.
+    assign preload    = op_sel & op_preload;
+    assign capture    = op_sel & op_snapshot;
+    assign write_any  = rst_n & (preload | clear | adapt);
+    assign adapt_only = adapt & ~preload & ~clear;
+
+    generate
+        for (k = 0; k < `ALP_GROUPS; k = k + 1) begin : g_group_write
+            assign group_write[k] = write_any & (grp_phase == k);
+        end
+    endgenerate
+
+    // Scale the error of this slot with dither
+    assign error_slot = grp_phase[0] ? eq_err[2*ERR_W-1:ERR_W] : eq_err[ERR_W-1:0];
+    assign dither = {2'b00, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
+    assign dithered = {{(DITHER_W - ERR_W) {error_slot[ERR_W-1]}}, error_slot} + dither;
+    assign scaled = $unsigned($signed(dithered) >>> mu);
+    assign unused_scaled_high = scaled[DITHER_W-1:STEP_W];
+    assign step_pos = scaled[STEP_W-1:0];
+    assign step_neg = -step_pos;
+
+    // Advance the dither register
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lfsr_reg <= LFSR_SEED;
+        end else begin
+            lfsr_reg <= {lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]};
+        end
+    end
+
+    // Collect sample signs, position p holds the even sample of p + 1 clocks ago
+    generate
+        for (k = 0; k < SIGN_HIST; k = k + 1) begin : g_sign
+            if (k < SUB_TAPS) begin : g_line
+                assign even_sign[k] = even_line_reg[k*X_W+X_W-1];
+            end else begin : g_extra
+                assign even_sign[k] = even_sign_reg[k-SUB_TAPS];
+            end
+        end
+    endgenerate
+
+    // Update lanes
+    generate
+        for (l = 0; l < LANES; l = l + 1) begin : g_lane
+            wire        [   C_W-1:0] read_value;
+            wire signed [   C_W-1:0] adapted;
+            wire        [   C_W-1:0] preload_value;
+            wire                     preload_saturated;
+            wire        [   C_W-1:0] clear_value;
+            wire        [STEP_W-1:0] step;
+            wire                     negative;
+            wire                     adapt_saturated;
+            wire        [       3:0] tap_index;
+            wire        [       1:0] lane_index;
+            reg         [   C_W-1:0] group_value;
+
+            assign lane_index = l;
+            assign tap_index  = {lane_index, grp_phase};
+
+            // Read tap 4l + g
+            always @(*) begin
+                case (grp_phase)
+                    2'd0: group_value = coef[(4*l)*C_W+:C_W];
+                    2'd1: group_value = coef[(4*l+1)*C_W+:C_W];
+                    2'd2: group_value = coef[(4*l+2)*C_W+:C_W];
+                    default: group_value = coef[(4*l+3)*C_W+:C_W];
+                endcase
+            end
+
+            assign read_value = group_value;
+
+            // Step against the sign of the sample that met tap 4l + g
+            assign negative   = grp_phase[1] ? even_sign[SIGN_BASE+2*l+1] : even_sign[SIGN_BASE+2*l];
+            assign step       = negative ? step_pos : step_neg;
+
+            alp_sat_add #(
+                .A_W  (C_W),
+                .B_W  (STEP_W),
+                .OUT_W(C_W)
+            ) u_adapt (
+                .a        ($signed(read_value)),
+                .b        ($signed(step)),
+                .sum      (adapted),
+                .saturated(adapt_saturated)
+            );
+
+            alp_ffe_clamp #(
+                .IN_W (WORD_W),
+                .OUT_W(C_W)
+            ) u_preload_clamp (
+                .value    (pre_data[l*WORD_W+:WORD_W]),
+                .clamped  (preload_value),
+                .saturated(preload_saturated)
+            );
+
+            wire unused_preload_saturated;
+
+            assign unused_preload_saturated = preload_saturated;
+
+            assign clear_value = (tap_index == cfg_cursor) ? cfg_init : {C_W{1'b0}};
+
+            // Pick by slot priority
+            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? clear_value : $unsigned(adapted);
+            assign lane_saturated[l] = adapt_saturated;
+            assign read_data[l*C_W+:C_W] = read_value;
+        end
+    endgenerate
+
+    // Load the write registers every clock. The bank takes them only in a gated group.
+    always @(posedge clk) begin
+        write_data_reg <= write_next;
+        cap_data_reg   <= read_data;
+        cap_group_reg  <= grp_phase;
+    end
+
+    // Control state
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sat_reg       <= 1'b0;
+            cap_valid_reg <= 1'b0;
+        end else begin
+            sat_reg       <= even_over | odd_over | (adapt_only & (|lane_saturated));
+            cap_valid_reg <= capture;
+        end
+    end
+
+    assign sat_event = sat_reg;
+
+    // Drive the capture bus only when selected
+    assign cap_valid = cap_valid_reg;
+    assign cap_group = cap_valid_reg ? cap_group_reg : {`ALP_GROUP_W{1'b0}};
+
+    generate
+        for (l = 0; l < `ALP_XFER_LANES; l = l + 1) begin : g_capture
+            if (l < LANES) begin : g_used
+                assign cap_data[l*WORD_W+:WORD_W] = cap_valid_reg ?
+                    {{(WORD_W - C_W) {cap_data_reg[l*C_W+C_W-1]}}, cap_data_reg[l*C_W+:C_W]} :
+                    {WORD_W{1'b0}};
+            end else begin : g_unused
+                assign cap_data[l*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+            end
+        end
+    endgenerate
 
 endmodule
