@@ -1,0 +1,761 @@
+Interface and registers
+=======================
+
+Alphard-PHY is one module, ``alp_top``, on one clock. It connects to the
+analog front end of four pairs, to the PCS on the transmit and receive side,
+and to software through a 32-bit APB3 slave. This page gives everything that
+is seen at those ports: the signals and their timing, what each reset does,
+the register map, the interrupt, and the coefficient snapshot and preload.
+The arithmetic inside each unit is given on that unit's own page.
+
+Clock and resets
+----------------
+
+Every port is synchronous to the rising edge of ``clk`` (62.5 MHz). Every
+input is sampled at the rising edge and every output changes only after a
+rising edge. There is no clock-domain crossing.
+
+The two resets are synchronous and active low. A reset takes effect at the
+first rising edge at which it is sampled low, and it ends at the first rising
+edge at which it is sampled high. A reset of one clock is enough. At power-up
+you must hold both resets low together for at least one clock, because
+nothing in the design relies on initial values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reset
+     - Effect while it is low
+   * - ``core_rst_n``
+     - The datapath, the sequencer, the adaptive state and the coefficient
+       operation control return to idle. The register file keeps its values.
+       ``s_pcs_tx_ready``, ``m_pcs_rx_valid`` and ``link_up`` are low, the DAC
+       codes are zero, the PGA codes are 16 and the phase codes are 0. Every
+       bank valid bit is cleared. APB accesses that need the core answer
+       PSLVERR and have no effect. Other registers work normally.
+   * - ``apb_rst_n``
+     - Every register returns to its reset value, ``irq`` is low and
+       ``s_apb_pready`` is low. Link enable returns to 0, so a running link
+       goes down and the core returns to idle through the sequencer's normal
+       path. Every bank valid bit is cleared. The core is not reset.
+
+Either reset stops a running snapshot, preload or diagnostic scan, as
+described in `Resets during an operation`_.
+
+Ports
+-----
+
+A bus over the four pairs holds pair A in its lowest slice, then B, C and D.
+Within a pair, a bus of two symbols or samples holds the even (older) one in
+its low half.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 16 48
+
+   * - Port
+     - Dir
+     - Width
+     - Reset value
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     -
+     - Clock, 62.5 MHz.
+   * - ``core_rst_n``
+     - in
+     - 1
+     -
+     - Core reset, synchronous, active low.
+   * - ``apb_rst_n``
+     - in
+     - 1
+     -
+     - Register file reset, synchronous, active low.
+   * - ``afe_adc_sample``
+     - in
+     - 80
+     -
+     - Two 10-bit ADC samples per pair, two's complement. -512 and +511 mean
+       clipped.
+   * - ``afe_dac_code``
+     - out
+     - 64
+     - 0
+     - Two 8-bit DAC codes per pair, two's complement.
+   * - ``afe_pga_code``
+     - out
+     - 20
+     - 16 per pair
+     - PGA gain code per pair, 0 to 31. The gain of code *c* is
+       2^((c - 16) / 8).
+   * - ``afe_phase_code``
+     - out
+     - 28
+     - 0 per pair
+     - Interpolator phase code per pair, 0 to 127, in steps of 1/128 symbol.
+   * - ``s_pcs_tx_symbol``
+     - in
+     - 24
+     -
+     - Two 3-bit PAM-5 symbols per pair, two's complement -2 to +2.
+   * - ``s_pcs_tx_valid``
+     - in
+     - 1
+     -
+     - The PCS offers a symbol pair on every pair.
+   * - ``s_pcs_tx_ready``
+     - out
+     - 1
+     - 0
+     - The transmitter takes PCS symbols.
+   * - ``m_pcs_rx_symbol``
+     - out
+     - 24
+     -
+     - Two sliced 3-bit symbols per pair, deskewed.
+   * - ``m_pcs_rx_soft``
+     - out
+     - 64
+     -
+     - Two 8-bit soft values per pair, two's complement, one level step is 32.
+   * - ``m_pcs_rx_valid``
+     - out
+     - 1
+     - 0
+     - The receive symbols and soft values are valid.
+   * - ``link_up``
+     - out
+     - 1
+     - 0
+     - The sequencer is in link.
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     -
+     - APB byte address.
+   * - ``s_apb_psel``
+     - in
+     - 1
+     -
+     - APB select.
+   * - ``s_apb_penable``
+     - in
+     - 1
+     -
+     - APB enable, high in the access phase.
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     -
+     - APB write.
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     -
+     - APB write data.
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - 0
+     - APB read data.
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - 0
+     - APB ready.
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - 0
+     - APB error response.
+   * - ``irq``
+     - out
+     - 1
+     - 0
+     - Interrupt, active high, level.
+
+The parameter ``BUILD_T`` selects the build. It is 0 for build G and 1 for
+build T, which adds the 100BASE-TX receive mode.
+
+Analog front end
+~~~~~~~~~~~~~~~~
+
+The AFE delivers two ADC samples per pair in every clock and takes two DAC
+codes per pair in every clock. There is no handshake. The PGA and phase codes
+are levels that the AFE applies as soon as they change, and they can change in
+any clock. While the slave timing loop runs, the pair A phase code moves by at
+most one step per clock and wraps between 127 and 0. The latency from
+``afe_adc_sample`` to the subtraction point and the alignment of the canceller
+estimates are given in *Datapath timing and coefficient transfer*. The shaping
+FIR from symbols to DAC codes is given in *Transmitter*.
+
+PCS transmit
+~~~~~~~~~~~~
+
+A symbol pair is taken from every pair in a clock in which both
+``s_pcs_tx_valid`` and ``s_pcs_tx_ready`` are high. In a clock in which ready
+is high and valid is low, the transmitter sends symbol 0 on every pair. The PCS
+may change its symbols and its valid in any clock, because nothing is held
+for it, and you must not make valid depend on ready in the same clock.
+
+``s_pcs_tx_ready`` is high only while the sequencer sends PCS data, which it
+does in link, and while ``core_rst_n`` is high. It can fall in any clock, for
+example when the link drops. An illegal code (-4, -3 or +3) is sent as 0 and
+counted in the ILLEGAL register. In 100BASE-TX mode (build T) only the pair A
+symbols are taken, and they are sent on pair A while pairs B to D are silent.
+
+PCS receive
+~~~~~~~~~~~
+
+The receive side has no backpressure. In every clock in which
+``m_pcs_rx_valid`` is high, the PCS must take the symbols and soft values of
+all four pairs, deskewed into one (even, odd) pair per clock. While valid is
+low, the symbol and soft outputs carry no meaning. Valid goes high once the
+sequencer enables the receive output after deskew, and it falls with link
+loss, with link enable cleared and with ``core_rst_n``.
+
+``link_up`` is high while the sequencer is in link, which is also when
+``s_pcs_tx_ready`` is high. It reads as STATUS.LINK_UP, and its edges set
+IRQ_STATUS.LINK_UP and IRQ_STATUS.LINK_DOWN.
+
+In 100BASE-TX mode (build T) the symbols and soft values of the receive pair
+selected by CTRL.RX_PAIR leave in the pair A slice of the buses, with values -1
+to +1, and the other slices carry no meaning.
+
+APB
+~~~
+
+The APB port is an AMBA APB3 slave with zero wait states. The register file
+decides every access at the rising edge that ends its setup phase, in which
+``psel`` is high and ``penable`` low. At that edge it performs the write or the
+side effect of a read, captures the read data and decides the error response.
+``s_apb_prdata``, ``s_apb_pready`` and ``s_apb_pslverr`` are registered and
+valid in the access phase that follows, which therefore completes in one
+clock.
+
+If an access phase arrives without a decided setup phase, which happens when
+the setup phase fell in a clock with ``apb_rst_n`` low, the access is decided
+in that clock and completes with one wait state. ``s_apb_pready`` is low
+while ``apb_rst_n`` is low, so no access completes during the APB reset. An
+access whose setup phase is in the first clock after the APB reset is decided
+normally.
+
+Only aligned 32-bit accesses exist. An address that is not listed in the
+register map, including one with ``paddr[1:0]`` not zero, answers PSLVERR.
+Every access that answers PSLVERR has no effect at all, and a read that
+answers PSLVERR returns 0.
+
+Register access types
+---------------------
+
+===========  ==============================================================
+Access       Behaviour
+===========  ==============================================================
+RW           Read and write.
+RO           Read only. A write completes without error and is ignored.
+W1C          Write 1 to a bit to clear it. Writing 0 has no effect.
+W1P          Write 1 to produce a one-clock pulse. Reads return 0.
+WC           Any write clears the field, whatever the data.
+===========  ==============================================================
+
+Bits that no field occupies read 0 and ignore writes. When a hardware event
+sets a W1C bit in the same clock in which your write clears it, the bit stays
+set, so no event is lost. When a counter increments in the same clock in which
+your write clears it, the counter holds that clock's increment.
+
+Register map
+------------
+
+All registers are 32 bits wide at 12-bit byte addresses. The reset values
+below are those of ``apb_rst_n``. The C header ``sw/alp_regs.h`` holds the same
+addresses, field positions and reset values.
+
+=======  ================  ==============================================
+Offset   Register          Contents
+=======  ================  ==============================================
+0x000    ID                identification
+0x004    BUILD             build and map version
+0x010    CTRL              link, role, retrain, mode, loopback
+0x014    TX_CTRL           pattern, silence, bulk delay, extension
+0x018    TX_PATTERN        fixed pattern
+0x01C    TX_SHAPE          shaping FIR taps
+0x040    T_QUIET           quiet time
+0x044    T_W1              window W1
+0x048    T_W2              window W2
+0x04C    T_W2SUB           W2 gain sub-window
+0x050    T_W3              window W3
+0x054    T_W4              window W4
+0x058    T_READY           ready handshake timeout
+0x05C    T_DWELL           phase search dwell
+0x060    SEQ_THRESH        flag filter, K, MSE windows, marker quiet
+0x064    MSE_THRESH        link monitor MSE threshold
+0x068    ENERGY_THRESH     energy detect thresholds
+0x06C    SNR_REQ           required SNR
+0x070    AGC               AGC target, manual PGA
+0x074    FFE_INIT          FFE cursor and initial value
+0x078    CANC              canceller error shift
+0x080    GEAR0 to GEAR3    step exponents of gears 0 to 3 (0x080 to 0x08C)
+0x090    GEAR_T0 to T2     gear timers 0 to 2 (0x090 to 0x098)
+0x09C    GEAR_CTRL         manual gear
+0x0A0    FORCE             sequencer force window
+0x0C0    LIVE_PGA          live PGA codes
+0x0C4    LIVE_PHASE        live phase codes
+0x0C8    LIVE_FINE_AB      live fine gains of pairs A and B
+0x0CC    LIVE_FINE_CD      live fine gains of pairs C and D
+0x0D0    LIVE_FREQ         live timing loop frequency
+0x0E0    HELD_PGA          held PGA codes
+0x0E4    HELD_PHASE        held phase codes
+0x0E8    HELD_FINE_AB      held fine gains of pairs A and B
+0x0EC    HELD_FINE_CD      held fine gains of pairs C and D
+0x0F0    HELD_FREQ         held timing loop frequency
+0x0F4    HELD_VALID        held state valid
+0x100    STATUS            sequencer state, gear, reason, link
+0x104    PAIR_STATUS       energy detect, pattern, deskew offsets
+0x108    MSE_AB            MSE of pairs A and B
+0x10C    MSE_CD            MSE of pairs C and D
+0x110    SNR               SNR per pair
+0x114    SNR_MARGIN        SNR margin per pair
+0x120    CLIP_A to CLIP_D  clip counters (0x120 to 0x12C)
+0x130    ILLEGAL           illegal PCS symbol counter
+0x134    SAT_STATUS        sticky saturation per class
+0x140    IRQ_STATUS        interrupt status
+0x144    IRQ_ENABLE        interrupt enable
+0x180    COEF_CMD          coefficient operation command
+0x184    COEF_STATUS       coefficient operation status
+0x188    COEF_ADDR         shadow buffer address
+0x18C    COEF_DATA         shadow buffer data
+0x190    BANK_VALID        bank valid bits
+0x1C0    DIAG_CTRL         cable diagnostic control
+0x1C4    DIAG_THRESH       cable diagnostic threshold
+0x1C8    DIAG_RESULT       cable diagnostic result
+=======  ================  ==============================================
+
+Identification
+~~~~~~~~~~~~~~
+
+========  =======  ============  ======  ============  ==============================
+Register  Bits     Field         Access  Reset         Meaning
+========  =======  ============  ======  ============  ==============================
+ID        31:0     ID            RO      0x414C5048    ASCII "ALPH"
+BUILD     0        BUILD_T       RO      build         1 in build T
+BUILD     11:8     MAP_VERSION   RO      1             register map version
+========  =======  ============  ======  ============  ==============================
+
+Control and transmit
+~~~~~~~~~~~~~~~~~~~~
+
+=========== ======= ============== ====== ========== ==========================================
+Register    Bits    Field          Access Reset      Meaning
+=========== ======= ============== ====== ========== ==========================================
+CTRL        0       LINK_EN        RW     0          start and keep the link
+CTRL        1       ROLE_MASTER    RW     0          1 master, 0 slave
+CTRL        2       RETRAIN_HELD   RW     0          retrain from held state, 0 clears banks
+CTRL        3       USE_LOADED     RW     0          start from software-loaded state
+CTRL        4       RESTART        W1P    0          restart training from the quiet time
+CTRL        5       MODE_100TX     RW     0          100BASE-TX receive, RO 0 in build G
+CTRL        7:6     RX_PAIR        RW     1          100BASE-TX receive pair (1 is pair B)
+CTRL        8       LOOPBACK       RW     0          near-end digital loopback
+TX_CTRL     1:0     PATTERN_SEL    RW     0          0 sequencer, 1 fixed, 2 training
+TX_CTRL     7:4     SILENCE        RW     0          silence pair p with bit 4 + p
+TX_CTRL     11:8    BULK_DELAY     RW     0          bulk delay, 0 to 15 symbols
+TX_CTRL     12      DIAG_EXT_EN    RW     0          feed one line through the extension
+TX_CTRL     17:16   DIAG_EXT_PAIR  RW     0          pair of the diagnostic extension
+TX_PATTERN  23:0    FIXED          RW     0          8 symbols of 3 bits, symbol 0 in 2:0
+TX_SHAPE    31:0    TAPS           RW     0x00001848 four signed 8-bit taps, tap i in 8i+7:8i
+=========== ======= ============== ====== ========== ==========================================
+
+*Transmitter* gives the pattern generator, the shaping FIR with its
+shift, and the line positions with the bulk delay. PATTERN_SEL 3 acts as 0.
+
+Sequencer timers and thresholds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every timer except T_DWELL counts units of 16 clocks (32 symbols). The
+default lengths follow the architecture's window budget and are the same at
+both ends, so two ends at their defaults agree.
+
+============= ======= =============== ====== ========== ======================================
+Register      Bits    Field           Access Reset      Meaning
+============= ======= =============== ====== ========== ======================================
+T_QUIET       15:0    QUIET           RW     0x0400     quiet time, 2^15 symbols
+T_W1          15:0    W1              RW     0x1000     W1, 2^17 symbols
+T_W2          15:0    W2              RW     0x2000     W2 after the sub-window, 2^18 symbols
+T_W2SUB       15:0    W2SUB           RW     0x0080     W2 gain sub-window, 2^12 symbols
+T_W3          15:0    W3              RW     0x2000     W3, 2^18 symbols
+T_W4          15:0    W4              RW     0x1000     W4, 2^17 symbols
+T_READY       15:0    READY           RW     0x0400     ready handshake timeout, 2^15 symbols
+T_DWELL       15:0    DWELL           RW     0x0100     phase search dwell per code, clocks
+SEQ_THRESH    3:0     FLAG_FILTER     RW     2          valid frames to accept a far flag
+SEQ_THRESH    7:4     READY_K         RW     4          marker periods of own ready flag
+SEQ_THRESH    11:8    MSE_WINDOWS     RW     2          MSE windows over threshold for loss
+SEQ_THRESH    15:12   MARKER_QUIET    RW     4          marker periods before the link check
+SEQ_THRESH    18:16   SHORT_SHIFT     RW     2          right shift of the short retrain timers
+MSE_THRESH    15:0    MSE_THRESH      RW     0x0400     link monitor MSE threshold
+ENERGY_THRESH 15:0    ED_LO           RW     0x0080     energy detect release threshold
+ENERGY_THRESH 31:16   ED_HI           RW     0x0100     energy detect assert threshold
+SNR_REQ       7:0     SNR_REQ         RW     0x50       required SNR, quarter dB (20 dB)
+AGC           15:0    TARGET          RW     0x4000     AGC target mean square, ADC LSB^2
+AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
+AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
+FFE_INIT      13:0    INIT            RW     0x0800     FFE cursor tap after a clear (unity)
+FFE_INIT      19:16   CURSOR          RW     2          FFE cursor tap
+CANC          3:0     ERR_SHIFT       RW     3          canceller error shift
+============= ======= =============== ====== ========== ======================================
+
+*Startup sequencer* defines how each timer and threshold is used, including
+where the short retrain timers apply. T_QUIET must be at least 0x40. MSE_THRESH
+is a mean square error in slicer units squared, so the default of 0x0400 is an
+SNR of 15 dB. ENERGY_THRESH compares the windowed mean square of the FFE input
+in ADC LSB squared, and SNR_REQ is in quarter dB, as *Link diagnostics*
+defines. AGC.TARGET is the mean square that *Converter control* aims at, and
+FFE_INIT uses the FFE coefficient format of *Equalizers*, in which 2048 is
+unity.
+
+Gears and force
+~~~~~~~~~~~~~~~
+
+Each gear word holds eight 4-bit step exponents. Each class uses its exponent
+as its unit page defines. For the echo and NEXT cancellers a larger exponent
+is a larger step, and for the other classes it is a smaller step or gain. Gear
+0 is acquisition and gear 3 is tracking, which is also the gear of the link.
+
+========== ======= ============ ====== ============ ========================================
+Register   Bits    Field        Access Reset        Meaning
+========== ======= ============ ====== ============ ========================================
+GEARn      3:0     EC           RW     see below    echo canceller
+GEARn      7:4     NEXT         RW     see below    NEXT cancellers
+GEARn      11:8    FFE          RW     see below    FFE
+GEARn      15:12   DFE          RW     see below    DFE
+GEARn      19:16   AGC          RW     see below    AGC loop
+GEARn      23:20   BLW          RW     see below    baseline wander
+GEARn      27:24   KP           RW     see below    timing loop proportional gain
+GEARn      31:28   KI           RW     see below    timing loop integral gain
+GEAR_Tn    15:0    TIME         RW     see below    time in gear n, timer units
+GEAR_CTRL  0       MANUAL       RW     0            use GEAR_CTRL.GEAR instead of the timers
+GEAR_CTRL  5:4     GEAR         RW     0            manual gear
+FORCE      0       FORCE_EN     RW     0            hold the sequencer in one window
+FORCE      6:4     WINDOW       RW     0            1 to 4 for W1 to W4, 5 for link
+========== ======= ============ ====== ============ ========================================
+
+========  ============  ========  ==========
+Gear n    GEARn reset   GEAR_Tn   reset
+========  ============  ========  ==========
+0         0x156854BB    GEAR_T0   0x0100
+1         0x267965AA    GEAR_T1   0x0400
+2         0x378A7688    GEAR_T2   0x1000
+3         0x58AA9855
+========  ============  ========  ==========
+
+The canceller exponents (11, 10, 8 and 5) give the effective steps of
+*Number formats*, Step exponents per gear, with CANC.ERR_SHIFT at 3. The
+equalizer exponents follow schedule A of that study, the AGC exponents the
+range that *Converter control* recommends, and the timing gains the values of
+*Timing recovery*. They are starting values, and the study has not yet shown a
+converged link with them. FORCE holds the sequencer in the chosen window with
+that window's settings and no timeouts, for bring-up and tests.
+
+Held state
+~~~~~~~~~~
+
+Coefficients are only valid under the gain and phase at which they were
+trained. You save a trained state by reading the live registers below and
+snapshotting every bank, and you restore it by writing the held registers,
+preloading every bank, setting HELD_VALID and starting the link with
+CTRL.USE_LOADED. The sequencer loads the held values into the core at the
+start of such a training. Writing a held register never changes a live value
+directly.
+
+============= ======= ============ ====== ============ ======================================
+Register      Bits    Field        Access Reset        Meaning
+============= ======= ============ ====== ============ ======================================
+LIVE_PGA      8p+4:8p PGA_p        RO     16           PGA code of pair p
+LIVE_PHASE    8p+6:8p PHASE_p      RO     0            phase code of pair p
+LIVE_FINE_AB  11:0    FINE_A       RO     0x400        fine gain of pair A
+LIVE_FINE_AB  27:16   FINE_B       RO     0x400        fine gain of pair B
+LIVE_FINE_CD  11:0    FINE_C       RO     0x400        fine gain of pair C
+LIVE_FINE_CD  27:16   FINE_D       RO     0x400        fine gain of pair D
+LIVE_FREQ     15:0    FREQ         RO     0            timing loop frequency register
+HELD_PGA      8p+4:8p PGA_p        RW     16           held PGA code of pair p
+HELD_PHASE    8p+6:8p PHASE_p      RW     0            held phase code of pair p
+HELD_FINE_AB  11:0    FINE_A       RW     0x400        held fine gain of pair A (1.0)
+HELD_FINE_AB  27:16   FINE_B       RW     0x400        held fine gain of pair B
+HELD_FINE_CD  11:0    FINE_C       RW     0x400        held fine gain of pair C
+HELD_FINE_CD  27:16   FINE_D       RW     0x400        held fine gain of pair D
+HELD_FREQ     15:0    FREQ         RW     0            held timing loop frequency
+HELD_VALID    0       VALID        RW     0            the held registers hold a saved state
+============= ======= ============ ====== ============ ======================================
+
+The live registers read the core's values in the clock in which the read is
+decided. While ``core_rst_n`` is low they read the core's reset values.
+The fine gain is unsigned with 1.0 at 1024. The units of the loop frequency are
+those of *Timing recovery*.
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+============= ======== ============= ====== ====== ========================================
+Register      Bits     Field         Access Reset  Meaning
+============= ======== ============= ====== ====== ========================================
+STATUS        4:0      STATE         RO     0      sequencer state
+STATUS        9:8      GEAR          RO     0      current gear
+STATUS        15:12    REASON        RO     0      reason of the last restart
+STATUS        16       LINK_UP       RO     0      the link is up
+STATUS        17       DIAG_BUSY     RO     0      the sequencer is in cable diagnostic mode
+PAIR_STATUS   3:0      ENERGY        RO     0      energy detected on pair p (bit p)
+PAIR_STATUS   7:4      PATTERN_OK    RO     0      training pattern good on pair p (bit 4+p)
+PAIR_STATUS   4p+19:   OFFSET_p      RO     0      deskew offset of pair p, symbols
+              4p+16
+MSE_AB        15:0     MSE_A         RO     0      MSE of pair A
+MSE_AB        31:16    MSE_B         RO     0      MSE of pair B
+MSE_CD        15:0     MSE_C         RO     0      MSE of pair C
+MSE_CD        31:16    MSE_D         RO     0      MSE of pair D
+SNR           8p+7:8p  SNR_p         RO     0      SNR of pair p, quarter dB
+SNR_MARGIN    8p+7:8p  MARGIN_p      RO     0      SNR margin of pair p, quarter dB
+CLIP_A..D     15:0     COUNT         WC     0      clipped ADC samples of the pair
+ILLEGAL       15:0     COUNT         WC     0      illegal PCS symbols taken
+SAT_STATUS    5:0      SAT           W1C    0      saturation seen per class
+============= ======== ============= ====== ====== ========================================
+
+The state codes, the restart reasons and the gear sequence are those of
+*Startup sequencer*, Status. The counters saturate at 0xFFFF. A clip counter adds the
+number of clipped samples of its pair in each clock (0 to 2), and ILLEGAL adds
+the number of illegal codes taken in each clock (0 to 8). The saturation
+classes are bit 0 echo canceller, 1 NEXT, 2 FFE, 3 DFE, 4 AFE control and
+5 timing recovery.
+
+Interrupts
+----------
+
+IRQ_STATUS collects events, IRQ_ENABLE masks them, and ``irq`` is high in the
+clock after any bit is set in both. A status bit is set by its event whether or
+not it is enabled, and it stays set until you write 1 to it. ``irq`` falls in
+the clock after the last enabled status bit is cleared or disabled.
+
+====  ===========  ======  ======  ==============================================
+Bit   Field        Access  Reset   Set by
+====  ===========  ======  ======  ==============================================
+0     LINK_UP      W1C     0       the sequencer enters link
+1     LINK_DOWN    W1C     0       the sequencer leaves link
+2     RESTART      W1C     0       the sequencer restarts training (STATUS.REASON)
+3     COEF_DONE    W1C     0       a coefficient operation ends, with or without error
+4     COEF_ERROR   W1C     0       a coefficient operation ends with an error
+5     DIAG_DONE    W1C     0       a cable diagnostic ends its scan or is refused
+6     SATURATION   W1C     0       any saturation event (see SAT_STATUS)
+7     CLIP         W1C     0       any clipped ADC sample
+====  ===========  ======  ======  ==============================================
+
+IRQ_ENABLE has the same bits, RW, reset 0.
+
+Coefficient window
+------------------
+
+The shadow buffer holds 96 words of 16 bits, the size of the largest filter.
+A snapshot copies one filter's coefficients into it and a preload copies it
+into one filter. You read and write it one word at a time through COEF_ADDR
+and COEF_DATA. Word *k* is tap *k* of the filter. The filter index is that of
+*Datapath timing and coefficient transfer*, Filter index. Filters 0 to 3 are
+the echo cancellers of pairs A to D, 4 to 15 the NEXT cancellers (4 + 3p + k),
+16 to 19 the FFEs and 20 to 23 the DFEs.
+
+============ ======= ========== ====== ====== =============================================
+Register     Bits    Field      Access Reset  Meaning
+============ ======= ========== ====== ====== =============================================
+COEF_CMD     4:0     FILTER     RW     0      filter index, 0 to 23
+COEF_CMD     9:8     OP         RW     0      1 snapshot, 2 preload
+COEF_CMD     31      START      W1P    0      start the operation written
+COEF_STATUS  0       BUSY       RO     0      an operation or a diagnostic scan runs
+COEF_STATUS  1       DONE       RO     0      the last operation has ended
+COEF_STATUS  2       ERROR      RO     0      the last operation ended with an error
+COEF_STATUS  3       ABORTED    RO     0      the last operation was stopped by a reset
+COEF_ADDR    6:0     ADDR       RW     0      shadow word address, 0 to 95
+COEF_DATA    15:0    DATA       RW     0      shadow word at COEF_ADDR
+BANK_VALID   23:0    VALID      RO     0      bank valid bit per filter index
+============ ======= ========== ====== ====== =============================================
+
+COEF_DATA reads and writes the word at COEF_ADDR, and each access that
+completes without error then increments COEF_ADDR, from 95 back to 0. A
+write of a value above 95 to COEF_ADDR answers PSLVERR. The shadow buffer is
+not reset, so its contents are undefined until you write it or take a
+snapshot. COEF_DATA bits 31:16 read 0.
+
+Snapshot
+~~~~~~~~
+
+You write COEF_CMD with FILTER, OP = 1 and START = 1. The filter keeps
+adapting. The snapshot holds every coefficient update issued before its first
+transfer clock and none issued later, as *Datapath timing and coefficient
+transfer*, Snapshot, defines, so a snapshot taken in the middle of an update
+is consistent. The snapshot
+writes all 96 words. Words beyond the filter's tap count (40 for NEXT, 12 for
+the FFE, 16 for the DFE) read 0. A filter state narrower than 16 bits reads
+sign-extended. A snapshot changes no bank valid bit. A status read whose setup
+phase is in the seventh clock after the command's access phase, or later,
+finds DONE set.
+
+Preload
+~~~~~~~
+
+You fill the shadow buffer through COEF_DATA and write COEF_CMD with FILTER,
+OP = 2 and START = 1. The words of the filter's taps replace its coefficients
+over four consecutive clocks, and the filter's own updates are suspended in
+those clocks only. Each word is saturated to the state range of the bank,
+which is 13 bits for the NEXT cancellers, 14 bits for the FFE and 12 bits for
+the DFE, as *Echo and NEXT cancellers* and *Equalizers* give. A completed preload sets the bank's valid bit. A status read whose setup
+phase is in the sixth clock after the command's access phase, or later, finds
+DONE set.
+
+A preload is only accepted while the sequencer is idle, that is with
+CTRL.LINK_EN clear and the sequencer back in its idle state. Otherwise the
+command completes with an error and changes nothing. If the sequencer leaves
+idle while a preload runs, for example because you set CTRL.LINK_EN, the
+preload stops at once, ends with an error and clears the bank's valid bit.
+The sequencer then clears that bank before its filter is used.
+
+Completion and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A command that is accepted sets BUSY and clears DONE, ERROR and ABORTED. When
+the operation ends, BUSY falls in the same clock in which DONE is set, and
+ERROR and ABORTED are set with it where they apply. IRQ_STATUS.COEF_DONE is set
+at every end and IRQ_STATUS.COEF_ERROR at every end with an error. Poll BUSY
+or wait for the interrupt before you use the window again.
+
+The following accesses answer PSLVERR and have no effect:
+
+* a write to COEF_CMD, or any access to COEF_ADDR or COEF_DATA, while
+  ``core_rst_n`` is low,
+* the same accesses while COEF_STATUS.BUSY is set, because an operation or a
+  diagnostic scan uses the shadow buffer,
+* a write to COEF_CMD with START = 1 and OP = 0 or 3, or FILTER above 23,
+* a write to DIAG_CTRL with START = 1 while ``core_rst_n`` is low, while
+  BUSY is set or while STATUS.DIAG_BUSY is set.
+
+An accepted command ends with an error, without ABORTED, and without any
+change to the filter or the shadow buffer, when it is a preload while the
+sequencer is not idle, or when the filter's clock is gated. The cancellers
+(filters 0 to 15) are gated while CTRL.MODE_100TX is set. If the mode is set
+while an operation on a canceller runs, the operation stops at once and ends
+with an error. A preload stopped this way clears the bank's valid bit.
+
+Bank valid bits
+~~~~~~~~~~~~~~~
+
+Every bank has a valid bit in BANK_VALID. A bit is set when the sequencer has
+cleared the bank through its update lanes and when a preload of the bank
+completes. All bits are cleared by either reset. The sequencer clears a bank
+whose bit is low before its filter is used, whatever CTRL.RETRAIN_HELD says.
+
+Resets during an operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Either reset alone stops a running snapshot, preload or diagnostic scan, and
+also a command whose access phase falls in the first clock of the reset. The
+operation ends as aborted: DONE, ERROR and ABORTED are set and so are
+IRQ_STATUS.COEF_DONE and IRQ_STATUS.COEF_ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Outcome
+   * - ``core_rst_n`` alone
+     - The status bits are set two clocks after the first clock in which
+       ``core_rst_n`` is low, and ``irq`` follows if enabled. Every bank valid
+       bit is cleared, so a bank that a preload had partly written is
+       invalid. After a snapshot the shadow buffer holds a mix of old and new
+       words.
+   * - ``apb_rst_n`` alone
+     - The registers return to their defaults during the reset. The status
+       bits are set two clocks after ``apb_rst_n`` returns high, and BUSY
+       reads 1 until then. A scan that the diagnostics unit has started
+       reads the shadow buffer to its end, because the core is not reset,
+       and BUSY stays set until the scan ends. IRQ_ENABLE is 0 after the
+       reset, so ``irq`` stays low until you enable the interrupt. Every bank
+       valid bit is cleared.
+   * - both together
+     - The operation is dropped and no status remains, as after power-up.
+
+An access in the first clock after either reset is decided normally. After a
+core reset, COEF_STATUS.BUSY may still read 1 for two clocks while the abort
+completes, so a command in that time answers PSLVERR.
+
+Cable diagnostics
+-----------------
+
+============ ======= ============ ====== ====== ==========================================
+Register     Bits    Field        Access Reset  Meaning
+============ ======= ============ ====== ====== ==========================================
+DIAG_CTRL    0       START        W1P    0      start the cable diagnostic
+DIAG_CTRL    5:4     PAIR         RW     0      pair to measure
+DIAG_CTRL    14:8    START_TAP    RW     8      first tap of the scan
+DIAG_THRESH  15:0    THRESH       RW     0x0100 fault threshold, coefficient units
+DIAG_RESULT  0       FOUND        RO     0      a fault is above the threshold
+DIAG_RESULT  1       SHORT        RO     0      1 short, 0 open
+DIAG_RESULT  15:8    TAP          RO     0      tap of the largest coefficient
+DIAG_RESULT  31:16   AMPLITUDE    RO     0      magnitude of that coefficient
+============ ======= ============ ====== ====== ==========================================
+
+START asks the sequencer for its cable diagnostic mode on DIAG_CTRL.PAIR.
+*Startup sequencer*, Cable diagnostic, gives the measurement, including the
+second pass with TX_CTRL.DIAG_EXT_EN. When the sequencer asks for the scan,
+the coefficient operation control takes a snapshot of that pair's echo
+canceller into the shadow buffer and then lets the diagnostics unit scan it,
+one word per clock. COEF_STATUS.BUSY is set from the sequencer's request to
+the end of the scan, so the window answers PSLVERR and no command is accepted
+in that time. When the scan ends, IRQ_STATUS.DIAG_DONE is set and
+DIAG_RESULT holds the result. If the scan does not end within 255 clocks, the
+operation ends anyway and DIAG_RESULT keeps its previous value. In 100BASE-TX
+mode the echo cancellers are gated, so the request is refused at once with
+DIAG_DONE and no scan. A software
+command written in the same clock as the sequencer's request goes first. A
+reset during the scan aborts it as described above.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Snapshot against preload
+     - Only one operation runs at a time. The second command answers PSLVERR
+       and has no effect.
+   * - Snapshot across a retrain or a bank clear
+     - The snapshot completes. It holds the coefficients as they stood at its
+       first transfer clock, including every clear or update issued before.
+   * - Preload while the sequencer is not idle
+     - Ends with an error and writes nothing.
+   * - Link enable set during a preload
+     - The preload stops with an error and the bank is cleared before use,
+       see `Preload`_.
+   * - Command during core reset
+     - PSLVERR, no effect. Registers that do not need the core work normally.
+   * - Command while busy
+     - PSLVERR, no effect, whether the busy operation is yours or a
+       diagnostic scan.
+   * - Operation on a gated filter
+     - Ends with an error and writes nothing.
+   * - Software write to a value the core also drives
+     - Live values are never written by software. The held registers are
+       loaded into the core only at the start of a training with
+       CTRL.USE_LOADED and HELD_VALID. AGC.PGA_MANUAL_EN overrides the AGC and
+       GEAR_CTRL.MANUAL overrides the gear timers from the next clock.
+   * - W1C write against a new event
+     - The event wins and the bit stays set.
+   * - Counter clear against an increment
+     - The counter holds that clock's increment.
+   * - Command and diagnostic request in one clock
+     - Your command runs first and the diagnostic snapshot and scan follow
+       when it ends.
+   * - Restart
+     - CTRL.RESTART is a one-clock pulse to the sequencer, which acts on its
+       rising edge as *Startup sequencer*, Restarts, gives. It has no effect
+       while ``core_rst_n`` is low.
+
+.. include:: formats.rst
