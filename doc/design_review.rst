@@ -29,8 +29,7 @@ Architecture review
      - An end switches to data only after the far end's flag has passed its
        flag filter and its own flag has been sent for K marker periods, with
        K above the far end's filter.
-     - ``seq_ready_local_last``, ``seq_ready_far_last``; top level
-       ``top_b2b_*`` (master and slave converging last)
+     - ``seq_ready_master_last``, ``seq_ready_slave_last``
    * - 2
      - PGA set on one signal, frozen, then used on another. A master PGA set
        on echo alone clips on a strong far end, a slave PGA set on the far end
@@ -41,7 +40,8 @@ Architecture review
        first canceller training. The slave measures its echo in a W2
        sub-window with updates held. The fine gain compensates every PGA
        step.
-     - ``afe_agc_sum``, ``afe_fine_gain_step``; top level ``top_b2b_*``
+     - ``afe_agc_set``, ``afe_agc_provisional``, ``afe_agc_fine_step``,
+       ``afe_agc_clip_step``
    * - 3
      - The slave AFE clock contract contradicted itself, so the slave's echo
        moved with the loop or pairs B to D sampled at twice the loop phase.
@@ -69,7 +69,7 @@ Architecture review
        truncation biases them and round-to-nearest makes a dead zone.
      - medium
      - Unbiased dithered rounding of every update.
-     - ``canc_dither_bias``; bit-exact tracking run through the model
+     - ``canc_ec_track``, ``canc_next_track``, ``model_selfcheck``
    * - 7
      - The ``make pnr`` top is itself past 40,000 cells.
      - medium
@@ -89,7 +89,9 @@ Architecture review
      - One core-side state machine. Either reset aborts it with status and an
        error completion. A partly written bank is invalid and cleared before
        use. The shadow buffer and window answer PSLVERR while busy.
-     - ``regs_reset_during_snapshot``, ``regs_reset_during_preload``,
+     - ``regs_abort_core_snapshot``, ``regs_abort_core_preload``,
+       ``regs_abort_apb_snapshot``, ``regs_abort_apb_preload``,
+       ``regs_abort_core_scan``, ``regs_abort_apb_scan``,
        ``tb_reset_during_snapshot``, ``tb_reset_during_preload``
    * - 10
      - A short reset of one end in link lets it restart unnoticed, and the
@@ -98,30 +100,31 @@ Architecture review
      - Every entry to W1 begins with a quiet time longer than the far end's
        loss detection, and an end in link that receives a training frame
        declares the link lost.
-     - ``seq_quiet_every_w1``, ``seq_link_marker``; top level
-       ``top_b2b_short_reset``
+     - ``seq_quiet``, ``seq_reset_master_in_link``,
+       ``seq_reset_slave_in_link``, ``seq_monitor_marker``
    * - 11
      - Retrain from held coefficients under a new PGA and phase code leaves
        the echo wrong, and a bank never written would be used.
      - high
      - Held state includes PGA, phase codes, fine gain and loop frequency. A
        per-bank valid bit forces a clear.
-     - ``seq_held_retrain``, ``seq_bank_invalid_clear``
+     - ``seq_stale_retrain``, ``seq_case_preload_reset``
    * - 12
      - The phase code must wrap at 200 ppm, but a saturating accumulator pins
        it.
      - medium
      - The code is a modulo-128 position stepped by one when a saturating
        fractional register passes one code.
-     - ``timing_slave_wrap``
+     - ``timing_slave_p200``, ``timing_slave_m200``,
+       ``timing_formal_step``
    * - 13
      - A 96-tap echo span reaches only about 85 m, so an open at the end of a
        100 m cable is outside it.
      - medium
      - Two-pass measurement through a shared 48-symbol extension of the delay
        line.
-     - ``tx_line_diag_ext``; fault location on open and short channels is
-       not built yet
+     - ``tx_lines_bulk`` (line positions with the extension); fault
+       location on open and short channels is not built yet
 
 Second reading
 --------------
@@ -142,7 +145,7 @@ Second reading
        interference once data starts.
      - high
      - Master and slave use different PRBS polynomials, selected by role.
-     - ``tx_pattern_correlation``
+     - ``tx_pattern_corr``
    * - R2
      - A held retrain that fails, for example after a cable change, restarts
        with the same stale gain, phase and coefficients on every attempt.
@@ -150,7 +153,7 @@ Second reading
      - A failed held or preloaded attempt invalidates all held state, so the
        next attempt clears every bank and runs the full gain setting, phase
        search and normal timers.
-     - ``seq_held_fail_invalidates``
+     - ``seq_case_held_fail``, ``seq_case_loaded_fail``
    * - R3
      - The first end to enter link receives the other end's remaining
        training frames and drops the link, whenever the ends become ready at
@@ -159,14 +162,15 @@ Second reading
      - The in-link training-frame check is armed only after frames have been
        absent for a programmable number of marker periods, and a timeout
        restarts training if they never stop.
-     - ``seq_link_marker_arming``
+     - ``seq_case_marker_quiet``, ``seq_monitor_stuck``
    * - R4
      - At the slave, pairs B to D have no phase acquisition, so fractional
        skew between pairs cancels the summed timing detector.
      - high
      - In slave W1 the loop locks on pair A alone while the energy search sets
        codes B to D, and only then are the detectors summed.
-     - ``timing_slave_search_bcd``
+     - ``seq_case_slave_search``; the slave search itself in
+       ``timing_search``
    * - R5
      - Preloading after a core reset restores coefficients without the gain
        and phase they were trained at.
@@ -174,7 +178,7 @@ Second reading
      - PGA codes, phase codes, fine gains and loop frequency are readable and
        loadable with a held-valid bit, and gain setting and phase search are
        skipped only when these are held or loaded.
-     - ``seq_preload_needs_held``, ``regs_held_state``
+     - ``seq_case_preload_reset``, ``regs_header_g``
    * - R6
      - The ends cannot agree on short retrain timers before the windows that
        use them, so their windows overlap on every held attempt.
@@ -182,4 +186,4 @@ Second reading
      - W1 and W2 keep full length. The slave sends its short-retrain flag in
        W2, the master acknowledges it in W3, and only what follows the
        acknowledgement is shortened.
-     - ``seq_short_retrain_ack``
+     - ``seq_case_short``, ``seq_case_short_one_side``

@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Twisted-pair channel generator."""
+import argparse
+import os
+import sys
+
+import numpy as np
+from scipy import signal
+
+OSR = 128
+SYMBOL_RATE = 125e6
+STEP = 1.0 / (OSR * SYMBOL_RATE)
+FFT_LEN = 1 << 16
+SCALE_LOG2 = 16
+FLOOR_Q16 = 128
+PAIRS = 4
+
+# Line voltage per DAC LSB and ADC LSB at PGA gain 1.0, in volts
+DAC_LSB_V = 1.0 / 64
+ADC_LSB_V = 1.0 / 256
+
+# Cable per 100 m: skin and dielectric loss, delay at 62.5 MHz
+SKIN_DB_PER_SQRT_MHZ = 1.967
+DIELECTRIC_DB_PER_MHZ = 0.023
+DELAY_NS_PER_M = 5.0
+PAIR_SKEW_NS_PER_100M = (0.0, 25.0, 45.0, 10.0)
+PAIR_LENGTH_RATIO = (1.00, 1.01, 1.02, 1.005)
+
+# Analog front end filters
+TX_CORNER_HZ = 150e6
+TX_ORDER = 1
+RX_CORNER_HZ = 80e6
+RX_ORDER = 3
+
+# Hybrid leakage as two short terms, gain and delay in seconds
+HYBRID_TERMS = ((0.25, 0.0), (-0.08, 3e-9))
+
+# Impedance steps along the cable reflect in proportion to frequency, given at the reference
+RETURN_LOSS_SIGMA = 0.004
+RETURN_LOSS_REF_HZ = 100e6
+RETURN_LOSS_SEGMENT_M = 0.5
+FAR_TERMINATION = 0.002
+
+# Distributed and connector NEXT coupling
+NEXT_SIGMA = 2.5e-12
+NEXT_CONNECTOR = 1.6e-11
+NEXT_SEGMENT_M = 0.5
+
+CASES = {
+    "short_5m": dict(length_m=5.0, connectors=(), noise_lsb=0.10, seed=11),
+    "long_100m": dict(length_m=100.0, connectors=(), noise_lsb=0.10, seed=12),
+    "long_100m_refl": dict(
+        length_m=100.0,
+        connectors=((2.0, 0.08), (12.0, -0.06), (88.0, 0.07), (98.0, -0.05)),
+        noise_lsb=0.10,
+        seed=13,
+    ),
+}
+
+
+def frequency_axis():
+    return np.fft.rfftfreq(FFT_LEN, STEP)
+
+
+def propagation(freq, delay_ns_per_m):
+    """Log response of one metre: causal skin-effect and dielectric loss and delay."""
+    freq_mhz = np.maximum(freq, 1.0) / 1e6
+    nepers_skin = SKIN_DB_PER_SQRT_MHZ / 100.0 / 8.686
+    nepers_dielectric = DIELECTRIC_DB_PER_MHZ / 100.0 / 8.686
+
+    # Keep the skin term minimum phase through sqrt(j f) and the dielectric term causal with its log phase
+    skin = -nepers_skin * np.sqrt(1j * freq_mhz) * np.sqrt(2.0)
+    dielectric = -nepers_dielectric * freq_mhz * (1.0 - 2j / np.pi * np.log(freq_mhz / 62.5))
+    delay = -2j * np.pi * freq * delay_ns_per_m * 1e-9
+    per_metre = skin + dielectric + delay
+    per_metre[0] = 0.0
+    return per_metre
+
+
+def cable_response(freq, length_m, delay_ns_per_m):
+    return np.exp(length_m * propagation(freq, delay_ns_per_m))
+
+
+def distributed(freq, segment_m, weights, delay_ns_per_m):
+    """Sum of round-trip terms weights[k] at (k + 1) segments, by Horner's rule."""
+    step = np.exp(2 * segment_m * propagation(freq, delay_ns_per_m))
+    total = np.zeros_like(step)
+    for weight in weights[::-1]:
+        total = (total + weight) * step
+    return total
+
+
+def butter_response(freq, corner_hz, order):
+    numerator, denominator = signal.butter(order, 2 * np.pi * corner_hz, analog=True)
+    _, response = signal.freqs(numerator, denominator, worN=2 * np.pi * freq)
+    return response
+
+
+def pulse_spectrum(freq):
+    """DAC hold of one symbol through the transmit and receive filters, in ADC LSB per DAC LSB."""
+    hold = np.zeros(FFT_LEN)
+    hold[:OSR] = 1.0
+    spectrum = np.fft.rfft(hold)
+    spectrum *= butter_response(freq, TX_CORNER_HZ, TX_ORDER)
+    spectrum *= butter_response(freq, RX_CORNER_HZ, RX_ORDER)
+    return spectrum * (DAC_LSB_V / ADC_LSB_V)
+
+
+def delay_term(freq, seconds):
+    return np.exp(-2j * np.pi * freq * seconds)
+
+
+def pair_delay_ns_per_m(pair):
+    return DELAY_NS_PER_M + PAIR_SKEW_NS_PER_100M[pair] / 100.0
+
+
+def through_spectrum(freq, pulse, case, pair):
+    length = case["length_m"] * PAIR_LENGTH_RATIO[pair]
+    delay = pair_delay_ns_per_m(pair)
+    spectrum = cable_response(freq, length, delay)
+
+    # Add double reflections between every pair of connectors
+    connectors = case["connectors"]
+    for i, (near_m, near_gamma) in enumerate(connectors):
+        for far_m, far_gamma in connectors[i + 1:]:
+            gap = (far_m - near_m) * PAIR_LENGTH_RATIO[pair]
+            spectrum = spectrum + near_gamma * far_gamma * cable_response(freq, length + 2 * gap, delay)
+    return pulse * spectrum
+
+
+def echo_spectrum(freq, pulse, case, pair, rng, fault):
+    spectrum = np.zeros_like(freq, dtype=complex)
+    for gain, seconds in HYBRID_TERMS:
+        spectrum += gain * delay_term(freq, seconds)
+
+    # Add return loss of the cable up to the far end or the fault
+    end_m = case["length_m"] if fault is None else fault[1]
+    delay = pair_delay_ns_per_m(pair)
+    positions = np.arange(RETURN_LOSS_SEGMENT_M, end_m, RETURN_LOSS_SEGMENT_M)
+    gammas = rng.normal(0.0, RETURN_LOSS_SIGMA, positions.size)
+    spectrum += distributed(freq, RETURN_LOSS_SEGMENT_M, gammas, delay) * (1j * freq / RETURN_LOSS_REF_HZ)
+
+    # Add connector reflections before the end
+    for position, gamma in case["connectors"]:
+        if position < end_m:
+            spectrum += gamma * cable_response(freq, 2 * position, delay)
+
+    # Add the far termination or the fault
+    if fault is None:
+        spectrum += FAR_TERMINATION * cable_response(freq, 2 * end_m, delay)
+    else:
+        gamma = 1.0 if fault[0] == "open" else -1.0
+        spectrum += gamma * cable_response(freq, 2 * end_m, delay)
+    return pulse * spectrum
+
+
+def next_spectrum(freq, pulse, case, rng):
+    """Coupling that grows with frequency, distributed along the cable plus the near connector."""
+    end_m = case["length_m"]
+    derivative = 2j * np.pi * freq
+    spectrum = NEXT_CONNECTOR * rng.choice((-1.0, 1.0)) * np.ones_like(freq, dtype=complex)
+    positions = np.arange(NEXT_SEGMENT_M, end_m, NEXT_SEGMENT_M)
+    kappas = rng.normal(0.0, NEXT_SIGMA, positions.size)
+    spectrum += distributed(freq, NEXT_SEGMENT_M, kappas, DELAY_NS_PER_M)
+    for position, _ in case["connectors"]:
+        if position < end_m:
+            spectrum += NEXT_CONNECTOR * rng.choice((-1.0, 1.0)) * cable_response(freq, 2 * position, DELAY_NS_PER_M)
+    return pulse * spectrum * derivative
+
+
+def to_samples(spectrum):
+    """Return (start, integer samples) truncated at the floor."""
+    response = np.fft.irfft(spectrum, FFT_LEN)
+    scaled = np.rint(response * (1 << SCALE_LOG2)).astype(np.int64)
+    above = np.flatnonzero(np.abs(scaled) >= FLOOR_Q16)
+    if above.size == 0:
+        return 0, np.zeros(1, dtype=np.int64)
+    start, stop = above[0], above[-1] + 1
+
+    # Wrap-around would mean that FFT_LEN is too short
+    if stop > FFT_LEN - 4 * OSR:
+        raise RuntimeError("response reaches the end of the FFT window")
+    return int(start), scaled[start:stop]
+
+
+def build_case(name, case, fault=None):
+    """Return (meta lines, {path: samples}) for one case."""
+    freq = frequency_axis()
+    pulse = pulse_spectrum(freq)
+    rng = np.random.default_rng(case["seed"])
+    paths = {}
+
+    # Build every path
+    if fault is None:
+        for pair in range(PAIRS):
+            paths[f"through_{pair}"] = to_samples(through_spectrum(freq, pulse, case, pair))
+    for pair in range(PAIRS):
+        paths[f"echo_{pair}"] = to_samples(echo_spectrum(freq, pulse, case, pair, rng, fault))
+    if fault is None:
+        for victim in range(PAIRS):
+            for aggressor in range(PAIRS):
+                if victim != aggressor:
+                    paths[f"next_{victim}_{aggressor}"] = to_samples(next_spectrum(freq, pulse, case, rng))
+
+    # Write the parameters
+    meta = [
+        ("generated_by", "dv/channel/gen_channels.py"),
+        ("case", name),
+        ("format", "1"),
+        ("osr", str(OSR)),
+        ("scale_log2", str(SCALE_LOG2)),
+        ("floor_q16", str(FLOOR_Q16)),
+        ("length_cm", str(int(round(case["length_m"] * 100)))),
+        ("reflections", "1" if case["connectors"] else "0"),
+        ("fault", "none" if fault is None else fault[0]),
+        ("fault_cm", "0" if fault is None else str(int(round(fault[1] * 100)))),
+        ("noise_rms_q16", str(int(round(case["noise_lsb"] * (1 << SCALE_LOG2))))),
+    ]
+    delays = [
+        int(round(case["length_m"] * PAIR_LENGTH_RATIO[pair] * pair_delay_ns_per_m(pair) * 1e-9 / STEP))
+        for pair in range(PAIRS)
+    ]
+    for pair in range(PAIRS):
+        meta.append((f"delay_{pair}", str(delays[pair])))
+    for pair in range(PAIRS):
+        meta.append((f"skew_{pair}", str(delays[pair] - min(delays))))
+    for path, (start, samples) in paths.items():
+        meta.append((f"{path}_start", str(start)))
+        meta.append((f"{path}_len", str(samples.size)))
+    return meta, paths
+
+
+def fault_cases():
+    base = dict(connectors=(), noise_lsb=0.10)
+    cases = {}
+    for kind, seed in (("open", 21), ("short", 22)):
+        for distance in (10.0, 50.0, 100.0):
+            name = f"fault_{kind}_{int(distance)}m"
+            cases[name] = (dict(base, length_m=distance, seed=seed + int(distance)), (kind, distance))
+    return cases
+
+
+def all_cases():
+    cases = {name: (case, None) for name, case in CASES.items()}
+    cases.update(fault_cases())
+    return cases
+
+
+def write_case(folder, meta, paths):
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        for key, value in meta:
+            handle.write(f"{key} = {value}\n")
+    for path, (_, samples) in paths.items():
+        with open(os.path.join(folder, path + ".txt"), "w") as handle:
+            handle.write("\n".join(str(value) for value in samples) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), "..", "tests", "cases"))
+    parser.add_argument("cases", nargs="*", help="case names, all when none is given")
+    args = parser.parse_args()
+
+    cases = all_cases()
+    names = args.cases or list(cases)
+    for name in names:
+        if name not in cases:
+            sys.exit(f"unknown case {name}")
+        case, fault = cases[name]
+        meta, paths = build_case(name, case, fault)
+        write_case(os.path.join(args.out, name), meta, paths)
+        lines = sum(samples.size for _, samples in paths.values())
+        print(f"gen_channels: {name}: {len(paths)} paths, {lines} samples", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+"""Alphard-PHY reference model."""
