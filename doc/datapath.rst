@@ -37,7 +37,10 @@ A canceller computes its two outputs from the line as it stood ``ALP_CANC_LAT``
    \mathrm{est}_{odd}(t) = \sum_{k=0}^{95} c_k L[k]
 
 where *c_k* is the coefficient used by the filter for tap *k*. The NEXT
-cancellers do the same over the other pairs' lines with 40 taps each. alp_afe_ctl
+cancellers do the same over the other pairs' lines with 40 taps each. The
+estimates and the used coefficients are in units of 1/64 ADC LSB
+(``ALP_CANC_FRAC`` is 6), and each estimate is a 16-bit saturated two's
+complement value. alp_afe_ctl
 subtracts the estimate that is on its ``ec_est`` and ``next_est`` inputs in clock
 *t + 1* from the ADC samples that were on ``afe_adc_sample`` in clock *t*. Tap
 *k* therefore cancels the echo of the symbol sent *k + b + 2* symbol periods
@@ -74,18 +77,37 @@ Snapshot
 --------
 
 A snapshot of one filter runs for four consecutive clocks *t0* to *t0 + 3*, in
-which alp_coef_ctl holds that filter's ``op_sel`` and ``op_snapshot`` high. In
-each of these clocks the filter presents, one clock later on ``cap_data``, the
-values that its lanes read from the bank in that clock, with ``cap_valid`` high
-and ``cap_group`` equal to the group read. Lane *l* drives bits
+which alp_coef_ctl holds that filter's ``op_sel`` and ``op_snapshot`` high. For
+each of these clocks *t0 + i* the filter presents, in clock *t0 + i + 1*, the
+words of the group *g* that its lanes served in clock *t0 + i*, with
+``cap_valid`` high and ``cap_group`` equal to *g*. Lane *l* drives bits
 ``[16l + 15 : 16l]`` with tap *4l + g*, sign-extended to 16 bits. A filter that is
 not selected drives zero on all three outputs, so the buses of all filters are
-combined by OR.
+combined by OR. ``cap_valid`` is therefore high in clocks *t0 + 1* to *t0 + 4*.
 
-Each group is read exactly once in the four clocks, and its last write was issued
-at least four clocks before its read. The snapshot therefore holds every update
-issued in a slot before *t0* and none issued at or after *t0*, whatever the
-filter was doing. A snapshot does not stop adaptation.
+Which words a filter presents depends on its class, and the snapshot is
+consistent at one clock in both cases, whatever the filter was doing. A
+snapshot does not stop adaptation.
+
+==================  ==========================================  =====================================
+Filters             Words presented for clock *t0 + i*          Updates the snapshot holds
+==================  ==========================================  =====================================
+FFE and DFE         the values the lanes read from the bank     every update issued in a slot before
+                    in clock *t0 + i*                           *t0*, none at or after *t0*
+echo and NEXT       the lane write registers loaded at the end  every update issued in a slot before
+cancellers          of clock *t0 + i*                           *t0 + 4*, none at or after *t0 + 4*
+==================  ==========================================  =====================================
+
+An FFE or DFE group is read exactly once in the four clocks, and its last write
+was issued at least four clocks before its read.
+
+A canceller lane loads its write register in every slot, with the preload word,
+zero or the adapted value by the slot priority, and otherwise with the value it
+read, unchanged. While the bank is held (``canc_off`` or reset) the lane also
+loads the value it read. The write register of group *g* then holds the state
+of that group including the update issued in its own slot *t0 + i*. The slots
+*t0* to *t0 + 3* are the last slot of every group before *t0 + 4*, so the
+snapshot needs no capture register of its own.
 
 Preload
 -------

@@ -10,8 +10,9 @@ and never wraps. The phase code is the one quantity that wraps, modulo 128.
 Format table
 ------------
 
-The table gives the formats as the unit pages specify them. Slicer units put
-one PAM-5 level step at 128.
+The table gives the formats as the unit pages specify them and the RTL
+implements them. The canceller rows are the formats that the fixed-point study
+below proposes. Slicer units put one PAM-5 level step at 128.
 
 ==========================  =====  ========================  ==============================  =====================
 Quantity                    Width  LSB                       Rounding                        Saturation
@@ -21,15 +22,17 @@ DAC code                    8      DAC LSB                   FIR sum ``>>> 1``  
 PAM-5 symbol                3      one level                 none                            illegal codes sent as 0
 DC estimate ``dc_acc``      23     2^-13 ADC LSB             floor when subtracted           23 bits
 DC-removed sample           11     ADC LSB                   exact                           none needed
-EC coefficient state        16     1/64 ADC LSB              dithered floor                  16 bits
-EC coefficient used         13     1/8 ADC LSB               state ``>>> 3``                 from the state
-NEXT coefficient state      13     1/64 ADC LSB              dithered floor                  13 bits
-NEXT coefficient used       10     1/8 ADC LSB               state ``>>> 3``                 from the state
-canceller estimate          16     1/8 ADC LSB               exact sum                       16 bits, once
-residual *r*                18     1/8 ADC LSB               exact                           none needed
-canceller error             6      2^ERR_SHIFT / 8 ADC LSB   ``r >>> ERR_SHIFT``             6 bits
+EC coefficient state        16     1/4096 ADC LSB            dithered floor                  16 bits
+EC head state, taps 0-7     16     1/256 ADC LSB             dithered floor                  16 bits
+EC coefficient used         10     1/64 ADC LSB              state ``>>> 6``                 from the state
+EC head used, taps 0-7      14     1/64 ADC LSB              state ``>>> 2``                 from the state
+NEXT coefficient state      14     1/4096 ADC LSB            dithered floor                  14 bits
+NEXT coefficient used       8      1/64 ADC LSB              state ``>>> 6``                 from the state
+canceller estimate          16     1/64 ADC LSB              exact sum                       16 bits, once
+residual *r*                19     1/64 ADC LSB              exact                           none needed
+canceller error             6      2^ERR_SHIFT / 64 ADC LSB  ``r >>> ERR_SHIFT``             6 bits
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
-baseline-corrected *b*      12     1/2 ADC LSB               ``>>> 2``                       12 bits
+baseline-corrected *b*      12     1/2 ADC LSB               ``>>> 3``, then ``>>> 2``       12 bits
 fine gain                   12     unsigned, 1.0 is 1024     top of the 20-bit ``fine_acc``  clamped
 FFE input ``ffe_x``         10     ADC LSB                   half up                         10 bits
 FFE coefficient             14     2^-11, 2048 is 1.0        dithered floor                  14 bits
@@ -82,7 +85,7 @@ machine).
 =============================  ===========  ===========  ===========  ===========
 Format                         Fixed, 17    Double, 17   Fixed, 28    Double, 28
 =============================  ===========  ===========  ===========  ===========
-specified (F3 S6 EC13 N10)     27.1 dB      45.1 dB      34.4 dB      46.1 dB
+starting (F3 S6 EC13 N10)     27.1 dB      45.1 dB      34.4 dB      46.1 dB
 F5 S11 EC10 N8                 41.4 dB      45.1 dB      45.0 dB      46.1 dB
 F6 S12 EC10 N8                 43.5 dB      45.1 dB      45.6 dB      46.1 dB
 F6 S12 EC10 N7                 43.5 dB      45.1 dB      45.6 dB      46.1 dB
@@ -92,14 +95,14 @@ F6 S12 EC10 N8, gear 3 2^-10   42.1 dB      43.7 dB      44.8 dB      45.2 dB
 F6 S12 EC10 N8, gear 3 2^-12   43.2 dB      45.5 dB      45.7 dB      46.3 dB
 =============================  ===========  ===========  ===========  ===========
 
-The specified format misses the echo target by 18 dB at PGA code 17 and by 11
+The starting format misses the echo target by 18 dB at PGA code 17 and by 11
 dB at code 28, whatever the step. The cause is the dithered rounding itself.
 Once the updates are below one state LSB, each update moves a tap by a whole
 LSB with a probability equal to its size, so every tap performs a random walk
 whose variance does not shrink with the step. With a state LSB of 1/64 ADC LSB
 over 216 taps this noise alone is about 1 ADC LSB rms at the subtraction
 point. A finer state and a finer estimate LSB remove it: format F5 S11 gains 14
-dB at code 17 over the specified format, and F6 S12 another 2 dB.
+dB at code 17 over the starting format, and F6 S12 another 2 dB.
 
 Nine used EC bits are too few at code 28, because the tail taps saturate. The
 NEXT taps stay below one ADC LSB, so seven used bits at 1/64 ADC LSB are
@@ -112,10 +115,11 @@ The study proposes format F6 S12 EC10 N8. It reaches 45.6 dB at PGA code 28,
 0.5 dB below the twin. That is 0.6 dB of margin over the echo target, not the
 1 dB the study aims at, and the twin itself has only 1.1 dB. More margin needs
 a longer canceller window or gear schedule than the default timers give, which
-the specification must decide.
+the specification must decide. The RTL implements this format, with the head
+taps and the register defaults of the canceller page.
 
 =========================  ==================  ======================================
-Quantity                   Specified           Proposed
+Quantity                   Starting            Proposed and implemented
 =========================  ==================  ======================================
 canceller estimate         16 bits, 1/8 LSB    16 bits, 1/64 ADC LSB
 EC state                   16 bits, 1/64 LSB   16 bits, 1/4096 ADC LSB from tap 8 on,
@@ -143,7 +147,7 @@ canceller page. For an effective step 2^g it is *g* + 10 + ERR_SHIFT + the state
 bits below the used LSB.
 
 =====  ==============  ================================  ================================
-Gear   Effective step  EC and NEXT ``mu``, specified     EC and NEXT ``mu``, proposed
+Gear   Effective step  EC and NEXT ``mu``, starting     EC and NEXT ``mu``, proposed
 =====  ==============  ================================  ================================
 0      2^-6            10                                14
 1      2^-7            9                                 13
@@ -151,7 +155,7 @@ Gear   Effective step  EC and NEXT ``mu``, specified     EC and NEXT ``mu``, pro
 3      2^-11           5                                 9
 =====  ==============  ================================  ================================
 
-The specified format uses ERR_SHIFT 3 and the proposed one ERR_SHIFT 4. A gear
+The starting format uses ERR_SHIFT 3 and the proposed one ERR_SHIFT 4. A gear
 0 of 2^-5 is at the stability limit of delayed LMS over 216 taps. The twin
 diverged with it in one run of the SNR flow, while the 6-bit error saturation
 keeps the fixed-point model stable, so the study uses 2^-6.
@@ -194,9 +198,9 @@ The command gave these figures (375 s), none of them a converged link.
 =================================  ===========  ===========
 Canceller format, equalizer gears  Fixed, 22    Double, 22
 =================================  ===========  ===========
-specified, default                 7.2 dB       6.9 dB
-specified, A                       11.2 dB      11.1 dB
-specified, B                       8.8 dB       8.2 dB
+starting, default                 7.2 dB       6.9 dB
+starting, A                       11.2 dB      11.1 dB
+starting, B                       8.8 dB       8.2 dB
 F6 S12 EC10 N8, default            7.8 dB       6.9 dB
 F6 S12 EC10 N8, A                  11.6 dB      11.1 dB
 F6 S12 EC10 N8, B                  8.8 dB       8.2 dB

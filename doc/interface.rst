@@ -402,7 +402,7 @@ AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
 AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
 FFE_INIT      13:0    INIT            RW     0x0800     FFE cursor tap after a clear (unity)
 FFE_INIT      19:16   CURSOR          RW     2          FFE cursor tap
-CANC          3:0     ERR_SHIFT       RW     3          canceller error shift
+CANC          3:0     ERR_SHIFT       RW     4          canceller error shift
 ============= ======= =============== ====== ========== ======================================
 
 *Startup sequencer* defines how each timer and threshold is used, including
@@ -443,14 +443,15 @@ FORCE      6:4     WINDOW       RW     0            1 to 4 for W1 to W4, 5 for l
 ========  ============  ========  ==========
 Gear n    GEARn reset   GEAR_Tn   reset
 ========  ============  ========  ==========
-0         0x156854BB    GEAR_T0   0x0100
-1         0x267965AA    GEAR_T1   0x0400
-2         0x378A7688    GEAR_T2   0x1000
-3         0x58AA9855
+0         0x156854FF    GEAR_T0   0x0100
+1         0x267965EE    GEAR_T1   0x0400
+2         0x378A76CC    GEAR_T2   0x1000
+3         0x58AA9899
 ========  ============  ========  ==========
 
-The canceller exponents (11, 10, 8 and 5) give the effective steps of
-*Number formats*, Step exponents per gear, with CANC.ERR_SHIFT at 3. The
+The canceller exponents (15, 14, 12 and 9) give the effective steps 2^-5,
+2^-6, 2^-8 and 2^-11 of *Number formats*, Step exponents per gear, with
+CANC.ERR_SHIFT at 4. The
 equalizer exponents follow schedule A of that study, the AGC exponents the
 range that *Converter control* recommends, and the timing gains the values of
 *Timing recovery*. They are starting values, and the study has not yet shown a

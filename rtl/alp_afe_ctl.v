@@ -51,7 +51,10 @@ module alp_afe_ctl #(
     localparam integer XDC_W = ADC_W + 1;
     localparam integer DC_FRAC = 13;
     localparam integer DC_W = ADC_W + DC_FRAC;
-    localparam integer RES_W = 18;
+    localparam integer CANC_FRAC = `ALP_CANC_FRAC;
+    localparam integer RES_W = 19;
+    localparam integer BLW_FRAC_DROP = CANC_FRAC - 3;
+    localparam integer COARSE_W = RES_W - BLW_FRAC_DROP;
     localparam integer BLW_EST_W = 12;
     localparam integer BLW_FRAC = 12;
     localparam integer BLW_W = BLW_EST_W + BLW_FRAC;
@@ -157,8 +160,9 @@ module alp_afe_ctl #(
             wire [     RES_W-1:0] residual;
             wire [     RES_W-1:0] res_value;
             wire [     RES_W-1:0] err_shifted;
-            wire [       RES_W:0] res_corrected;
-            wire [       RES_W:0] base_wide;
+            wire [  COARSE_W-1:0] res_coarse;
+            wire [    COARSE_W:0] res_corrected;
+            wire [    COARSE_W:0] base_wide;
             wire [    BASE_W-1:0] base_value;
             wire [    PROD_W-1:0] product;
             wire [    PROD_W-1:0] product_rounded;
@@ -183,7 +187,7 @@ module alp_afe_ctl #(
             );
 
             // Subtract the canceller estimates
-            assign residual = {{(RES_W - XDC_W - 3) {dc_value[XDC_W-1]}}, dc_value, 3'b000} -
+            assign residual = {{(RES_W - XDC_W - CANC_FRAC) {dc_value[XDC_W-1]}}, dc_value, {CANC_FRAC{1'b0}}} -
                               {{(RES_W - CANC_W) {ec_value[CANC_W-1]}}, ec_value} -
                               {{(RES_W - CANC_W) {next_value[CANC_W-1]}}, next_value};
 
@@ -205,13 +209,14 @@ module alp_afe_ctl #(
                 .saturated(unused_err_sat[i])
             );
 
-            // Subtract the baseline estimate and drop to half an LSB
-            assign res_corrected = {res_value[RES_W-1], res_value} -
-                                   {{(RES_W + 1 - BLW_EST_W) {blw_est[BLW_EST_W-1]}}, blw_est};
-            assign base_wide = {{BASE_DROP{res_corrected[RES_W]}}, res_corrected[RES_W:BASE_DROP]};
+            // Drop the residual to the baseline estimate's 1/8 LSB, subtract it and drop to half an LSB
+            assign res_coarse = res_value[RES_W-1:BLW_FRAC_DROP];
+            assign res_corrected = {res_coarse[COARSE_W-1], res_coarse} -
+                                   {{(COARSE_W + 1 - BLW_EST_W) {blw_est[BLW_EST_W-1]}}, blw_est};
+            assign base_wide = {{BASE_DROP{res_corrected[COARSE_W]}}, res_corrected[COARSE_W:BASE_DROP]};
 
             alp_afe_clamp #(
-                .IN_W (RES_W + 1),
+                .IN_W (COARSE_W + 1),
                 .OUT_W(BASE_W)
             ) u_base_clamp (
                 .value    (base_wide),

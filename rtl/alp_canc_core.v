@@ -3,38 +3,47 @@
 `include "alp_defines.vh"
 
 module alp_canc_core #(
-    parameter integer TAPS      = 96,
-    parameter integer USE_W     = 13,
-    parameter integer STATE_W   = 16,
-    parameter integer CHUNKS    = 4,
-    parameter integer LANE_BASE = 0,
-    parameter integer STEP_W    = 21,
-    parameter integer FRAC_W    = 10,
-    parameter integer LFSR_W    = 17
+    parameter integer TAPS       = 96,
+    parameter integer USE_W      = 10,
+    parameter integer HEAD_TAPS  = 0,
+    parameter integer HEAD_USE_W = 14,
+    parameter integer STATE_W    = 16,
+    parameter integer CHUNKS     = 4,
+    parameter integer LANE_BASE  = 0,
+    parameter integer STEP_W     = 21,
+    parameter integer FRAC_W     = 10,
+    parameter integer LFSR_W     = 17
 ) (
-    input  wire                                            clk,
-    input  wire [                         `ALP_LINE_W-1:0] line,
-    input  wire [                              STEP_W-1:0] step,
-    input  wire [                              LFSR_W-1:0] lfsr,
-    input  wire [                        `ALP_GROUP_W-1:0] grp_phase,
-    input  wire                                            adapt,
-    input  wire                                            clear,
-    input  wire                                            preload,
-    input  wire                                            bank_hold,
-    input  wire [      (TAPS/`ALP_GROUPS)*`ALP_COEF_W-1:0] pre_data,
-    output wire [          (TAPS/`ALP_GROUPS)*STATE_W-1:0] read_data,
-    output wire [CHUNKS*(USE_W+1+$clog2(TAPS/CHUNKS))-1:0] partial_even,
-    output wire [CHUNKS*(USE_W+1+$clog2(TAPS/CHUNKS))-1:0] partial_odd,
-    output wire [                        $clog2(TAPS)-1:0] neg_count,
-    output wire                                            neg_first,
-    output wire                                            neg_last,
-    output wire                                            coef_saturated
+    input  wire                                                                  clk,
+    input  wire [                                               `ALP_LINE_W-1:0] line,
+    input  wire [                                                    STEP_W-1:0] step,
+    input  wire [                                                    LFSR_W-1:0] lfsr,
+    input  wire [                                              `ALP_GROUP_W-1:0] grp_phase,
+    input  wire                                                                  adapt,
+    input  wire                                                                  clear,
+    input  wire                                                                  preload,
+    input  wire                                                                  bank_hold,
+    input  wire [                            (TAPS/`ALP_GROUPS)*`ALP_COEF_W-1:0] pre_data,
+    output wire [                                (TAPS/`ALP_GROUPS)*STATE_W-1:0] write_data,
+    output wire [          CHUNKS*(USE_W+1+$clog2((TAPS-HEAD_TAPS)/CHUNKS))-1:0] partial_even,
+    output wire [          CHUNKS*(USE_W+1+$clog2((TAPS-HEAD_TAPS)/CHUNKS))-1:0] partial_odd,
+    output wire [((HEAD_TAPS > 0) ? HEAD_USE_W + 1 + $clog2(HEAD_TAPS) : 1)-1:0] head_even,
+    output wire [((HEAD_TAPS > 0) ? HEAD_USE_W + 1 + $clog2(HEAD_TAPS) : 1)-1:0] head_odd,
+    output wire [                                              $clog2(TAPS)-1:0] neg_count,
+    output wire                                                                  neg_first,
+    output wire                                                                  neg_last,
+    output wire                                                                  coef_saturated
 );
 
     localparam integer LANES = TAPS / `ALP_GROUPS;
-    localparam integer CHUNK = TAPS / CHUNKS;
+    localparam integer TAIL_TAPS = TAPS - HEAD_TAPS;
+    localparam integer CHUNK = TAIL_TAPS / CHUNKS;
     localparam integer ROW_W = USE_W + 1;
     localparam integer PART_W = ROW_W + $clog2(CHUNK);
+    localparam integer HEAD_LANES = HEAD_TAPS / `ALP_GROUPS;
+    localparam integer HEAD_FRAC_W = FRAC_W + HEAD_USE_W - USE_W;
+    localparam integer HEAD_ROW_W = HEAD_USE_W + 1;
+    localparam integer HEAD_PART_W = (HEAD_TAPS > 0) ? HEAD_ROW_W + $clog2(HEAD_TAPS) : 1;
     localparam integer COUNT_W = $clog2(TAPS);
     localparam integer COUNT_TREE_W = 1 + $clog2(TAPS - 1);
 
@@ -42,25 +51,29 @@ module alp_canc_core #(
     localparam integer ALIGN_POS = 11;
     localparam integer POSITIONS = TAPS + ALIGN_POS - 1;
 
-    wire [ TAPS*STATE_W-1:0] coef;
-    wire [LANES*STATE_W-1:0] write_data;
-    wire [        LANES-1:0] lane_saturated;
-    wire [    POSITIONS-1:0] sym_one;
-    wire [    POSITIONS-1:0] sym_two;
-    wire [    POSITIONS-1:0] sym_neg;
-    wire [   TAPS*ROW_W-1:0] row_even;
-    wire [   TAPS*ROW_W-1:0] row_odd;
-    wire [CHUNKS*PART_W-1:0] chunk_even;
-    wire [CHUNKS*PART_W-1:0] chunk_odd;
-    wire [         TAPS-2:0] neg_terms;
-    wire [ COUNT_TREE_W-1:0] neg_sum;
-    wire                     bank_write;
+    wire [   TAPS*STATE_W-1:0] coef;
+    wire [  LANES*STATE_W-1:0] read_data;
+    wire [          LANES-1:0] lane_saturated;
+    wire [      POSITIONS-1:0] sym_one;
+    wire [      POSITIONS-1:0] sym_two;
+    wire [      POSITIONS-1:0] sym_neg;
+    wire [TAIL_TAPS*ROW_W-1:0] row_even;
+    wire [TAIL_TAPS*ROW_W-1:0] row_odd;
+    wire [    HEAD_PART_W-1:0] head_sum_even;
+    wire [    HEAD_PART_W-1:0] head_sum_odd;
+    wire [  CHUNKS*PART_W-1:0] chunk_even;
+    wire [  CHUNKS*PART_W-1:0] chunk_odd;
+    wire [           TAPS-2:0] neg_terms;
+    wire [   COUNT_TREE_W-1:0] neg_sum;
+    wire                       bank_write;
 
-    reg  [CHUNKS*PART_W-1:0] partial_even_reg;
-    reg  [CHUNKS*PART_W-1:0] partial_odd_reg;
-    reg  [      COUNT_W-1:0] neg_count_reg;
-    reg                      neg_first_reg;
-    reg                      neg_last_reg;
+    reg  [  CHUNKS*PART_W-1:0] partial_even_reg;
+    reg  [  CHUNKS*PART_W-1:0] partial_odd_reg;
+    reg  [    HEAD_PART_W-1:0] head_even_reg;
+    reg  [    HEAD_PART_W-1:0] head_odd_reg;
+    reg  [        COUNT_W-1:0] neg_count_reg;
+    reg                        neg_first_reg;
+    reg                        neg_last_reg;
 
     genvar k;
     genvar l;
@@ -105,17 +118,26 @@ module alp_canc_core #(
             localparam integer POS_HIGH = POS_LOW + 2;
             localparam integer DITHER_POS = (7 * (LANE_BASE + l)) % LFSR_W;
 
-            wire [FRAC_W-1:0] dither;
+            // Round head lanes further down by the factor of their coarser state LSB, with the
+            // dither at the same weight as in the other lanes and zero below it
+            localparam integer LANE_FRAC_W = (l < HEAD_LANES) ? HEAD_FRAC_W : FRAC_W;
+            localparam integer DITHER_LOW = LANE_FRAC_W - FRAC_W;
+
+            wire [LANE_FRAC_W-1:0] dither;
 
             // Take a window of the dither register, wrapping at its end
-            for (b = 0; b < FRAC_W; b = b + 1) begin : g_dither
-                assign dither[b] = lfsr[(DITHER_POS+b)%LFSR_W];
+            for (b = 0; b < LANE_FRAC_W; b = b + 1) begin : g_dither
+                if (b < DITHER_LOW) begin : g_zero
+                    assign dither[b] = 1'b0;
+                end else begin : g_window
+                    assign dither[b] = lfsr[(DITHER_POS+b-DITHER_LOW)%LFSR_W];
+                end
             end
 
             alp_canc_lane #(
                 .STATE_W(STATE_W),
                 .STEP_W (STEP_W),
-                .FRAC_W (FRAC_W)
+                .FRAC_W (LANE_FRAC_W)
             ) u_lane (
                 .clk         (clk),
                 .grp_phase   (grp_phase),
@@ -125,9 +147,9 @@ module alp_canc_core #(
                 .sym_neg     ({sym_neg[POS_HIGH], sym_neg[POS_LOW]}),
                 .step        (step),
                 .dither      (dither),
+                .hold        (bank_hold),
                 .load_preload(preload),
                 .load_clear  (clear),
-                .adapt       (adapt),
                 .pre_word    (pre_data[l*`ALP_COEF_W+:`ALP_COEF_W]),
                 .read_value  (read_data[l*STATE_W+:STATE_W]),
                 .write_value (write_data[l*STATE_W+:STATE_W]),
@@ -140,7 +162,7 @@ module alp_canc_core #(
 
     // Form product rows: tap k meets position k + 1 for the even output and k for the odd
     generate
-        for (k = 0; k < TAPS; k = k + 1) begin : g_row
+        for (k = HEAD_TAPS; k < TAPS; k = k + 1) begin : g_row
             wire [USE_W-1:0] used;
             wire [ROW_W-1:0] single;
             wire [ROW_W-1:0] twice;
@@ -152,8 +174,53 @@ module alp_canc_core #(
             assign twice = {used, 1'b0};
             assign pick_even = sym_one[k+1] ? single : sym_two[k+1] ? twice : {ROW_W{1'b0}};
             assign pick_odd = sym_one[k] ? single : sym_two[k] ? twice : {ROW_W{1'b0}};
-            assign row_even[k*ROW_W+:ROW_W] = pick_even ^ {ROW_W{sym_neg[k+1]}};
-            assign row_odd[k*ROW_W+:ROW_W] = pick_odd ^ {ROW_W{sym_neg[k]}};
+            assign row_even[(k-HEAD_TAPS)*ROW_W+:ROW_W] = pick_even ^ {ROW_W{sym_neg[k+1]}};
+            assign row_odd[(k-HEAD_TAPS)*ROW_W+:ROW_W] = pick_odd ^ {ROW_W{sym_neg[k]}};
+        end
+    endgenerate
+
+    // Form and sum the wider rows of the head taps, which use more state bits at the same LSB
+    generate
+        if (HEAD_TAPS > 0) begin : g_head
+            wire [HEAD_TAPS*HEAD_ROW_W-1:0] head_row_even;
+            wire [HEAD_TAPS*HEAD_ROW_W-1:0] head_row_odd;
+
+            for (k = 0; k < HEAD_TAPS; k = k + 1) begin : g_head_row
+                wire [HEAD_USE_W-1:0] used;
+                wire [HEAD_ROW_W-1:0] single;
+                wire [HEAD_ROW_W-1:0] twice;
+                wire [HEAD_ROW_W-1:0] pick_even;
+                wire [HEAD_ROW_W-1:0] pick_odd;
+
+                assign used = coef[k*STATE_W+STATE_W-HEAD_USE_W+:HEAD_USE_W];
+                assign single = {used[HEAD_USE_W-1], used};
+                assign twice = {used, 1'b0};
+                assign pick_even = sym_one[k+1] ? single : sym_two[k+1] ? twice : {HEAD_ROW_W{1'b0}};
+                assign pick_odd = sym_one[k] ? single : sym_two[k] ? twice : {HEAD_ROW_W{1'b0}};
+                assign head_row_even[k*HEAD_ROW_W+:HEAD_ROW_W] = pick_even ^ {HEAD_ROW_W{sym_neg[k+1]}};
+                assign head_row_odd[k*HEAD_ROW_W+:HEAD_ROW_W] = pick_odd ^ {HEAD_ROW_W{sym_neg[k]}};
+            end
+
+            alp_sum_tree #(
+                .TERMS(HEAD_TAPS),
+                .IN_W (HEAD_ROW_W),
+                .OUT_W(HEAD_PART_W)
+            ) u_head_even (
+                .terms(head_row_even),
+                .sum  (head_sum_even)
+            );
+
+            alp_sum_tree #(
+                .TERMS(HEAD_TAPS),
+                .IN_W (HEAD_ROW_W),
+                .OUT_W(HEAD_PART_W)
+            ) u_head_odd (
+                .terms(head_row_odd),
+                .sum  (head_sum_odd)
+            );
+        end else begin : g_no_head
+            assign head_sum_even = 1'b0;
+            assign head_sum_odd  = 1'b0;
         end
     endgenerate
 
@@ -201,6 +268,8 @@ module alp_canc_core #(
     always @(posedge clk) begin
         partial_even_reg <= chunk_even;
         partial_odd_reg <= chunk_odd;
+        head_even_reg <= head_sum_even;
+        head_odd_reg <= head_sum_odd;
         neg_count_reg <= neg_sum[COUNT_W-1:0];
         neg_first_reg <= sym_neg[0];
         neg_last_reg <= sym_neg[TAPS];
@@ -208,6 +277,8 @@ module alp_canc_core #(
 
     assign partial_even = partial_even_reg;
     assign partial_odd = partial_odd_reg;
+    assign head_even = head_even_reg;
+    assign head_odd = head_odd_reg;
     assign neg_count = neg_count_reg;
     assign neg_first = neg_first_reg;
     assign neg_last = neg_last_reg;

@@ -15,9 +15,9 @@ module alp_canc_lane #(
     input  wire [                    1:0] sym_neg,
     input  wire [             STEP_W-1:0] step,
     input  wire [             FRAC_W-1:0] dither,
+    input  wire                           hold,
     input  wire                           load_preload,
     input  wire                           load_clear,
-    input  wire                           adapt,
     input  wire [        `ALP_COEF_W-1:0] pre_word,
     output wire [            STATE_W-1:0] read_value,
     output wire [            STATE_W-1:0] write_value,
@@ -50,6 +50,8 @@ module alp_canc_lane #(
     wire [STATE_W-1:0] adapted;
     wire [STATE_W-1:0] preload_value;
     wire               preload_saturated;
+    wire               preload_on;
+    wire               clear_on;
 
     // Read the group from the bank
     always @(*) begin
@@ -101,24 +103,30 @@ module alp_canc_lane #(
         end
     endgenerate
 
+    // Keep the value read while the bank is held, so that a snapshot matches the bank. The gate
+    // sits in each lane because one gate in the core would drive every select and miss timing.
+    assign preload_on = load_preload && !hold;
+    assign clear_on   = load_clear && !hold;
+
     // Choose the slot value by priority
     always @(*) begin
-        if (load_preload) begin
+        if (preload_on) begin
             write_next = preload_value;
-        end else if (load_clear) begin
+        end else if (clear_on) begin
             write_next = {STATE_W{1'b0}};
         end else begin
             write_next = adapted;
         end
     end
 
-    // Load the write register every clock; the group gate decides whether the bank takes it
+    // Load the write register every clock, with the read value when the step is zero. The
+    // group gate decides whether the bank takes it.
     always @(posedge clk) begin
         write_reg <= write_next;
     end
 
     assign read_value  = read_mux;
     assign write_value = write_reg;
-    assign saturated   = load_preload ? preload_saturated : (!load_clear && adapt && (adapt_over || adapt_under));
+    assign saturated   = preload_on ? preload_saturated : (!clear_on && (adapt_over || adapt_under));
 
 endmodule

@@ -10,6 +10,7 @@ module alp_canc_step #(
     input  wire                     rst_n,
     input  wire [2*`ALP_CERR_W-1:0] canc_err,
     input  wire [    `ALP_MU_W-1:0] mu,
+    input  wire                     adapt,
     input  wire                     slot_odd,
     output wire [       STEP_W-1:0] step,
     output wire [       LFSR_W-1:0] lfsr
@@ -23,6 +24,7 @@ module alp_canc_step #(
     reg     [       LFSR_W-1:0] lfsr_next;
 
     wire    [  `ALP_CERR_W-1:0] slot_err;
+    wire    [  `ALP_CERR_W-1:0] slot_term;
 
     integer                     i;
 
@@ -34,8 +36,11 @@ module alp_canc_step #(
     // Take the even slot for even groups, the odd slot for odd groups
     assign slot_err = slot_odd ? err_reg[`ALP_CERR_W+:`ALP_CERR_W] : err_reg[0+:`ALP_CERR_W];
 
+    // Zero the step outside adaptation, so that every lane writes back the value it read
+    assign slot_term = slot_err & {`ALP_CERR_W{adapt}};
+
     // Scale by the step exponent
-    assign step = {{(STEP_W - `ALP_CERR_W) {slot_err[`ALP_CERR_W-1]}}, slot_err} << mu;
+    assign step = {{(STEP_W - `ALP_CERR_W) {slot_term[`ALP_CERR_W-1]}}, slot_term} << mu;
 
     // Advance the dither register x^17 + x^14 + 1 by four steps per clock
     always @(*) begin

@@ -37,13 +37,16 @@
 `define ALP_NEXT_TAPS        40
 `define ALP_NEXT_PER_PAIR    3
 `define ALP_COEF_W           16
-`define ALP_EC_USE_W         13
-`define ALP_NEXT_USE_W       10
+`define ALP_EC_USE_W         10
+`define ALP_NEXT_USE_W       8
+// Echo taps 0 to 7 keep a state LSB 16 times coarser so that the hybrid echo fits
+`define ALP_EC_HEAD_TAPS     8
+`define ALP_EC_HEAD_USE_W    14
 `define ALP_EC_LANES         (`ALP_EC_TAPS / `ALP_GROUPS)
 `define ALP_NEXT_LANES       (`ALP_NEXT_TAPS / `ALP_GROUPS)
-// Canceller estimate in units of 1/8 ADC LSB
+// Canceller estimate in units of 1/64 ADC LSB
 `define ALP_CANC_W           16
-`define ALP_CANC_FRAC        3
+`define ALP_CANC_FRAC        6
 `define ALP_CERR_W           6
 // Clocks from the line contents to the canceller estimate output
 `define ALP_CANC_LAT         2

@@ -26,21 +26,30 @@ module alp_ec (
     localparam integer TAPS = `ALP_EC_TAPS;
     localparam integer LANES = `ALP_EC_LANES;
     localparam integer USE_W = `ALP_EC_USE_W;
+    localparam integer HEAD_TAPS = `ALP_EC_HEAD_TAPS;
+    localparam integer HEAD_USE_W = `ALP_EC_HEAD_USE_W;
     localparam integer STATE_W = `ALP_COEF_W;
     localparam integer CHUNKS = 4;
     localparam integer STEP_W = `ALP_CERR_W + (1 << `ALP_MU_W) - 1;
     localparam integer FRAC_W = 10;
     localparam integer LFSR_W = 17;
-    localparam integer PART_W = USE_W + 1 + $clog2(TAPS / CHUNKS);
+    localparam integer PART_W = USE_W + 1 + $clog2((TAPS - HEAD_TAPS) / CHUNKS);
+    localparam integer HEAD_PART_W = HEAD_USE_W + 1 + $clog2(HEAD_TAPS);
     localparam integer COUNT_W = $clog2(TAPS);
     localparam integer SUM_W = PART_W + $clog2(CHUNKS);
     localparam integer CORR_W = COUNT_W + 2;
+    localparam integer ADD_W = ((HEAD_PART_W > CORR_W) ? HEAD_PART_W : CORR_W) + 1;
 
     wire        [       STEP_W-1:0] step;
     wire        [       LFSR_W-1:0] lfsr;
-    wire        [LANES*STATE_W-1:0] read_data;
+    wire        [LANES*STATE_W-1:0] write_data;
+    wire                            bank_hold;
     wire        [CHUNKS*PART_W-1:0] partial_even;
     wire        [CHUNKS*PART_W-1:0] partial_odd;
+    wire        [  HEAD_PART_W-1:0] head_even;
+    wire        [  HEAD_PART_W-1:0] head_odd;
+    wire        [        ADD_W-1:0] addend_even;
+    wire        [        ADD_W-1:0] addend_odd;
     wire        [      COUNT_W-1:0] neg_count;
     wire                            neg_first;
     wire                            neg_last;
@@ -59,7 +68,8 @@ module alp_ec (
     reg                             sat_reg;
     reg                             cap_valid_reg;
     reg         [ `ALP_GROUP_W-1:0] cap_group_reg;
-    reg         [LANES*STATE_W-1:0] cap_data_reg;
+
+    assign bank_hold = canc_off || !rst_n;
 
     // Step scaling and dither, shared by all lanes
     alp_canc_step #(
@@ -70,6 +80,7 @@ module alp_ec (
         .rst_n   (rst_n),
         .canc_err(canc_err),
         .mu      (mu),
+        .adapt   (adapt && !bank_hold),
         .slot_odd(grp_phase[0]),
         .step    (step),
         .lfsr    (lfsr)
@@ -77,14 +88,16 @@ module alp_ec (
 
     // Bank, lanes and first adder stage
     alp_canc_core #(
-        .TAPS     (TAPS),
-        .USE_W    (USE_W),
-        .STATE_W  (STATE_W),
-        .CHUNKS   (CHUNKS),
-        .LANE_BASE(0),
-        .STEP_W   (STEP_W),
-        .FRAC_W   (FRAC_W),
-        .LFSR_W   (LFSR_W)
+        .TAPS      (TAPS),
+        .USE_W     (USE_W),
+        .HEAD_TAPS (HEAD_TAPS),
+        .HEAD_USE_W(HEAD_USE_W),
+        .STATE_W   (STATE_W),
+        .CHUNKS    (CHUNKS),
+        .LANE_BASE (0),
+        .STEP_W    (STEP_W),
+        .FRAC_W    (FRAC_W),
+        .LFSR_W    (LFSR_W)
     ) u_core (
         .clk           (clk),
         .line          (tx_line),
@@ -94,11 +107,13 @@ module alp_ec (
         .adapt         (adapt),
         .clear         (clear),
         .preload       (op_sel && op_preload),
-        .bank_hold     (canc_off || !rst_n),
+        .bank_hold     (bank_hold),
         .pre_data      (pre_data[LANES*`ALP_COEF_W-1:0]),
-        .read_data     (read_data),
+        .write_data    (write_data),
         .partial_even  (partial_even),
         .partial_odd   (partial_odd),
+        .head_even     (head_even),
+        .head_odd      (head_odd),
         .neg_count     (neg_count),
         .neg_first     (neg_first),
         .neg_last      (neg_last),
@@ -126,27 +141,33 @@ module alp_ec (
 
     // Collect the +1 of every inverted row into one correction per output
     assign correction_even = {2'b00, neg_count} + {{(COUNT_W + 1) {1'b0}}, neg_last};
-    assign correction_odd  = {2'b00, neg_count} + {{(COUNT_W + 1) {1'b0}}, neg_first};
+    assign correction_odd = {2'b00, neg_count} + {{(COUNT_W + 1) {1'b0}}, neg_first};
+
+    // Add the head taps to the correction
+    assign addend_even = {{(ADD_W - HEAD_PART_W) {head_even[HEAD_PART_W-1]}}, head_even} +
+                         {{(ADD_W - CORR_W) {1'b0}}, correction_even};
+    assign addend_odd  = {{(ADD_W - HEAD_PART_W) {head_odd[HEAD_PART_W-1]}}, head_odd} +
+                         {{(ADD_W - CORR_W) {1'b0}}, correction_odd};
 
     // Add the correction and saturate
     alp_sat_add #(
         .A_W  (SUM_W),
-        .B_W  (SUM_W),
+        .B_W  (ADD_W),
         .OUT_W(`ALP_CANC_W)
     ) u_clamp_even (
         .a        ($signed(sum_even)),
-        .b        ($signed({{(SUM_W - CORR_W) {1'b0}}, correction_even})),
+        .b        ($signed(addend_even)),
         .sum      (clamp_even),
         .saturated(over_even)
     );
 
     alp_sat_add #(
         .A_W  (SUM_W),
-        .B_W  (SUM_W),
+        .B_W  (ADD_W),
         .OUT_W(`ALP_CANC_W)
     ) u_clamp_odd (
         .a        ($signed(sum_odd)),
-        .b        ($signed({{(SUM_W - CORR_W) {1'b0}}, correction_odd})),
+        .b        ($signed(addend_odd)),
         .sum      (clamp_odd),
         .saturated(over_odd)
     );
@@ -168,7 +189,7 @@ module alp_ec (
         end
     end
 
-    // Capture the group read in a snapshot clock
+    // Present the write registers in the clock after a snapshot clock
     assign capture = op_sel && op_snapshot;
 
     always @(posedge clk) begin
@@ -181,13 +202,12 @@ module alp_ec (
 
     always @(posedge clk) begin
         cap_group_reg <= grp_phase;
-        cap_data_reg  <= read_data;
     end
 
     assign est = est_reg;
     assign sat_event = sat_reg;
     assign cap_valid = cap_valid_reg;
     assign cap_group = cap_group_reg & {`ALP_GROUP_W{cap_valid_reg}};
-    assign cap_data = cap_data_reg & {(LANES * STATE_W) {cap_valid_reg}};
+    assign cap_data = write_data & {(LANES * STATE_W) {cap_valid_reg}};
 
 endmodule

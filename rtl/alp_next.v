@@ -28,13 +28,14 @@ module alp_next (
     localparam integer LANES = `ALP_NEXT_LANES;
     localparam integer USE_W = `ALP_NEXT_USE_W;
 
-    // Keep the used bits and three bits below them, as the echo canceller does
+    // Keep the used bits and six bits below them, as the echo canceller does from tap 8 on
     localparam integer STATE_W = USE_W + `ALP_COEF_W - `ALP_EC_USE_W;
     localparam integer CHUNKS = 2;
     localparam integer STEP_W = `ALP_CERR_W + (1 << `ALP_MU_W) - 1;
     localparam integer FRAC_W = 10;
     localparam integer LFSR_W = 17;
     localparam integer PART_W = USE_W + 1 + $clog2(TAPS / CHUNKS);
+    localparam integer HEAD_PART_W = 1;
     localparam integer PARTS = CANCELLERS * CHUNKS;
     localparam integer SUM_W = PART_W + $clog2(PARTS);
     localparam integer COUNT_W = $clog2(TAPS);
@@ -44,7 +45,8 @@ module alp_next (
 
     wire        [                  STEP_W-1:0] step;
     wire        [                  LFSR_W-1:0] lfsr;
-    wire        [CANCELLERS*LANES*STATE_W-1:0] read_data;
+    wire        [CANCELLERS*LANES*STATE_W-1:0] write_data;
+    wire                                       bank_hold;
     wire        [            PARTS*PART_W-1:0] partial_even;
     wire        [            PARTS*PART_W-1:0] partial_odd;
     wire        [2*CANCELLERS*CORR_TERM_W-1:0] corr_terms_even;
@@ -58,17 +60,17 @@ module alp_next (
     wire signed [             `ALP_CANC_W-1:0] clamp_odd;
     wire                                       over_even;
     wire                                       over_odd;
-    wire                                       capture;
-    wire        [                   CAP_W-1:0] cap_next;
+    wire        [                   CAP_W-1:0] cap_words;
 
     reg         [           2*`ALP_CANC_W-1:0] est_reg;
     reg                                        sat_reg;
-    reg                                        cap_valid_reg;
+    reg         [              CANCELLERS-1:0] cap_sel_reg;
     reg         [            `ALP_GROUP_W-1:0] cap_group_reg;
-    reg         [                   CAP_W-1:0] cap_data_reg;
 
     genvar k;
     genvar l;
+
+    assign bank_hold = canc_off || !rst_n;
 
     // Step scaling and dither, shared by the three cancellers
     alp_canc_step #(
@@ -79,6 +81,7 @@ module alp_next (
         .rst_n   (rst_n),
         .canc_err(canc_err),
         .mu      (mu),
+        .adapt   (adapt && !bank_hold),
         .slot_odd(grp_phase[0]),
         .step    (step),
         .lfsr    (lfsr)
@@ -87,9 +90,11 @@ module alp_next (
     // Cancellers over the other pairs' lines in ascending pair order
     generate
         for (k = 0; k < CANCELLERS; k = k + 1) begin : g_canc
-            wire [COUNT_W-1:0] neg_count;
-            wire               neg_first;
-            wire               neg_last;
+            wire [    COUNT_W-1:0] neg_count;
+            wire                   neg_first;
+            wire                   neg_last;
+            wire [HEAD_PART_W-1:0] unused_head_even;
+            wire [HEAD_PART_W-1:0] unused_head_odd;
 
             alp_canc_core #(
                 .TAPS     (TAPS),
@@ -109,11 +114,13 @@ module alp_next (
                 .adapt         (adapt),
                 .clear         (clear[k]),
                 .preload       (op_sel[k] && op_preload),
-                .bank_hold     (canc_off || !rst_n),
+                .bank_hold     (bank_hold),
                 .pre_data      (pre_data[LANES*`ALP_COEF_W-1:0]),
-                .read_data     (read_data[k*LANES*STATE_W+:LANES*STATE_W]),
+                .write_data    (write_data[k*LANES*STATE_W+:LANES*STATE_W]),
                 .partial_even  (partial_even[k*CHUNKS*PART_W+:CHUNKS*PART_W]),
                 .partial_odd   (partial_odd[k*CHUNKS*PART_W+:CHUNKS*PART_W]),
+                .head_even     (unused_head_even),
+                .head_odd      (unused_head_odd),
                 .neg_count     (neg_count),
                 .neg_first     (neg_first),
                 .neg_last      (neg_last),
@@ -207,38 +214,35 @@ module alp_next (
         end
     end
 
-    // Pick the selected canceller's group
-    assign cap_next = ({CAP_W{op_sel[0]}} & read_data[0*CAP_W+:CAP_W]) |
-                      ({CAP_W{op_sel[1]}} & read_data[1*CAP_W+:CAP_W]) |
-                      ({CAP_W{op_sel[2]}} & read_data[2*CAP_W+:CAP_W]);
-
-    // Capture the group read in a snapshot clock
-    assign capture = (|op_sel) && op_snapshot;
-
+    // Remember the canceller selected in a snapshot clock
     always @(posedge clk) begin
         if (!rst_n) begin
-            cap_valid_reg <= 1'b0;
+            cap_sel_reg <= {CANCELLERS{1'b0}};
         end else begin
-            cap_valid_reg <= capture;
+            cap_sel_reg <= op_sel & {CANCELLERS{op_snapshot}};
         end
     end
 
     always @(posedge clk) begin
         cap_group_reg <= grp_phase;
-        cap_data_reg  <= cap_next;
     end
+
+    // Present its write registers in the next clock
+    assign cap_words = ({CAP_W{cap_sel_reg[0]}} & write_data[0*CAP_W+:CAP_W]) |
+                       ({CAP_W{cap_sel_reg[1]}} & write_data[1*CAP_W+:CAP_W]) |
+                       ({CAP_W{cap_sel_reg[2]}} & write_data[2*CAP_W+:CAP_W]);
 
     assign est = est_reg;
     assign sat_event = sat_reg;
-    assign cap_valid = cap_valid_reg;
-    assign cap_group = cap_group_reg & {`ALP_GROUP_W{cap_valid_reg}};
+    assign cap_valid = |cap_sel_reg;
+    assign cap_group = cap_group_reg & {`ALP_GROUP_W{cap_valid}};
     // Sign-extend each word to the transfer width
     generate
         for (l = 0; l < `ALP_XFER_LANES; l = l + 1) begin : g_cap
             if (l < LANES) begin : g_used
                 wire [STATE_W-1:0] word;
 
-                assign word = cap_data_reg[l*STATE_W+:STATE_W] & {STATE_W{cap_valid_reg}};
+                assign word = cap_words[l*STATE_W+:STATE_W];
                 assign cap_data[l*`ALP_COEF_W+:`ALP_COEF_W] = {{(`ALP_COEF_W - STATE_W) {word[STATE_W-1]}}, word};
             end else begin : g_unused
                 assign cap_data[l*`ALP_COEF_W+:`ALP_COEF_W] = {`ALP_COEF_W{1'b0}};

@@ -197,8 +197,8 @@ module alp_regs #(
     localparam [15:0] AGC_TARGET_RESET = 16'h4000;
     localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h0800;
     localparam [3:0] FFE_CURSOR_RESET = 4'd2;
-    localparam [3:0] ERR_SHIFT_RESET = 4'd3;
-    localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA9855_378A7688_267965AA_156854BB;
+    localparam [3:0] ERR_SHIFT_RESET = 4'd4;
+    localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA9899_378A76CC_267965EE_156854FF;
     localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h1000_0400_0100;
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
     localparam [6:0] DIAG_TAP_RESET = 7'd8;

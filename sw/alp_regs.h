@@ -160,26 +160,26 @@
 #define ALP_FFE_INIT_CURSOR_MASK        0x000F0000u
 
 #define ALP_REG_CANC                    0x078u
-#define ALP_CANC_RESET                  0x00000003u
+#define ALP_CANC_RESET                  0x00000004u
 #define ALP_CANC_RW_MASK                0x0000000Fu
 #define ALP_CANC_ERR_SHIFT_SHIFT        0
 #define ALP_CANC_ERR_SHIFT_MASK         0x0000000Fu
 
 /* Gears: step exponents of one gear per word */
 #define ALP_REG_GEAR0                   0x080u
-#define ALP_GEAR0_RESET                 0x156854BBu
+#define ALP_GEAR0_RESET                 0x156854FFu
 #define ALP_GEAR0_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR1                   0x084u
-#define ALP_GEAR1_RESET                 0x267965AAu
+#define ALP_GEAR1_RESET                 0x267965EEu
 #define ALP_GEAR1_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR2                   0x088u
-#define ALP_GEAR2_RESET                 0x378A7688u
+#define ALP_GEAR2_RESET                 0x378A76CCu
 #define ALP_GEAR2_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR3                   0x08Cu
-#define ALP_GEAR3_RESET                 0x58AA9855u
+#define ALP_GEAR3_RESET                 0x58AA9899u
 #define ALP_GEAR3_RW_MASK               0xFFFFFFFFu
 
 #define ALP_GEAR_EC_SHIFT               0

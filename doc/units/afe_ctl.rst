@@ -22,7 +22,7 @@ Port                   Dir    Meaning
 =====================  =====  ======================================================
 ``adc_sample``         in     two 10-bit ADC samples, even in the low half
 ``dac_code``           in     the own pair's two 8-bit DAC codes (loopback source)
-``ec_est``             in     echo estimates, 16 bits each, 1/8 ADC LSB
+``ec_est``             in     echo estimates, 16 bits each, 1/64 ADC LSB
 ``next_est``           in     summed NEXT estimates, same format
 ``dec_sym``            in     decisions of the pair's DFE
 ``eq_err``             in     slicer errors of the pair's DFE, 12 bits each
@@ -99,23 +99,26 @@ Canceller subtraction and error
 The residual is formed in clock *t + 1* from the estimates on ``ec_est`` and
 ``next_est`` in that clock, as the datapath timing requires:
 
-``r = 8 * x_dc - ec_est - next_est``
+``r = 64 * x_dc - ec_est - next_est``
 
-It is exact in 18 bits and is registered. In clock *t + 2*
+It is exact in 19 bits, in units of 1/64 ADC LSB, and is registered. In clock
+*t + 2*
 
 ``canc_err = sat_6(r >>> cfg_err_shift)``
 
 is registered, so the error is on ``canc_err`` in clock *t + 3*, two clocks
-after the estimate it belongs to.
+after the estimate it belongs to. The error LSB is 2^cfg_err_shift / 64 ADC LSB,
+so the default shift of 4 gives 1/4 ADC LSB and a range of -8 to +7.75 ADC LSB.
 
 Baseline wander
 ~~~~~~~~~~~~~~~
 
 A 24-bit signed integrator ``blw_acc`` (reset 0) holds the baseline estimate in
-1/8 ADC LSB with 12 fractional bits. In clock *t + 2* the estimate is taken off
-the residual and the result is reduced to half an ADC LSB:
+1/8 ADC LSB with 12 fractional bits. In clock *t + 2* the residual is reduced
+to 1/8 ADC LSB, the estimate is taken off, and the result is reduced to half an
+ADC LSB:
 
-``b = sat_12((r - (blw_acc >>> 12)) >>> 2)``
+``b = sat_12(((r >>> 3) - (blw_acc >>> 12)) >>> 2)``
 
 and *b* is registered. In every clock with ``blw_run`` high, using the
 decisions on ``dec_sym`` and the errors on ``eq_err`` in that clock,

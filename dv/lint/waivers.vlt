@@ -19,3 +19,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_tx.v" -match "*cfg_mode_100tx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_deskew.v" -match "*cfg_mode_100tx*"
 // alp_top.v: energy detect in alp_diag reads ffe_x, after the echo is cancelled, so rx_dc of the pair slices has no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_top.v" -match "*'rx_dc'*"
+// alp_canc_core.v: the lanes' read values feed only the bound core checker, since a snapshot presents the write registers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_canc_core.v" -match "*'read_data'*"

@@ -14,6 +14,8 @@ TARGET_DB = 45.0
 SYMBOLS = 1 << 18
 PGA_CODE = 28
 FORMATS = ("specified", "F6 S12 EC10 N8")
+# The RTL implements the proposed format; the starting format is run for comparison only
+CHECKED = ("F6 S12 EC10 N8",)
 
 
 def job(exact):
@@ -31,6 +33,9 @@ def main():
     failures = 0
     for name, figure in (item for result in results for item in result):
         passed = figure >= TARGET_DB
+        if not name.startswith(CHECKED):
+            print(f"check_echo: {name}: {figure:.1f} dB (starting format, not checked)")
+            continue
         failures += not passed
         print(f"check_echo: {name}: {figure:.1f} dB, target {TARGET_DB:.0f} dB: {'met' if passed else 'MISSED'}")
     print("PASS" if failures == 0 else f"FAIL: {failures} of the figures miss the echo target")

@@ -154,11 +154,11 @@ module tb_afe_datapath;
             ref_out[i] = clamp(floor_div(ref_base[i] * ref_gain + 1024, 11), 10, hit);
             if (hit && ref_valid[2]) sat_now = 1'b1;
             hit = 1'b0;
-            ref_base[i] = clamp(floor_div(ref_res[i] - floor_div(ref_blw, 12), 2), 12, hit);
+            ref_base[i] = clamp(floor_div(floor_div(ref_res[i], 3) - floor_div(ref_blw, 12), 2), 12, hit);
             if (hit && ref_valid[1]) sat_now = 1'b1;
             hit = 1'b0;
             ref_err[i] = clamp(floor_div(ref_res[i], cfg_err_shift), 6, hit);
-            ref_res[i] = 8 * x_dc[i] - field(ec_est, i, 16) - field(next_est, i, 16);
+            ref_res[i] = 64 * x_dc[i] - field(ec_est, i, 16) - field(next_est, i, 16);
             next_adc[i] = cfg_loopback ? 2 * field(dac_code, i, 8) : field(adc_sample, i, 10);
         end
 
@@ -318,7 +318,7 @@ module tb_afe_datapath;
         blw_run        = 1'b0;
         cfg_loopback   = 1'b0;
         cfg_mode_100tx = 1'b0;
-        cfg_err_shift  = 4'd3;
+        cfg_err_shift  = 4'd4;
         $display("tb_afe_datapath: BUILD_T=%0d, %0d cycles against the reference", BUILD_T, CYCLES);
 
         drive(0);

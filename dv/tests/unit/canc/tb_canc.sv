@@ -7,12 +7,14 @@ module tb_canc;
 `ifdef CANC_NEXT
     localparam int NCANC = 3;
     localparam int TAPS = 40;
-    localparam int STATE_W = 13;
+    localparam int STATE_W = 14;
+    localparam int HEAD_TAPS = 0;
     localparam string UNIT = "alp_next";
 `else
     localparam int NCANC = 1;
     localparam int TAPS = 96;
     localparam int STATE_W = 16;
+    localparam int HEAD_TAPS = 8;
     localparam string UNIT = "alp_ec";
 `endif
     localparam int LANES = TAPS / 4;
@@ -20,6 +22,9 @@ module tb_canc;
     localparam int STATE_MAX = (1 << (STATE_W - 1)) - 1;
     localparam int STATE_MIN = -(1 << (STATE_W - 1));
     localparam int FRAC_W = 10;
+    localparam int HEAD_FRAC_W = 14;
+    localparam int USED_SHIFT = 6;
+    localparam int HEAD_USED_SHIFT = 2;
     localparam int LFSR_W = 17;
     localparam int HIST = 8;
 
@@ -141,14 +146,19 @@ module tb_canc;
         return s;
     endfunction
 
-    function automatic real step_scale(logic [3:0] exponent);
-        int power;
-        power = exponent;
-        return 2.0 ** (power - FRAC_W);
+    // Head taps round further down, at the same step in ADC LSB
+    function automatic int lane_frac(int k);
+        return (k < HEAD_TAPS) ? HEAD_FRAC_W : FRAC_W;
     endfunction
 
-    function automatic int used(int c);
-        return c >>> 3;
+    function automatic real step_scale(logic [3:0] exponent, int k);
+        int power;
+        power = exponent;
+        return 2.0 ** (power - lane_frac(k));
+    endfunction
+
+    function automatic int used(int c, int k);
+        return (k < HEAD_TAPS) ? (c >>> HEAD_USED_SHIFT) : (c >>> USED_SHIFT);
     endfunction
 
     task automatic fail(string msg);
@@ -225,20 +235,17 @@ module tb_canc;
         end
         pending_valid = 0;
 
-        // Remember the reference state at the first snapshot clock
+        // Remember the reference state four clocks after the first snapshot clock, once the
+        // writes of the snapshot slots have landed
+        if (snap_clock >= 0 && cycle == snap_clock + 4) begin
+            for (int k2 = 0; k2 < TAPS; k2++) snap_ref[k2] = state[snap_canc][k2];
+        end
         if (op_snapshot && op_sel != 0 && snap_clock < 0) begin
             snap_clock = int'(cycle);
             for (int c = 0; c < NCANC; c++) if (op_sel[c]) snap_canc = c;
-            for (int k2 = 0; k2 < TAPS; k2++) snap_ref[k2] = state[snap_canc][k2];
         end
 
-        // Expect the capture of this clock's reads in the next clock
         g = int'(grp_phase);
-        exp_cap_valid = rst_n && (op_sel != 0) && op_snapshot;
-        exp_cap_group = g;
-        cap_canc = 0;
-        for (int c = 0; c < NCANC; c++) if (op_sel[c]) cap_canc = c;
-        for (int l = 0; l < LANES; l++) exp_cap[l] = state[cap_canc][4*l+g];
 
         // Run the slot of this clock
         e = (g % 2 == 0) ? err_prev[0] : err_prev[1];
@@ -263,24 +270,35 @@ module tb_canc;
                     a = (g % 2 == 0) ? sym[c][k+11] : sym[c][k+10];
                     dither = 0;
                     for (int j = 0; j < FRAC_W; j++) dither |= int'(lfsr[(7*(c*LANES+l)+j)%LFSR_W]) << j;
-                    big = (longint'(state[c][k]) <<< FRAC_W) + ((longint'(e) <<< mu) * a) + dither;
-                    big = big >>> FRAC_W;
+                    dither = dither << (lane_frac(k) - FRAC_W);
+                    big = (longint'(state[c][k]) <<< lane_frac(k)) + ((longint'(e) <<< mu) * a) + dither;
+                    big = big >>> lane_frac(k);
                     pending_value[c][l] = sat_state(big);
                     if (pending_canc[c] && adapt && pending_value[c][l] != big) coef_sat = 1;
-                    if (track_on && pending_canc[c] && adapt) track_sum[c][k] += real'(e) * real'(a) * step_scale(mu);
+                    if (track_on && pending_canc[c] && adapt) track_sum[c][k] += real'(e) * real'(a) * step_scale(mu, k);
                 end
             end
             if (pending_canc[c]) write_any = 1;
         end
         pending_valid = write_any;
 
+        // Expect the capture of this clock's slot in the next clock: the value the slot writes,
+        // or the value read when it writes nothing
+        exp_cap_valid = rst_n && (op_sel != 0) && op_snapshot;
+        exp_cap_group = g;
+        cap_canc = 0;
+        for (int c = 0; c < NCANC; c++) if (op_sel[c]) cap_canc = c;
+        for (int l = 0; l < LANES; l++) begin
+            exp_cap[l] = pending_canc[cap_canc] ? pending_value[cap_canc][l] : state[cap_canc][4*l+g];
+        end
+
         // Expect the estimate of this line two clocks later
         sum_e = 0;
         sum_o = 0;
         for (int c = 0; c < NCANC; c++) begin
             for (int k2 = 0; k2 < TAPS; k2++) begin
-                sum_e += longint'(used(state[c][k2])) * sym[c][k2+1];
-                sum_o += longint'(used(state[c][k2])) * sym[c][k2];
+                sum_e += longint'(used(state[c][k2], k2)) * sym[c][k2+1];
+                sum_o += longint'(used(state[c][k2], k2)) * sym[c][k2];
             end
         end
         exp_est[(cycle+2)%HIST][0]  = (sum_e > 32767) ? 32767 : (sum_e < -32768) ? -32768 : int'(sum_e);
@@ -431,7 +449,7 @@ module tb_canc;
         pre_data = '0;
     endtask
 
-    // Snapshot one canceller and compare it with the reference state at its first clock
+    // Snapshot one canceller and compare it with the reference state four clocks after its first clock
     task automatic snapshot(input int c);
         snap_clock = -1;
         for (int n = 0; n < 4; n++) begin
@@ -448,7 +466,7 @@ module tb_canc;
         for (int k = 0; k < TAPS; k++) begin
             if (snap_got[k] != snap_ref[k]) begin
                 fail($sformatf(
-                     "snapshot of canceller %0d tap %0d holds %0d, reference at t0 %0d", c, k, snap_got[k], snap_ref[k]
+                     "snapshot of canceller %0d tap %0d holds %0d, reference at t0 + 4 %0d", c, k, snap_got[k], snap_ref[k]
                      ));
                 break;
             end
@@ -631,7 +649,8 @@ module tb_canc;
             h[k] = 14.0 * $exp(-real'(k) / 9.0) * ((k % 3 == 0) ? 1.0 : 0.7);
             h[k] += 1.5 * $cos(real'(k) * 0.7) * $exp(-real'(k) / 40.0);
         end
-        h[0] += 120.0;
+        // Keep tap 0 at 124, inside the head taps' range of 128 ADC LSB per symbol unit
+        h[0] += 110.0;
         h[1] += 62.0;
         h[2] -= 28.0;
         h[3] -= 11.0;
@@ -655,19 +674,20 @@ module tb_canc;
             real de;
             real dodd;
 
-            // Choose the gear
+            // Choose the gear: effective steps 2^-8, 2^-8, 2^-10 and 2^-12 with an error LSB
+            // of 1 ADC LSB, then 1/8 ADC LSB
             if (n < 16384) begin
-                shift = 3;
-                mu = 4'd8;
+                shift = 6;
+                mu = 4'd14;
             end else if (n < 40960) begin
-                shift = 0;
-                mu = 4'd5;
+                shift = 3;
+                mu = 4'd11;
             end else if (n < 65536) begin
-                shift = 0;
-                mu = 4'd3;
+                shift = 3;
+                mu = 4'd9;
             end else begin
-                shift = 0;
-                mu = 4'd1;
+                shift = 3;
+                mu = 4'd7;
             end
             adapt = 1'b1;
 
@@ -696,14 +716,14 @@ module tb_canc;
                 x = int'($floor(d_hist[now][s] + 0.5));
                 if (x > 511) x = 511;
                 if (x < -512) x = -512;
-                r = 8 * x - $signed(est[16*s+:16]);
+                r = 64 * x - $signed(est[16*s+:16]);
                 q = r >>> shift;
                 if (q > 31) q = 31;
                 if (q < -32) q = -32;
                 r_hist[now][s] = q;
                 if (n >= measure_from) begin
                     echo_power += d_hist[now][s] ** 2;
-                    resid_power += (real'(r) / 8.0) ** 2;
+                    resid_power += (real'(r) / 64.0) ** 2;
                 end
             end
             end_clock();
