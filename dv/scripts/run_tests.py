@@ -5,13 +5,18 @@ Each dv/tests/*.tests file holds one test per line as "name: command",
 run from the repository root. A test passes when its command exits 0.
 Known failures are listed in dv/tests/known_failures.txt as
 "name: reason"; they run and are reported, but do not fail the suite.
+Tests that call the same script share its build folder, so they run one
+after another; different scripts run in parallel.
 """
 import argparse
 import glob
 import os
+import shlex
 import subprocess
 import sys
+import threading
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 
 def read_tests(root):
@@ -45,11 +50,32 @@ def read_known(root):
     return known
 
 
+def group_key(command):
+    words = shlex.split(command)
+    for word in words:
+        if word.endswith((".sh", ".py")):
+            return word
+    return command
+
+
+def run_one(name, command, log_path, timeout):
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    return code, time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--timeout", type=int, default=1500, help="seconds per test")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
+                        help="groups run at the same time")
     args = parser.parse_args()
 
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -70,30 +96,36 @@ def main():
 
     os.makedirs(args.log_dir, exist_ok=True)
     passed, failed, known_failed, known_passed = [], [], [], []
+    lock = threading.Lock()
+    groups = {}
     for index, (name, command) in enumerate(tests, 1):
-        log_path = os.path.join(args.log_dir, name + ".log")
-        print(f"[{index}/{len(tests)}] {name} ...", flush=True)
-        start = time.time()
-        with open(log_path, "w") as log:
-            try:
-                result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=args.timeout)
-                code = result.returncode
-            except subprocess.TimeoutExpired:
-                code = "timeout"
-        seconds = time.time() - start
-        ok = code == 0
-        if name in known:
-            status = "known failure, passed" if ok else "known failure"
-            (known_passed if ok else known_failed).append(name)
-        else:
-            status = "pass" if ok else f"FAIL ({code})"
-            (passed if ok else failed).append(name)
-        print(f"[{index}/{len(tests)}] {name}: {status} in {seconds:.1f} s", flush=True)
-        if not ok and name not in known:
-            with open(log_path) as log:
-                tail = log.readlines()[-25:]
-            sys.stdout.write("".join("    " + line for line in tail))
+        groups.setdefault(group_key(command), []).append((index, name, command))
+    print(f"running {len(tests)} tests in {len(groups)} groups, {args.jobs} at a time", flush=True)
+
+    def run_group(members):
+        for index, name, command in members:
+            log_path = os.path.join(args.log_dir, name + ".log")
+            with lock:
+                print(f"[{index}/{len(tests)}] {name} ...", flush=True)
+            code, seconds = run_one(name, command, log_path, args.timeout)
+            ok = code == 0
+            with lock:
+                if name in known:
+                    status = "known failure, passed" if ok else "known failure"
+                    (known_passed if ok else known_failed).append(name)
+                else:
+                    status = "pass" if ok else f"FAIL ({code})"
+                    (passed if ok else failed).append(name)
+                print(f"[{index}/{len(tests)}] {name}: {status} in {seconds:.1f} s", flush=True)
+                if not ok and name not in known:
+                    with open(log_path) as log:
+                        tail = log.readlines()[-25:]
+                    sys.stdout.write("".join("    " + line for line in tail))
+                    sys.stdout.flush()
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for future in [pool.submit(run_group, members) for members in groups.values()]:
+            future.result()
 
     for name in known_failed:
         print(f"known failure: {name}: {known[name]}")

@@ -1,0 +1,95 @@
+Known issues
+============
+
+This page lists every failing test, missed or unmeasured target, unbuilt
+feature and known weakness of the current design. Each line gives the reason.
+A failing test stays in the suite and is also listed in
+``dv/tests/known_failures.txt``, so that ``make test`` reports it without
+failing.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``tb_regs``
+     - A preload of the echo canceller of pair A with full 16-bit words reads
+       back with part of the words saturated. ``regs_snapshot_preload`` makes
+       the same round trip on the same bank and passes, so the two tests
+       disagree on the stimulus or its timing. The cause has not been found.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Status
+     - Figure and reason
+   * - Build G area at most 3.5 mm^2
+     - missed
+     - ``make synth`` gives AREA_G mm^2 for build G. By unit, the cancellers
+       are over their bottom-up budget by about 0.26 mm^2 after the formats of
+       the fixed-point study and the write-register snapshot, the FFEs are
+       0.77 mm^2 against 0.53, the DFEs 0.29 against 0.19 and the four
+       alp_afe_ctl 0.29 against 0.07. The architecture's rule applies: with
+       every lever the estimate stays above 3.4 mm^2, so the architecture must
+       be revisited (narrower FFE multipliers or fewer FFE taps, a cheaper
+       fine gain, tap-tapered canceller range, a shared AGC measurement).
+   * - Echo cancellation of 45 dB after 2^18 symbols
+     - met in the model and in the unit test, not yet at the top level
+     - The model reaches 45.6 dB on the 100 m-class channel at PGA code 28
+       with the implemented formats (``model_echo_target``), 0.6 dB above the
+       target. ``canc_ec_echo`` reaches 52.0 dB on its synthetic echo. The
+       top-level measurement is ``tb_echo_target``.
+   * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
+     - not measured
+     - In the model, the equalizers do not converge on the 100 m-class
+       channel within W4 with the default gears, in fixed point or in the
+       twin (doc/formats.rst, Slicer SNR).
+   * - Link-up within 2^20 symbols
+     - not measured
+     - No back-to-back link-up has been shown at the top level.
+
+Not built yet
+-------------
+
+* ``make coverage``, ``make formal``, ``make pnr``, ``make gls`` and
+  ``make xreset`` stop with a message that they are not built. The proofs
+  that exist (DFE equivalence, deskew FIFO, timing code step) run as tests
+  in ``make test``.
+* The mutant rows of alp_ec, alp_next, alp_regs and alp_coef_ctl are drawn
+  but not yet in CI.
+* The reduced top for ``make pnr`` and the OpenROAD configuration.
+* Cable fault location: the second pass with the 48-symbol extension is left
+  to software, and no test locates a fault on the open and short channels.
+* The 100BASE-TX receive mode of build T has unit tests only, and no channel
+  case.
+* Bit-exact replay of a top-level run: the per-clock log holds the top-level
+  ports only, while the replay needs the internal controls and unit outputs.
+  The model also still captures a canceller snapshot as the value read, not
+  as the lane write register.
+
+Weaknesses
+----------
+
+* The AGC measures the power of the three-level training pattern, which
+  carries about a quarter of the power of PAM-5 data. With the default target
+  the PGA is set so high on the 100 m-class channel that PAM-5 data would
+  clip the ADC.
+* With the far end transmitting, the 6-bit canceller error is at its limit in
+  most clocks, so a tracking-gear update is a fixed-size step driven by the
+  far-end signal. One gear-3 step cannot serve both the echo target and the
+  30 dB noise rule of the architecture.
+* Training on a three-level pattern with a five-level slicer lets
+  decision-directed adaptation settle on false solutions.
+* The echo target margin of the implemented formats is 0.6 dB in the model,
+  below the 1 dB the study aims at.
+* Snapshot and preload words of echo-canceller taps 0 to 7 are in units 16
+  times coarser than those of the other taps.
