@@ -22,6 +22,8 @@ help:
 	@echo "test   self-checking unit and top-level tests"
 	@echo "synth  Yosys synthesis of both builds on IHP SG13G2 with area per unit"
 	@echo "synth-units  Yosys synthesis of alp_ec and alp_next alone"
+	@echo "formal SymbiYosys proofs"
+	@echo "mutants  the mutant table, each mutant against its test"
 
 # Lint each shipped build; Verilator waivers and their reasons are in dv/lint/waivers.vlt.
 # slang fails on any warning except unused-but-set-net: nets named unused_* collect
@@ -62,8 +64,18 @@ synth-units:
 	  $(PYTHON) syn/area_report.py $(BUILD_DIR)/synth/$$u.log; \
 	done
 
-# Targets that join once every unit runs at the top level
-coverage formal mutants pnr gls xreset:
+# Every mutant of dv/mutants/mutants.tsv that is not pending, each on a copy
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
+# SymbiYosys proofs; each script fails on anything but a pass
+formal:
+	@set -e; for proof in dv/formal/*/run.sh; do \
+	  echo "formal: $$proof"; bash $$proof; \
+	done
+
+# Targets not built yet
+coverage pnr gls xreset:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:

@@ -21,5 +21,6 @@ guide.
    units/diag
    model
    verification
+   mutants
    design_review
    known_issues
