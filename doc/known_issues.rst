@@ -34,10 +34,11 @@ Targets
      - Figure and reason
    * - Build G area at most 3.5 mm^2
      - missed
-     - ``make synth`` gives AREA_G mm^2 for build G. By unit, the cancellers
-       are over their bottom-up budget by about 0.26 mm^2 after the formats of
-       the fixed-point study and the write-register snapshot, the FFEs are
-       0.77 mm^2 against 0.53, the DFEs 0.29 against 0.19 and the four
+     - ``make synth`` gives 4.64 mm^2 for build G, 1.14 mm^2 over. By unit,
+       the four echo cancellers take 1.31 mm^2 and the four NEXT units 1.45,
+       about 0.26 mm^2 over their bottom-up budget after the formats of the
+       fixed-point study and the write-register snapshot. The FFEs take 0.77
+       mm^2 against 0.53, the DFEs 0.29 against 0.19 and the four
        alp_afe_ctl 0.29 against 0.07. The architecture's rule applies: with
        every lever the estimate stays above 3.4 mm^2, so the architecture must
        be revisited (narrower FFE multipliers or fewer FFE taps, a cheaper
@@ -60,12 +61,11 @@ Targets
 Not built yet
 -------------
 
-* ``make coverage``, ``make formal``, ``make pnr``, ``make gls`` and
-  ``make xreset`` stop with a message that they are not built. The proofs
-  that exist (DFE equivalence, deskew FIFO, timing code step) run as tests
-  in ``make test``.
-* The mutant rows of alp_ec, alp_next, alp_regs and alp_coef_ctl are drawn
-  but not yet in CI.
+* ``make coverage``, ``make pnr``, ``make gls`` and ``make xreset`` stop
+  with a message that they are not built. ``make formal`` runs the three
+  proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
+  also run in ``make test``. Bounded sequencer progress and snapshot
+  consistency are not proved yet.
 * The reduced top for ``make pnr`` and the OpenROAD configuration.
 * Cable fault location: the second pass with the 48-symbol extension is left
   to software, and no test locates a fault on the open and short channels.

@@ -48,16 +48,31 @@ Python 3 with the packages in `dv/requirements.txt`.
 | `make test` | every registered unit and top-level test; this is the test command of CI |
 | `make synth` | Yosys synthesis of both builds on IHP SG13G2, area per unit |
 | `make synth-units` | synthesis of alp_ec and alp_next alone |
+| `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO and the timing code step |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab` and
 `make test`.
 
 ## Measured results
 
-Filled in from the runs named in each row.
+Each figure names the command that measured it. Area is Yosys with ABC on the
+IHP SG13G2 typical library, before placement.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
+| Build G standard-cell area | at most 3.5 mm^2 | 4.64 mm^2, missed | `make synth` |
+| Build T standard-cell area | | 4.64 mm^2 | `make synth` |
+| Four alp_ec / four alp_next | | 1.31 / 1.45 mm^2 | `make synth` |
+| Four alp_ffe / four alp_dfe / four alp_afe_ctl | | 0.77 / 0.29 / 0.29 mm^2 | `make synth` |
+| Echo cancellation after 2^18 symbols, far end silent, model on the 100 m-class channel | at least 45 dB | 45.6 dB | `make test` (`model_echo_target`) |
+| The same, echo canceller unit testbench on its synthetic echo | at least 45 dB | 52.0 dB | `make test` (`canc_ec_echo`) |
+| The same, top-level testbench | at least 45 dB | not met, see the known issues | `make test` (`tb_echo_target`) |
+| Slicer SNR within 1 dB of the double-precision model | | not measured | |
+| Link-up time | at most 2^20 symbols | not measured | |
+
+The area target is missed by 1.14 mm^2. `doc/known_issues.rst` gives the
+figures per unit and the levers that remain.
 
 ## Documents
 
