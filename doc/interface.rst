@@ -394,8 +394,8 @@ SEQ_THRESH    11:8    MSE_WINDOWS     RW     2          MSE windows over thresho
 SEQ_THRESH    15:12   MARKER_QUIET    RW     4          marker periods before the link check
 SEQ_THRESH    18:16   SHORT_SHIFT     RW     2          right shift of the short retrain timers
 MSE_THRESH    15:0    MSE_THRESH      RW     0x0400     link monitor MSE threshold
-ENERGY_THRESH 15:0    ED_LO           RW     0x0080     energy detect release threshold
-ENERGY_THRESH 31:16   ED_HI           RW     0x0100     energy detect assert threshold
+ENERGY_THRESH 15:0    ED_LO           RW     0x0008     energy detect release threshold
+ENERGY_THRESH 31:16   ED_HI           RW     0x0010     energy detect assert threshold
 SNR_REQ       7:0     SNR_REQ         RW     0x50       required SNR, quarter dB (20 dB)
 AGC           15:0    TARGET          RW     0x4000     AGC target mean square, ADC LSB^2
 AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
@@ -408,9 +408,10 @@ CANC          3:0     ERR_SHIFT       RW     4          canceller error shift
 *Startup sequencer* defines how each timer and threshold is used, including
 where the short retrain timers apply. T_QUIET must be at least 0x40. MSE_THRESH
 is a mean square error in slicer units squared, so the default of 0x0400 is an
-SNR of 15 dB. ENERGY_THRESH compares the windowed mean square of the FFE input
-in ADC LSB squared, and SNR_REQ is in quarter dB, as *Link diagnostics*
-defines. AGC.TARGET is the mean square that *Converter control* aims at, and
+SNR of 15 dB. ENERGY_THRESH compares the windowed mean magnitude of the FFE
+input in ADC LSB, and SNR_REQ is in quarter dB, as *Link diagnostics* defines.
+The far end's training pattern gives a mean magnitude of about 36 ADC LSB at
+the slave on the 100 m-class channel, so the defaults detect it with margin. AGC.TARGET is the mean square that *Converter control* aims at, and
 FFE_INIT uses the FFE coefficient format of *Equalizers*, in which 2048 is
 unity.
 

@@ -16,11 +16,16 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb_regs``
-     - A preload of the echo canceller of pair A with full 16-bit words reads
-       back with part of the words saturated. ``regs_snapshot_preload`` makes
-       the same round trip on the same bank and passes, so the two tests
-       disagree on the stimulus or its timing. The cause has not been found.
+   * - ``tb_echo_target``
+     - The master's cancellers reach 29.4 to 31.9 dB on the 100 m-class
+       channel after 2^18 symbols in forced W3 at the top level, against 45.6
+       dB in the model on the same channel.
+   * - ``top_b2b_*`` (long list, not in CI)
+     - No back-to-back run reaches link. On the short channel both ends pass
+       W1 to W4 and then restart on a deskew marker timeout. On the 100
+       m-class channels the slave restarts on its W1 timeout when the master
+       goes silent for W2. Each run takes 6 to 14 minutes, so the long list
+       is outside ``make test``.
 
 Targets
 -------
@@ -78,6 +83,10 @@ Not built yet
 
 Weaknesses
 ----------
+
+* IRQ_STATUS reads 0x40 (saturation) right after power-up, because the
+  datapath registers without reset saturate before the pipelines are flushed.
+  The interface page gives 0.
 
 * The AGC measures the power of the three-level training pattern, which
   carries about a quarter of the power of PAM-5 data. With the default target

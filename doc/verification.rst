@@ -322,8 +322,8 @@ seen. The specification decides which side is changed.
        about 36 LSB) at PGA code 16, but the diagnostics page defines the
        energy level as the mean magnitude in ADC LSB and the interface page
        sets ED_HI to 0x100 (256 LSB), above any far-end level of the three
-       channels. The long-list commands therefore set ENERGY_THRESH to
-       0x00100008.
+       channels. The interface page now gives 0x00100008 as the default,
+       the value that the long-list commands set.
    * - ``top_b2b_short_5m``
      - As above with ENERGY_THRESH 0x00100008 on ``short_5m``.
      - Link within 2^20 symbols and zero symbol errors.

@@ -191,8 +191,8 @@ module alp_regs #(
     localparam [`ALP_TIMER_W-1:0] T_DWELL_RESET = 16'h0100;
     localparam [18:0] SEQ_THRESH_RESET = 19'h2_4242;
     localparam [`ALP_MSE_W-1:0] MSE_THRESH_RESET = 16'h0400;
-    localparam [15:0] ED_LO_RESET = 16'h0080;
-    localparam [15:0] ED_HI_RESET = 16'h0100;
+    localparam [15:0] ED_LO_RESET = 16'h0008;
+    localparam [15:0] ED_HI_RESET = 16'h0010;
     localparam [`ALP_SNR_W-1:0] SNR_REQ_RESET = 8'h50;
     localparam [15:0] AGC_TARGET_RESET = 16'h4000;
     localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h0800;
