@@ -2,8 +2,8 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. A second reading of the plan against the
-requirements added the cases R1 to R6. Each row gives the failing case, its
+requirements and the architecture. A second reading of the architecture
+against the requirements added the cases R1 to R6. Each row gives the failing case, its
 severity, the fix in the design, and the test or run that covers it. A test
 name refers to an entry of the test lists in ``dv/tests``. Where the covering
 test does not pass yet, the known-issues page says so.

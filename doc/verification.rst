@@ -218,7 +218,7 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        symbols, then PCS data both ways with 10 % source stalls for 20,000
        clocks with zero symbol errors. Variants with fixed step exponents
        and a fixed slave phase are not written yet.
-     - requirements (milestone 1, link-up)
+     - requirements (back-to-back link-up and the link-up target)
      - 6 to 14 min
    * - ``top_b2b_master_last``, ``top_b2b_slave_last``
      - One end is held unready by an MSE threshold of 0 until the other waits
