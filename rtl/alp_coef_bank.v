@@ -21,7 +21,7 @@ module alp_coef_bank #(
         for (g = 0; g < `ALP_GROUPS; g = g + 1) begin : g_group
             wire group_clk;
 
-            // Gate one group: group_write is set in the clock before the write register holds its data
+            // Gate one group. Its enable is raised in the clock before the write registers hold the data.
             alp_clock_gate u_gate (
                 .clk        (clk),
                 .enable     (group_write[g]),

@@ -242,7 +242,7 @@ module alp_pair_slice #(
         .sat_event     (dfe_sat)
     );
 
-    // Combine capture buses; only the selected bank drives a nonzero value
+    // Combine the capture buses by OR, since only the selected bank drives them
     assign cap_valid = ec_cap_valid | next_cap_valid | ffe_cap_valid | dfe_cap_valid;
     assign cap_group = ec_cap_group | next_cap_group | ffe_cap_group | dfe_cap_group;
     assign cap_data  = ec_cap_data | next_cap_data | ffe_cap_data | dfe_cap_data;
