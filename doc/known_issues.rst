@@ -19,7 +19,18 @@ Failing tests
    * - ``tb_echo_target``
      - The master's cancellers reach 29.4 to 31.9 dB on the 100 m-class
        channel after 2^18 symbols in forced W3 at the top level, against 45.6
-       dB in the model on the same channel.
+       dB in the model on the same channel. The cause is the training frame.
+       Its six fixed symbols (the marker and both flags, which are -2 when
+       clear) give every symbol line a mean of -1/64, the DC removal takes
+       the echo of that mean out before the subtraction point, and every
+       canceller learns a shared bias on its taps. The model trains on
+       independent random symbols and does not see it. In the model, the
+       real frame gives 26.6 dB, and a zero-mean frame or a DC loop held
+       during canceller acquisition gives 44.4 dB, still below the target.
+       The fix needs a zero-mean frame (for example each flag as a +2 -2 or
+       -2 +2 pair), the DC loop held while the cancellers acquire, and more
+       margin in the canceller formats or gears, with the model trained on
+       the real frame.
    * - ``top_b2b_*`` (long list, not in CI)
      - No back-to-back run reaches link. On the short channel both ends pass
        W1 to W4 and then restart on a deskew marker timeout. On the 100
