@@ -67,9 +67,12 @@ IHP SG13G2 typical library, before placement.
 | Four alp_ffe / four alp_dfe / four alp_afe_ctl | | 0.77 / 0.29 / 0.29 mm^2 | `make synth` |
 | Echo cancellation after 2^18 symbols, far end silent, model on the 100 m-class channel | at least 45 dB | 45.6 dB | `make test` (`model_echo_target`) |
 | The same, echo canceller unit testbench on its synthetic echo | at least 45 dB | 52.0 dB | `make test` (`canc_ec_echo`) |
-| The same, top-level testbench | at least 45 dB | not met, see the known issues | `make test` (`tb_echo_target`) |
+| The same, top-level testbench on the 100 m-class channel | at least 45 dB | 29.4 dB, missed | `make test` (`tb_echo_target`) |
 | Slicer SNR within 1 dB of the double-precision model | | not measured | |
 | Link-up time | at most 2^20 symbols | not measured | |
+
+`make test` runs 107 registered tests in about 14 minutes on an 8-core
+machine, 106 of which pass. The one known failure is `tb_echo_target`.
 
 The area target is missed by 1.14 mm^2. `doc/known_issues.rst` gives the
 figures per unit and the levers that remain.
