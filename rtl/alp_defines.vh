@@ -67,6 +67,12 @@
 `define ALP_EQ_W             12
 `define ALP_LEVEL_SHIFT      7
 `define ALP_EQERR_W          12
+// FFE output: echo, NEXT and far end together, in quarter slicer units
+`define ALP_FFE_Y_W          14
+`define ALP_FFE_Y_FRAC       2
+// Pipeline depths of the FFE and of the subtraction, DFE and slicer
+`define ALP_FFE_LAT          3
+`define ALP_DFE_LAT          3
 
 // Step exponents and gears
 `define ALP_MU_W             4
