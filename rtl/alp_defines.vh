@@ -44,16 +44,14 @@
 `define ALP_EC_HEAD_USE_W    14
 `define ALP_EC_LANES         (`ALP_EC_TAPS / `ALP_GROUPS)
 `define ALP_NEXT_LANES       (`ALP_NEXT_TAPS / `ALP_GROUPS)
-// Canceller estimate in units of 1/64 ADC LSB
+// Canceller estimate and coefficients in FFE output units, 1/16 slicer unit
 `define ALP_CANC_W           16
-`define ALP_CANC_FRAC        6
+`define ALP_CANC_FRAC        4
 `define ALP_CERR_W           6
 // Clocks from the line contents to the canceller estimate output
 `define ALP_CANC_LAT         2
-// Clocks from an ADC sample on the port to the estimate it is subtracted from
-`define ALP_AFE_SUB_LAT      1
-// Clocks from a canceller estimate leaving its output register to its error at the canceller input
-`define ALP_CANC_ERR_LAT     2
+// Clocks from a canceller estimate on the DFE input to its error at the canceller input
+`define ALP_CANC_ERR_LAT     4
 
 // Equalizers
 `define ALP_FFE_TAPS         12
@@ -110,14 +108,16 @@
 `define ALP_TXM_TRAIN        2'd1
 `define ALP_TXM_DATA         2'd2
 
-// Training frame on every pair: symbols 0-3 are the marker +2 -2 +2 -2, symbol 4 the
-// receiver-ready flag and symbol 5 the short-retrain flag (+2 set, -2 clear), and
-// symbols 6-255 the three-level PRBS pattern
+// Training frame on every pair: symbols 0-5 are the marker +2 -2 +2 -2 -2 +2, then the
+// ready, short-retrain and end-of-training flags as balanced pairs (+2 -2 set, -2 +2 clear),
+// and symbols 12-255 the three-level PRBS pattern
 `define ALP_FRAME_SYMS       256
 `define ALP_FRAME_CLKS       128
-`define ALP_MARKER_SYMS      4
-`define ALP_FLAG_READY_POS   4
-`define ALP_FLAG_SHORT_POS   5
+`define ALP_MARKER_SYMS      6
+`define ALP_FLAG_READY_POS   6
+`define ALP_FLAG_SHORT_POS   8
+`define ALP_FLAG_EOT_POS     10
+`define ALP_FRAME_HDR_SYMS   12
 
 // Timer unit: sequencer timers count in units of 16 clocks
 `define ALP_TIMER_W          16
@@ -138,6 +138,7 @@
 `define ALP_RSN_LINK_MARKER  4'd10
 `define ALP_RSN_SOFTWARE     4'd11
 `define ALP_RSN_MARKER_STUCK 4'd12
+`define ALP_RSN_CLIP         4'd13
 
 // Interrupt sources
 `define ALP_IRQ_W            8
