@@ -296,11 +296,13 @@ Offset   Register          Contents
 0x06C    SNR_REQ           required SNR
 0x070    AGC               AGC target, manual PGA
 0x074    FFE_INIT          FFE cursor and initial value
-0x078    CANC              canceller error shift
+0x078    CANC              canceller error shift per gear
+0x07C    FINE_INIT         fine gain at the start of W1
 0x080    GEAR0 to GEAR3    step exponents of gears 0 to 3 (0x080 to 0x08C)
 0x090    GEAR_T0 to T2     gear timers 0 to 2 (0x090 to 0x098)
 0x09C    GEAR_CTRL         manual gear
 0x0A0    FORCE             sequencer force window
+0x0A4    CLIP_THRESH       clip count for link loss
 0x0C0    LIVE_PGA          live PGA codes
 0x0C4    LIVE_PHASE        live phase codes
 0x0C8    LIVE_FINE_AB      live fine gains of pairs A and B
@@ -341,7 +343,7 @@ Register  Bits     Field         Access  Reset         Meaning
 ========  =======  ============  ======  ============  ==============================
 ID        31:0     ID            RO      0x414C5048    ASCII "ALPH"
 BUILD     0        BUILD_T       RO      build         1 in build T
-BUILD     11:8     MAP_VERSION   RO      1             register map version
+BUILD     11:8     MAP_VERSION   RO      2             register map version
 ========  =======  ============  ======  ============  ==============================
 
 Control and transmit
@@ -360,7 +362,7 @@ CTRL        7:6     RX_PAIR        RW     1          100BASE-TX receive pair (1 
 CTRL        8       LOOPBACK       RW     0          near-end digital loopback
 TX_CTRL     1:0     PATTERN_SEL    RW     0          0 sequencer, 1 fixed, 2 training
 TX_CTRL     7:4     SILENCE        RW     0          silence pair p with bit 4 + p
-TX_CTRL     11:8    BULK_DELAY     RW     0          bulk delay, 0 to 15 symbols
+TX_CTRL     11:8    BULK_DELAY     RW     10         bulk delay, 0 to 15 symbols
 TX_CTRL     12      DIAG_EXT_EN    RW     0          feed one line through the extension
 TX_CTRL     17:16   DIAG_EXT_PAIR  RW     0          pair of the diagnostic extension
 TX_PATTERN  23:0    FIXED          RW     0          8 symbols of 3 bits, symbol 0 in 2:0
@@ -402,7 +404,8 @@ AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
 AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
 FFE_INIT      13:0    INIT            RW     0x0800     FFE cursor tap after a clear (unity)
 FFE_INIT      19:16   CURSOR          RW     2          FFE cursor tap
-CANC          3:0     ERR_SHIFT       RW     4          canceller error shift
+CANC          4n+3:4n ERR_SHIFTn      RW     4          canceller error shift in gear n
+FINE_INIT     11:0    FINE_INIT       RW     0x2AB      fine gain at the start of W1, 1024/r_max
 ============= ======= =============== ====== ========== ======================================
 
 *Startup sequencer* defines how each timer and threshold is used, including
@@ -414,6 +417,13 @@ The far end's training pattern gives a mean magnitude of about 36 ADC LSB at
 the slave on the 100 m-class channel, so the defaults detect it with margin. AGC.TARGET is the mean square that *Converter control* aims at, and
 FFE_INIT uses the FFE coefficient format of *Equalizers*, in which 2048 is
 unity.
+
+CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*
+to the 6-bit canceller error, as *Number formats* gives it. FINE_INIT is the
+fine gain (1024 is 1.0) with which *Converter control* starts W1. It is 1024
+divided by r_max, the largest ratio of summed echo and far-end amplitude to
+far-end amplitude that the PGA must absorb. The default of 0x2AB is r_max of
+1.5, which covers the gigabit channel cases with margin.
 
 Gears and force
 ~~~~~~~~~~~~~~~
@@ -439,6 +449,7 @@ GEAR_CTRL  0       MANUAL       RW     0            use GEAR_CTRL.GEAR instead o
 GEAR_CTRL  5:4     GEAR         RW     0            manual gear
 FORCE      0       FORCE_EN     RW     0            hold the sequencer in one window
 FORCE      6:4     WINDOW       RW     0            1 to 4 for W1 to W4, 5 for link
+CLIP_THRESH 15:0   CLIP_THRESH  RW     0x0010       clips of one pair in an MSE window that lose the link
 ========== ======= ============ ====== ============ ========================================
 
 ========  ============  ========  ==========
@@ -457,7 +468,9 @@ equalizer exponents follow schedule A of that study, the AGC exponents the
 range that *Converter control* recommends, and the timing gains the values of
 *Timing recovery*. They are starting values, and the study has not yet shown a
 converged link with them. FORCE holds the sequencer in the chosen window with
-that window's settings and no timeouts, for bring-up and tests.
+that window's settings and no timeouts, for bring-up and tests. CLIP_THRESH
+counts clipped ADC samples of each pair over one MSE window of *Link
+diagnostics*. A count above it in link is a cause of link loss.
 
 Held state
 ~~~~~~~~~~

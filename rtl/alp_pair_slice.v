@@ -35,8 +35,12 @@ module alp_pair_slice #(
     input  wire                                         agc_meas_echo,
     input  wire                                         agc_meas_far,
     input  wire                                         agc_set,
-    input  wire                                         fine_run,
     input  wire                                         blw_run,
+    input  wire                                         dc_hold,
+    input  wire                                         gain_hold,
+    input  wire                                         far_silent,
+    input  wire [1:0]                                   five_level,
+    input  wire [3:0]                                   err_shift,
     input  wire                                         held_load,
     input  wire [`ALP_PGA_W-1:0]                        held_pga,
     input  wire [`ALP_FINE_W-1:0]                       held_fine,
@@ -44,8 +48,8 @@ module alp_pair_slice #(
     // Configuration
     input  wire                                         cfg_loopback,
     input  wire                                         cfg_mode_100tx,
-    input  wire [3:0]                                   cfg_err_shift,
     input  wire [15:0]                                  cfg_agc_target,
+    input  wire [`ALP_FINE_W-1:0]                       cfg_fine_init,
     input  wire                                         cfg_pga_manual_en,
     input  wire [`ALP_PGA_W-1:0]                        cfg_pga_manual,
     input  wire [3:0]                                   cfg_ffe_cursor,
@@ -77,7 +81,7 @@ module alp_pair_slice #(
     wire [2*`ALP_CANC_W-1:0]  ec_est;
     wire [2*`ALP_CANC_W-1:0]  next_est;
     wire [2*`ALP_CERR_W-1:0]  canc_err;
-    wire [2*`ALP_EQ_W-1:0]    ffe_y;
+    wire [2*`ALP_FFE_Y_W-1:0] ffe_y;
 
     wire                      ec_cap_valid;
     wire [`ALP_GROUP_W-1:0]   ec_cap_group;
@@ -111,7 +115,7 @@ module alp_pair_slice #(
         end
     endgenerate
 
-    // Converter control and subtraction point
+    // Converter control
     alp_afe_ctl #(
         .BUILD_T(BUILD_T)
     ) u_afe_ctl (
@@ -119,8 +123,6 @@ module alp_pair_slice #(
         .rst_n            (rst_n),
         .adc_sample       (adc_sample),
         .dac_code         (dac_code),
-        .ec_est           (ec_est),
-        .next_est         (next_est),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
         .agc_mu           (agc_mu),
@@ -129,18 +131,18 @@ module alp_pair_slice #(
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
-        .fine_run         (fine_run),
         .blw_run          (blw_run),
+        .dc_hold          (dc_hold),
+        .gain_hold        (gain_hold),
         .held_load        (held_load),
         .held_pga         (held_pga),
         .held_fine        (held_fine),
         .cfg_loopback     (cfg_loopback),
         .cfg_mode_100tx   (cfg_mode_100tx),
-        .cfg_err_shift    (cfg_err_shift),
         .cfg_agc_target   (cfg_agc_target),
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
-        .canc_err         (canc_err),
+        .cfg_fine_init    (cfg_fine_init),
         .rx_dc            (rx_dc),
         .ffe_x            (ffe_x),
         .pga_code         (pga_code),
@@ -217,16 +219,21 @@ module alp_pair_slice #(
         .sat_event  (ffe_sat)
     );
 
-    // Decision-feedback equalizer and slicer
+    // Subtraction point, decision-feedback equalizer and slicer
     alp_dfe #(
         .BUILD_T(BUILD_T)
     ) u_dfe (
         .clk           (clk),
         .rst_n         (rst_n),
         .y             (ffe_y),
+        .ec_est        (ec_est),
+        .next_est      (next_est),
         .mu            (dfe_mu),
         .adapt         (dfe_adapt),
         .clear         (coef_clear[5]),
+        .far_silent    (far_silent),
+        .five_level    (five_level),
+        .err_shift     (err_shift),
         .cfg_mode_100tx(cfg_mode_100tx),
         .grp_phase     (grp_phase),
         .op_sel        (op_sel[5]),
@@ -239,6 +246,7 @@ module alp_pair_slice #(
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
+        .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );
 

@@ -51,7 +51,9 @@ module alp_regs #(
     output wire [`ALP_GEAR_W-1:0]                        cfg_gear_force,
     output wire                                          cfg_force_en,
     output wire [2:0]                                    cfg_force_window,
-    output wire [3:0]                                    cfg_err_shift,
+    output wire [`ALP_GEARS*4-1:0]                       cfg_err_shift_gear,
+    output wire [`ALP_FINE_W-1:0]                        cfg_fine_init,
+    output wire [15:0]                                   cfg_clip_thresh,
     output wire [15:0]                                   cfg_ed_hi,
     output wire [15:0]                                   cfg_ed_lo,
     output wire [`ALP_MSE_W-1:0]                         cfg_mse_thresh,
@@ -139,10 +141,12 @@ module alp_regs #(
     localparam [11:0] A_AGC = 12'h070;
     localparam [11:0] A_FFE_INIT = 12'h074;
     localparam [11:0] A_CANC = 12'h078;
+    localparam [11:0] A_FINE_INIT = 12'h07C;
     localparam [11:0] A_GEAR0 = 12'h080;
     localparam [11:0] A_GEAR_T0 = 12'h090;
     localparam [11:0] A_GEAR_CTRL = 12'h09C;
     localparam [11:0] A_FORCE = 12'h0A0;
+    localparam [11:0] A_CLIP_THRESH = 12'h0A4;
     localparam [11:0] A_LIVE_PGA = 12'h0C0;
     localparam [11:0] A_LIVE_PHASE = 12'h0C4;
     localparam [11:0] A_LIVE_FINE_AB = 12'h0C8;
@@ -176,7 +180,7 @@ module alp_regs #(
 
     // Identification
     localparam [31:0] ID_VALUE = 32'h414C_5048;
-    localparam [3:0] MAP_VERSION = 4'd1;
+    localparam [3:0] MAP_VERSION = 4'd2;
 
     // Reset values
     localparam [1:0] RX_PAIR_RESET = 2'd1;
@@ -197,7 +201,10 @@ module alp_regs #(
     localparam [15:0] AGC_TARGET_RESET = 16'h4000;
     localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h0800;
     localparam [3:0] FFE_CURSOR_RESET = 4'd2;
-    localparam [3:0] ERR_SHIFT_RESET = 4'd4;
+    localparam [`ALP_GEARS*4-1:0] ERR_SHIFT_RESET = 16'h4444;
+    localparam [`ALP_FINE_W-1:0] FINE_INIT_RESET = 12'h2AB;
+    localparam [15:0] CLIP_THRESH_RESET = 16'h0010;
+    localparam [`ALP_BULK_W-1:0] BULK_DELAY_RESET = 4'd10;
     localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA9899_378A76CC_267965EE_156854FF;
     localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h1000_0400_0100;
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
@@ -251,7 +258,9 @@ module alp_regs #(
     reg                                 pga_manual_en_reg;
     reg  [`ALP_FFE_C_W-1:0]             ffe_init_reg;
     reg  [3:0]                          ffe_cursor_reg;
-    reg  [3:0]                          err_shift_reg;
+    reg  [`ALP_GEARS*4-1:0]             err_shift_reg;
+    reg  [`ALP_FINE_W-1:0]              fine_init_reg;
+    reg  [15:0]                         clip_thresh_reg;
     reg  [`ALP_GEARS*32-1:0]            gear_reg;
     reg  [3*`ALP_TIMER_W-1:0]           gear_timer_reg;
     reg                                 gear_manual_reg;
@@ -366,7 +375,9 @@ module alp_regs #(
             A_SNR_REQ:       read_value = {24'd0, snr_req_reg};
             A_AGC:           read_value = {7'd0, pga_manual_en_reg, 3'd0, pga_manual_reg, agc_target_reg};
             A_FFE_INIT:      read_value = {12'd0, ffe_cursor_reg, 2'd0, ffe_init_reg};
-            A_CANC:          read_value = {28'd0, err_shift_reg};
+            A_CANC:          read_value = {16'd0, err_shift_reg};
+            A_FINE_INIT:     read_value = {20'd0, fine_init_reg};
+            A_CLIP_THRESH:   read_value = {16'd0, clip_thresh_reg};
             A_GEAR0:         read_value = gear_reg[0*32+:32];
             A_GEAR0 + 12'h4: read_value = gear_reg[1*32+:32];
             A_GEAR0 + 12'h8: read_value = gear_reg[2*32+:32];
@@ -442,7 +453,7 @@ module alp_regs #(
             loopback_reg      <= 1'b0;
             pattern_sel_reg   <= 2'd0;
             silence_reg       <= {NP{1'b0}};
-            bulk_delay_reg    <= {`ALP_BULK_W{1'b0}};
+            bulk_delay_reg    <= BULK_DELAY_RESET;
             diag_ext_en_reg   <= 1'b0;
             diag_ext_pair_reg <= 2'd0;
             fixed_pattern_reg <= 24'd0;
@@ -495,6 +506,8 @@ module alp_regs #(
             ffe_init_reg      <= FFE_INIT_RESET;
             ffe_cursor_reg    <= FFE_CURSOR_RESET;
             err_shift_reg     <= ERR_SHIFT_RESET;
+            fine_init_reg     <= FINE_INIT_RESET;
+            clip_thresh_reg   <= CLIP_THRESH_RESET;
         end else if (do_write) begin
             case (addr)
                 A_T_QUIET:    t_quiet_reg <= wdata[15:0];
@@ -521,7 +534,9 @@ module alp_regs #(
                     ffe_init_reg   <= wdata[13:0];
                     ffe_cursor_reg <= wdata[19:16];
                 end
-                A_CANC: err_shift_reg <= wdata[3:0];
+                A_CANC:        err_shift_reg <= wdata[15:0];
+                A_FINE_INIT:   fine_init_reg <= wdata[11:0];
+                A_CLIP_THRESH: clip_thresh_reg <= wdata[15:0];
                 default: begin
                 end
             endcase
@@ -765,7 +780,9 @@ module alp_regs #(
     assign cfg_gear_force     = gear_force_reg;
     assign cfg_force_en       = force_en_reg;
     assign cfg_force_window   = force_window_reg;
-    assign cfg_err_shift      = err_shift_reg;
+    assign cfg_err_shift_gear = err_shift_reg;
+    assign cfg_fine_init      = fine_init_reg;
+    assign cfg_clip_thresh    = clip_thresh_reg;
     assign cfg_ed_hi          = ed_hi_reg;
     assign cfg_ed_lo          = ed_lo_reg;
     assign cfg_mse_thresh     = mse_thresh_reg;

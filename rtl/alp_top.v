@@ -78,7 +78,9 @@ module alp_top #(
     wire [`ALP_GEAR_W-1:0]            cfg_gear_force;
     wire                              cfg_force_en;
     wire [2:0]                        cfg_force_window;
-    wire [3:0]                        cfg_err_shift;
+    wire [`ALP_GEARS*4-1:0]           cfg_err_shift_gear;
+    wire [`ALP_FINE_W-1:0]            cfg_fine_init;
+    wire [15:0]                       cfg_clip_thresh;
     wire [15:0]                       cfg_ed_hi;
     wire [15:0]                       cfg_ed_lo;
     wire [`ALP_MSE_W-1:0]             cfg_mse_thresh;
@@ -146,7 +148,11 @@ module alp_top #(
     wire                              agc_meas_echo;
     wire                              agc_meas_far;
     wire                              agc_set;
-    wire                              fine_run;
+    wire [NP-1:0]                     rx_far_silent;
+    wire                              dc_hold;
+    wire                              gain_hold;
+    wire                              tx_eot_flag;
+    wire [3:0]                        canc_err_shift;
     wire                              blw_run;
     wire                              held_load;
     wire                              tim_search_start;
@@ -196,6 +202,9 @@ module alp_top #(
     wire                              far_flags_valid;
     wire                              far_ready;
     wire                              far_short;
+    wire                              far_eot;
+    wire [NP*2-1:0]                   rx_five_level;
+    wire                              clip_over;
     wire [NP-1:0]                     pair_pattern_ok;
 
     wire [LW*NP-1:0]                  tx_lines;
@@ -218,6 +227,7 @@ module alp_top #(
         .tx_mode           (tx_mode),
         .tx_ready_flag     (tx_ready_flag),
         .tx_short_flag     (tx_short_flag),
+        .tx_eot_flag       (tx_eot_flag),
         .seq_silence       (seq_tx_silence),
         .cfg_role_master   (cfg_role_master),
         .cfg_pattern_sel   (cfg_pattern_sel),
@@ -272,15 +282,19 @@ module alp_top #(
                 .agc_meas_echo    (agc_meas_echo),
                 .agc_meas_far     (agc_meas_far),
                 .agc_set          (agc_set),
-                .fine_run         (fine_run),
                 .blw_run          (blw_run),
+                .dc_hold          (dc_hold),
+                .gain_hold        (gain_hold),
+                .far_silent       (rx_far_silent[p]),
+                .five_level       (rx_five_level[p*2 +: 2]),
+                .err_shift        (canc_err_shift),
                 .held_load        (held_load),
                 .held_pga         (cfg_held_pga[p*`ALP_PGA_W +: `ALP_PGA_W]),
                 .held_fine        (cfg_held_fine[p*`ALP_FINE_W +: `ALP_FINE_W]),
                 .cfg_loopback     (cfg_loopback),
                 .cfg_mode_100tx   (cfg_mode_100tx),
-                .cfg_err_shift    (cfg_err_shift),
                 .cfg_agc_target   (cfg_agc_target),
+                .cfg_fine_init    (cfg_fine_init),
                 .cfg_pga_manual_en(cfg_pga_manual_en),
                 .cfg_pga_manual   (cfg_pga_manual),
                 .cfg_ffe_cursor   (cfg_ffe_cursor),
@@ -362,7 +376,9 @@ module alp_top #(
         .marker_seen      (marker_seen),
         .far_flags_valid  (far_flags_valid),
         .far_ready        (far_ready),
-        .far_short        (far_short)
+        .far_short        (far_short),
+        .far_eot          (far_eot),
+        .rx_five_level    (rx_five_level)
     );
 
     // Diagnostics
@@ -371,6 +387,8 @@ module alp_top #(
         .rst_n            (core_rst_n),
         .ffe_x            (ffe_x),
         .eq_err           (eq_err),
+        .clip_inc         (clip_inc),
+        .cfg_clip_thresh  (cfg_clip_thresh),
         .cfg_ed_hi        (cfg_ed_hi),
         .cfg_ed_lo        (cfg_ed_lo),
         .cfg_snr_req      (cfg_snr_req),
@@ -389,7 +407,8 @@ module alp_top #(
         .fault_found      (fault_found),
         .fault_tap        (fault_tap),
         .fault_short      (fault_short),
-        .fault_amp        (fault_amp)
+        .fault_amp        (fault_amp),
+        .clip_over        (clip_over)
     );
 
     // Startup sequencer
@@ -423,6 +442,7 @@ module alp_top #(
         .cfg_force_en     (cfg_force_en),
         .cfg_force_window (cfg_force_window),
         .cfg_mse_thresh   (cfg_mse_thresh),
+        .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_diag_start   (cfg_diag_start),
         .cfg_diag_pair    (cfg_diag_pair),
         .energy_det       (energy_det),
@@ -437,11 +457,14 @@ module alp_top #(
         .far_flags_valid  (far_flags_valid),
         .far_ready        (far_ready),
         .far_short        (far_short),
+        .far_eot          (far_eot),
+        .clip_over        (clip_over),
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
+        .tx_eot_flag      (tx_eot_flag),
         .tx_silence       (seq_tx_silence),
         .ec_adapt         (ec_adapt),
         .next_adapt       (next_adapt),
@@ -462,8 +485,11 @@ module alp_top #(
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
-        .fine_run         (fine_run),
         .blw_run          (blw_run),
+        .rx_far_silent    (rx_far_silent),
+        .dc_hold          (dc_hold),
+        .gain_hold        (gain_hold),
+        .err_shift        (canc_err_shift),
         .held_load        (held_load),
         .tim_search_start (tim_search_start),
         .tim_loop_run     (tim_loop_run),
@@ -565,7 +591,9 @@ module alp_top #(
         .cfg_gear_force   (cfg_gear_force),
         .cfg_force_en     (cfg_force_en),
         .cfg_force_window (cfg_force_window),
-        .cfg_err_shift    (cfg_err_shift),
+        .cfg_err_shift_gear(cfg_err_shift_gear),
+        .cfg_fine_init    (cfg_fine_init),
+        .cfg_clip_thresh  (cfg_clip_thresh),
         .cfg_ed_hi        (cfg_ed_hi),
         .cfg_ed_lo        (cfg_ed_lo),
         .cfg_mse_thresh   (cfg_mse_thresh),

@@ -17,8 +17,8 @@
 #define ALP_ID_RESET                    0x414C5048u
 
 #define ALP_REG_BUILD                   0x004u
-#define ALP_BUILD_RESET_G               0x00000100u
-#define ALP_BUILD_RESET_T               0x00000101u
+#define ALP_BUILD_RESET_G               0x00000200u
+#define ALP_BUILD_RESET_T               0x00000201u
 #define ALP_BUILD_BUILD_T_SHIFT         0
 #define ALP_BUILD_BUILD_T_MASK          0x00000001u
 #define ALP_BUILD_MAP_VERSION_SHIFT     8
@@ -49,7 +49,7 @@
 
 /* Transmit */
 #define ALP_REG_TX_CTRL                 0x014u
-#define ALP_TX_CTRL_RESET               0x00000000u
+#define ALP_TX_CTRL_RESET               0x00000A00u
 #define ALP_TX_CTRL_RW_MASK             0x00031FF3u
 #define ALP_TX_CTRL_PATTERN_SEL_SHIFT   0
 #define ALP_TX_CTRL_PATTERN_SEL_MASK    0x00000003u
@@ -160,10 +160,23 @@
 #define ALP_FFE_INIT_CURSOR_MASK        0x000F0000u
 
 #define ALP_REG_CANC                    0x078u
-#define ALP_CANC_RESET                  0x00000004u
-#define ALP_CANC_RW_MASK                0x0000000Fu
-#define ALP_CANC_ERR_SHIFT_SHIFT        0
-#define ALP_CANC_ERR_SHIFT_MASK         0x0000000Fu
+#define ALP_CANC_RESET                  0x00004444u
+#define ALP_CANC_RW_MASK                0x0000FFFFu
+#define ALP_CANC_ERR_SHIFT0_SHIFT       0
+#define ALP_CANC_ERR_SHIFT0_MASK        0x0000000Fu
+#define ALP_CANC_ERR_SHIFT1_SHIFT       4
+#define ALP_CANC_ERR_SHIFT1_MASK        0x000000F0u
+#define ALP_CANC_ERR_SHIFT2_SHIFT       8
+#define ALP_CANC_ERR_SHIFT2_MASK        0x00000F00u
+#define ALP_CANC_ERR_SHIFT3_SHIFT       12
+#define ALP_CANC_ERR_SHIFT3_MASK        0x0000F000u
+
+/* Fine gain at the start of W1, 1024 / r_max */
+#define ALP_REG_FINE_INIT               0x07Cu
+#define ALP_FINE_INIT_RESET             0x000002ABu
+#define ALP_FINE_INIT_RW_MASK           0x00000FFFu
+#define ALP_FINE_INIT_FINE_INIT_SHIFT   0
+#define ALP_FINE_INIT_FINE_INIT_MASK    0x00000FFFu
 
 /* Gears: step exponents of one gear per word */
 #define ALP_REG_GEAR0                   0x080u
@@ -226,6 +239,13 @@
 #define ALP_FORCE_FORCE_EN_MASK         0x00000001u
 #define ALP_FORCE_WINDOW_SHIFT          4
 #define ALP_FORCE_WINDOW_MASK           0x00000070u
+
+/* ADC clips per MSE window above which the link is lost */
+#define ALP_REG_CLIP_THRESH             0x0A4u
+#define ALP_CLIP_THRESH_RESET           0x00000010u
+#define ALP_CLIP_THRESH_RW_MASK         0x0000FFFFu
+#define ALP_CLIP_THRESH_CLIP_THRESH_SHIFT 0
+#define ALP_CLIP_THRESH_CLIP_THRESH_MASK 0x0000FFFFu
 
 /* Live values from the core, read only */
 #define ALP_REG_LIVE_PGA                0x0C0u
