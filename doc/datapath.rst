@@ -24,6 +24,28 @@ every canceller. In cable diagnostic mode the line of the selected pair is fed
 through the 48-symbol extension, which adds 48 symbols to every position of that
 line.
 
+Receive pipeline
+----------------
+
+Each pair slice runs the receive path in a fixed order, and every stage hands
+the next one a pair of samples per clock.
+
+=====================================  ========  ==========================================
+Stage                                  Clocks    Output
+=====================================  ========  ==========================================
+alp_afe_ctl: input register, DC        3         ``ffe_x``, 10 bits, ADC LSB
+removal, baseline wander, fine gain
+alp_ffe                                3         ``y``, 14 bits, quarter slicer unit
+alp_dfe: subtraction, DFE, slicer      3         ``dec_sym``, ``dec_soft``, ``eq_err``
+alp_dfe: canceller error               4         ``canc_err``, 6 bits
+=====================================  ========  ==========================================
+
+The clocks of the last two rows are counted from the clock in which ``y`` and
+the canceller estimates are on the inputs of alp_dfe. The slicer error
+``eq_err`` goes to the FFE, the DFE, baseline-wander correction, timing
+recovery and diagnostics, and ``canc_err`` goes to the echo and NEXT
+cancellers of the same pair.
+
 Canceller estimate alignment
 ----------------------------
 
@@ -38,17 +60,23 @@ A canceller computes its two outputs from the line as it stood ``ALP_CANC_LAT``
 
 where *c_k* is the coefficient used by the filter for tap *k*. The NEXT
 cancellers do the same over the other pairs' lines with 40 taps each. The
-estimates and the used coefficients are in units of 1/64 ADC LSB
-(``ALP_CANC_FRAC`` is 6), and each estimate is a 16-bit saturated two's
-complement value. alp_afe_ctl
-subtracts the estimate that is on its ``ec_est`` and ``next_est`` inputs in clock
-*t + 1* from the ADC samples that were on ``afe_adc_sample`` in clock *t*. Tap
-*k* therefore cancels the echo of the symbol sent *k + b + 2* symbol periods
-before the sample, counted from the DAC output port to the ADC input port.
+estimates and the used coefficients are in FFE output units of 1/16 slicer
+unit (``ALP_CANC_FRAC`` is 4), and each estimate is a 16-bit saturated two's
+complement value.
 
-The canceller error for the estimate that left the canceller in clock *t*
-reaches the canceller's ``canc_err`` input in clock *t + 2*
-(``ALP_CANC_ERR_LAT``).
+alp_dfe subtracts the estimates that are on its ``ec_est`` and ``next_est``
+inputs in clock *t* from the FFE output that is on its ``y`` input in the same
+clock. The FFE output of clock *t* comes from the ADC samples of clock
+*t - 6*, so the echo arrives at the subtraction point six clocks (12 symbols)
+later than at the FFE input. With the testbench's converter latency and a bulk
+delay of 0, the hybrid echo through the FFE's newest tap reaches canceller tap
+14. The register default of 14 moves it to tap 0.
+
+The canceller error for the estimate that was on the DFE input in clock *t*
+reaches the canceller's ``canc_err`` input in clock *t + 4*
+(``ALP_CANC_ERR_LAT``). The update pairs it with the line symbol that was
+used for that estimate's tap, so a canceller keeps its line positions for six
+clocks beyond the estimate.
 
 Update slots
 ------------

@@ -10,9 +10,9 @@ and never wraps. The phase code is the one quantity that wraps, modulo 128.
 Format table
 ------------
 
-The table gives the formats as the unit pages specify them and the RTL
-implements them. The canceller rows are the formats that the fixed-point study
-below proposes. Slicer units put one PAM-5 level step at 128.
+The table gives the formats as the unit pages specify them. Slicer units put
+one PAM-5 level step at 128. The cancellers work in FFE output units, because
+their estimates are subtracted from the FFE output at the DFE input.
 
 ==========================  =====  ========================  ==============================  =====================
 Quantity                    Width  LSB                       Rounding                        Saturation
@@ -22,26 +22,26 @@ DAC code                    8      DAC LSB                   FIR sum ``>>> 1``  
 PAM-5 symbol                3      one level                 none                            illegal codes sent as 0
 DC estimate ``dc_acc``      23     2^-13 ADC LSB             floor when subtracted           23 bits
 DC-removed sample           11     ADC LSB                   exact                           none needed
-EC coefficient state        16     1/4096 ADC LSB            dithered floor                  16 bits
-EC head state, taps 0-7     16     1/256 ADC LSB             dithered floor                  16 bits
-EC coefficient used         10     1/64 ADC LSB              state ``>>> 6``                 from the state
-EC head used, taps 0-7      14     1/64 ADC LSB              state ``>>> 2``                 from the state
-NEXT coefficient state      14     1/4096 ADC LSB            dithered floor                  14 bits
-NEXT coefficient used       8      1/64 ADC LSB              state ``>>> 6``                 from the state
-canceller estimate          16     1/64 ADC LSB              exact sum                       16 bits, once
-residual *r*                19     1/64 ADC LSB              exact                           none needed
-canceller error             6      2^ERR_SHIFT / 64 ADC LSB  ``r >>> ERR_SHIFT``             6 bits
+EC coefficient state        16     1/128 slicer unit         dithered floor                  16 bits
+EC coefficient used         taper  1/16 slicer unit          state ``>>> 3``                 segment range
+NEXT coefficient state      16     1/128 slicer unit         dithered floor                  16 bits
+NEXT coefficient used       taper  1/16 slicer unit          state ``>>> 3``                 segment range
+canceller estimate          16     1/16 slicer unit          exact sum                       16 bits, once
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
 baseline-corrected *b*      12     1/2 ADC LSB               ``>>> 3``, then ``>>> 2``       12 bits
 fine gain                   12     unsigned, 1.0 is 1024     top of the 20-bit ``fine_acc``  clamped
 FFE input ``ffe_x``         10     ADC LSB                   half up                         10 bits
 FFE coefficient             14     2^-11, 2048 is 1.0        dithered floor                  14 bits
 FFE sum                     27     2^-11 ADC LSB             exact                           none needed
-FFE output *y*              12     slicer unit               sum ``>>> 11``                  12 bits, once
+FFE output *y*              14     1/4 slicer unit           sum ``>>> 9``                   14 bits, once
+residual *r*                18     1/16 slicer unit          ``(y <<< 2)`` minus estimates   none needed
+DFE input *u*               16     1/4 slicer unit           ``r >>> 2``                     none needed
 DFE coefficient             12     1/4 slicer unit           dithered floor                  12 bits
 slicer input *z*            12     slicer unit               ``>>> 2``                       12 bits, once
 soft value                  8      4 slicer units            ``z >>> 2``                     8 bits
 slicer error ``eq_err``     12     slicer unit               exact                           none needed
+canceller error             6      2^ERR_SHIFT / 4 slicer    quarter-unit slicer error       6 bits
+                                   unit                      ``>>> ERR_SHIFT``
 PGA code                    5      1/8 octave of gain        AGC step                        0 to 31
 phase code                  7      1/128 symbol              none                            wraps modulo 128
 ==========================  =====  ========================  ==============================  =====================

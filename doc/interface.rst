@@ -362,7 +362,7 @@ CTRL        7:6     RX_PAIR        RW     1          100BASE-TX receive pair (1 
 CTRL        8       LOOPBACK       RW     0          near-end digital loopback
 TX_CTRL     1:0     PATTERN_SEL    RW     0          0 sequencer, 1 fixed, 2 training
 TX_CTRL     7:4     SILENCE        RW     0          silence pair p with bit 4 + p
-TX_CTRL     11:8    BULK_DELAY     RW     10         bulk delay, 0 to 15 symbols
+TX_CTRL     11:8    BULK_DELAY     RW     14         bulk delay, 0 to 15 symbols
 TX_CTRL     12      DIAG_EXT_EN    RW     0          feed one line through the extension
 TX_CTRL     17:16   DIAG_EXT_PAIR  RW     0          pair of the diagnostic extension
 TX_PATTERN  23:0    FIXED          RW     0          8 symbols of 3 bits, symbol 0 in 2:0

@@ -204,7 +204,7 @@ module alp_regs #(
     localparam [`ALP_GEARS*4-1:0] ERR_SHIFT_RESET = 16'h4444;
     localparam [`ALP_FINE_W-1:0] FINE_INIT_RESET = 12'h2AB;
     localparam [15:0] CLIP_THRESH_RESET = 16'h0010;
-    localparam [`ALP_BULK_W-1:0] BULK_DELAY_RESET = 4'd10;
+    localparam [`ALP_BULK_W-1:0] BULK_DELAY_RESET = 4'd14;
     localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA9899_378A76CC_267965EE_156854FF;
     localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h1000_0400_0100;
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;

@@ -49,7 +49,7 @@
 
 /* Transmit */
 #define ALP_REG_TX_CTRL                 0x014u
-#define ALP_TX_CTRL_RESET               0x00000A00u
+#define ALP_TX_CTRL_RESET               0x00000E00u
 #define ALP_TX_CTRL_RW_MASK             0x00031FF3u
 #define ALP_TX_CTRL_PATTERN_SEL_SHIFT   0
 #define ALP_TX_CTRL_PATTERN_SEL_MASK    0x00000003u
