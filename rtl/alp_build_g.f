@@ -17,6 +17,7 @@ rtl/alp_canc_core.v
 rtl/alp_ec.v
 rtl/alp_next.v
 rtl/alp_ffe_clamp.v
+rtl/alp_ffe_tree.v
 rtl/alp_ffe.v
 rtl/alp_dfe_core.v
 rtl/alp_dfe.v
@@ -29,5 +30,7 @@ rtl/alp_seq_out.v
 rtl/alp_seq.v
 rtl/alp_coef_ctl.v
 rtl/alp_regs_shadow.v
+rtl/alp_regs_cfg.v
+rtl/alp_regs_status.v
 rtl/alp_regs.v
 rtl/alp_top.v

@@ -1,0 +1,369 @@
+// APB configuration registers
+
+`include "alp_defines.vh"
+`include "alp_regs_map.vh"
+
+module alp_regs_cfg #(
+    parameter integer BUILD_T = 0
+) (
+    input  wire                                          clk,
+    input  wire                                          apb_rst_n,
+    input  wire                                          write_en,
+    input  wire [11:0]                                   addr,
+    input  wire [31:0]                                   wdata,
+    output wire                                          cfg_link_en,
+    output wire                                          cfg_role_master,
+    output wire                                          cfg_retrain_held,
+    output wire                                          cfg_use_loaded,
+    output wire                                          cfg_mode_100tx,
+    output wire [1:0]                                    cfg_rx_pair,
+    output wire                                          cfg_loopback,
+    output wire [1:0]                                    cfg_pattern_sel,
+    output wire [23:0]                                   cfg_fixed_pattern,
+    output wire [`ALP_PAIRS-1:0]                         cfg_silence,
+    output wire [31:0]                                   cfg_shape_taps,
+    output wire [`ALP_BULK_W-1:0]                        cfg_bulk_delay,
+    output wire                                          cfg_diag_ext_en,
+    output wire [1:0]                                    cfg_diag_ext_pair,
+    output wire [3:0]                                    cfg_flag_filter,
+    output wire [3:0]                                    cfg_ready_k,
+    output wire [3:0]                                    cfg_mse_windows,
+    output wire [3:0]                                    cfg_marker_quiet,
+    output wire [2:0]                                    cfg_short_shift,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_quiet,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_w1,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_w2,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_w2sub,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_w3,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_w4,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_ready,
+    output wire [`ALP_TIMER_W-1:0]                       cfg_t_dwell,
+    output wire [`ALP_GEARS*32-1:0]                      cfg_gear,
+    output wire [(`ALP_GEARS-1)*`ALP_TIMER_W-1:0]        cfg_gear_timer,
+    output wire                                          cfg_gear_manual,
+    output wire [`ALP_GEAR_W-1:0]                        cfg_gear_force,
+    output wire                                          cfg_force_en,
+    output wire [2:0]                                    cfg_force_window,
+    output wire [`ALP_GEARS*4-1:0]                       cfg_err_shift_gear,
+    output wire [`ALP_FINE_W-1:0]                        cfg_fine_init,
+    output wire [15:0]                                   cfg_clip_thresh,
+    output wire [15:0]                                   cfg_ed_hi,
+    output wire [15:0]                                   cfg_ed_lo,
+    output wire [`ALP_MSE_W-1:0]                         cfg_mse_thresh,
+    output wire [`ALP_SNR_W-1:0]                         cfg_snr_req,
+    output wire [15:0]                                   cfg_agc_target,
+    output wire                                          cfg_pga_manual_en,
+    output wire [`ALP_PGA_W-1:0]                         cfg_pga_manual,
+    output wire [3:0]                                    cfg_ffe_cursor,
+    output wire [`ALP_FFE_C_W-1:0]                       cfg_ffe_init,
+    output wire [`ALP_PAIRS*`ALP_PGA_W-1:0]              cfg_held_pga,
+    output wire [`ALP_PAIRS*`ALP_PHASE_W-1:0]            cfg_held_phase,
+    output wire [`ALP_PAIRS*`ALP_FINE_W-1:0]             cfg_held_fine,
+    output wire [`ALP_FREQ_W-1:0]                        cfg_held_freq,
+    output wire                                          cfg_held_valid,
+    output wire [1:0]                                    cfg_diag_pair,
+    output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
+    output wire [15:0]                                   cfg_diag_thresh
+);
+
+    localparam integer NP = `ALP_PAIRS;
+
+    // Reset values
+    localparam [1:0] RX_PAIR_RESET = 2'd1;
+    localparam [31:0] SHAPE_RESET = 32'h0000_1848;
+    localparam [`ALP_TIMER_W-1:0] T_QUIET_RESET = 16'h0400;
+    localparam [`ALP_TIMER_W-1:0] T_W1_RESET = 16'h1000;
+    localparam [`ALP_TIMER_W-1:0] T_W2_RESET = 16'h2000;
+    localparam [`ALP_TIMER_W-1:0] T_W2SUB_RESET = 16'h0080;
+    localparam [`ALP_TIMER_W-1:0] T_W3_RESET = 16'h2000;
+    localparam [`ALP_TIMER_W-1:0] T_W4_RESET = 16'h1000;
+    localparam [`ALP_TIMER_W-1:0] T_READY_RESET = 16'h0400;
+    localparam [`ALP_TIMER_W-1:0] T_DWELL_RESET = 16'h0100;
+    localparam [18:0] SEQ_THRESH_RESET = 19'h2_4242;
+    localparam [`ALP_MSE_W-1:0] MSE_THRESH_RESET = 16'h0400;
+    localparam [15:0] ED_LO_RESET = 16'h0008;
+    localparam [15:0] ED_HI_RESET = 16'h0010;
+    localparam [`ALP_SNR_W-1:0] SNR_REQ_RESET = 8'h50;
+    localparam [15:0] AGC_TARGET_RESET = 16'h4000;
+    localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h0800;
+    localparam [3:0] FFE_CURSOR_RESET = 4'd2;
+    localparam [`ALP_GEARS*4-1:0] ERR_SHIFT_RESET = 16'h4444;
+    localparam [`ALP_FINE_W-1:0] FINE_INIT_RESET = 12'h2AB;
+    localparam [15:0] CLIP_THRESH_RESET = 16'h0010;
+    localparam [`ALP_BULK_W-1:0] BULK_DELAY_RESET = 4'd14;
+    localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA9899_378A76CC_267965EE_156854FF;
+    localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h1000_0400_0100;
+    localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
+    localparam [6:0] DIAG_TAP_RESET = 7'd8;
+    localparam [15:0] DIAG_THRESH_RESET = 16'h0100;
+
+    // Register state
+    reg                                 link_en_reg;
+    reg                                 role_master_reg;
+    reg                                 retrain_held_reg;
+    reg                                 use_loaded_reg;
+    reg                                 mode_100tx_reg;
+    reg  [1:0]                          rx_pair_reg;
+    reg                                 loopback_reg;
+    reg  [1:0]                          pattern_sel_reg;
+    reg  [NP-1:0]                       silence_reg;
+    reg  [`ALP_BULK_W-1:0]              bulk_delay_reg;
+    reg                                 diag_ext_en_reg;
+    reg  [1:0]                          diag_ext_pair_reg;
+    reg  [23:0]                         fixed_pattern_reg;
+    reg  [31:0]                         shape_taps_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_quiet_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_w1_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_w2_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_w2sub_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_w3_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_w4_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_ready_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_dwell_reg;
+    reg  [18:0]                         seq_thresh_reg;
+    reg  [`ALP_MSE_W-1:0]               mse_thresh_reg;
+    reg  [15:0]                         ed_lo_reg;
+    reg  [15:0]                         ed_hi_reg;
+    reg  [`ALP_SNR_W-1:0]               snr_req_reg;
+    reg  [15:0]                         agc_target_reg;
+    reg  [`ALP_PGA_W-1:0]               pga_manual_reg;
+    reg                                 pga_manual_en_reg;
+    reg  [`ALP_FFE_C_W-1:0]             ffe_init_reg;
+    reg  [3:0]                          ffe_cursor_reg;
+    reg  [`ALP_GEARS*4-1:0]             err_shift_reg;
+    reg  [`ALP_FINE_W-1:0]              fine_init_reg;
+    reg  [15:0]                         clip_thresh_reg;
+    reg  [`ALP_GEARS*32-1:0]            gear_reg;
+    reg  [3*`ALP_TIMER_W-1:0]           gear_timer_reg;
+    reg                                 gear_manual_reg;
+    reg  [`ALP_GEAR_W-1:0]              gear_force_reg;
+    reg                                 force_en_reg;
+    reg  [2:0]                          force_window_reg;
+    reg  [NP*`ALP_PGA_W-1:0]            held_pga_reg;
+    reg  [NP*`ALP_PHASE_W-1:0]          held_phase_reg;
+    reg  [NP*`ALP_FINE_W-1:0]           held_fine_reg;
+    reg  [`ALP_FREQ_W-1:0]              held_freq_reg;
+    reg                                 held_valid_reg;
+    reg  [1:0]                          diag_pair_reg;
+    reg  [`ALP_SHADOW_ADDR_W-1:0]       diag_start_tap_reg;
+    reg  [15:0]                         diag_thresh_reg;
+
+    // Control and transmit registers
+    always @(posedge clk) begin
+        if (!apb_rst_n) begin
+            link_en_reg       <= 1'b0;
+            role_master_reg   <= 1'b0;
+            retrain_held_reg  <= 1'b0;
+            use_loaded_reg    <= 1'b0;
+            mode_100tx_reg    <= 1'b0;
+            rx_pair_reg       <= RX_PAIR_RESET;
+            loopback_reg      <= 1'b0;
+            pattern_sel_reg   <= 2'd0;
+            silence_reg       <= {NP{1'b0}};
+            bulk_delay_reg    <= BULK_DELAY_RESET;
+            diag_ext_en_reg   <= 1'b0;
+            diag_ext_pair_reg <= 2'd0;
+            fixed_pattern_reg <= 24'd0;
+            shape_taps_reg    <= SHAPE_RESET;
+        end else if (write_en) begin
+            case (addr)
+                `ALP_A_CTRL: begin
+                    link_en_reg      <= wdata[0];
+                    role_master_reg  <= wdata[1];
+                    retrain_held_reg <= wdata[2];
+                    use_loaded_reg   <= wdata[3];
+                    mode_100tx_reg   <= wdata[5];
+                    rx_pair_reg      <= wdata[7:6];
+                    loopback_reg     <= wdata[8];
+                end
+                `ALP_A_TX_CTRL: begin
+                    pattern_sel_reg   <= wdata[1:0];
+                    silence_reg       <= wdata[7:4];
+                    bulk_delay_reg    <= wdata[11:8];
+                    diag_ext_en_reg   <= wdata[12];
+                    diag_ext_pair_reg <= wdata[17:16];
+                end
+                `ALP_A_TX_PATTERN: fixed_pattern_reg <= wdata[23:0];
+                `ALP_A_TX_SHAPE:   shape_taps_reg <= wdata;
+                default: begin
+                end
+            endcase
+        end
+    end
+
+    // Sequencer timers and thresholds
+    always @(posedge clk) begin
+        if (!apb_rst_n) begin
+            t_quiet_reg       <= T_QUIET_RESET;
+            t_w1_reg          <= T_W1_RESET;
+            t_w2_reg          <= T_W2_RESET;
+            t_w2sub_reg       <= T_W2SUB_RESET;
+            t_w3_reg          <= T_W3_RESET;
+            t_w4_reg          <= T_W4_RESET;
+            t_ready_reg       <= T_READY_RESET;
+            t_dwell_reg       <= T_DWELL_RESET;
+            seq_thresh_reg    <= SEQ_THRESH_RESET;
+            mse_thresh_reg    <= MSE_THRESH_RESET;
+            ed_lo_reg         <= ED_LO_RESET;
+            ed_hi_reg         <= ED_HI_RESET;
+            snr_req_reg       <= SNR_REQ_RESET;
+            agc_target_reg    <= AGC_TARGET_RESET;
+            pga_manual_reg    <= `ALP_PGA_RESET;
+            pga_manual_en_reg <= 1'b0;
+            ffe_init_reg      <= FFE_INIT_RESET;
+            ffe_cursor_reg    <= FFE_CURSOR_RESET;
+            err_shift_reg     <= ERR_SHIFT_RESET;
+            fine_init_reg     <= FINE_INIT_RESET;
+            clip_thresh_reg   <= CLIP_THRESH_RESET;
+        end else if (write_en) begin
+            case (addr)
+                `ALP_A_T_QUIET:    t_quiet_reg <= wdata[15:0];
+                `ALP_A_T_W1:       t_w1_reg <= wdata[15:0];
+                `ALP_A_T_W2:       t_w2_reg <= wdata[15:0];
+                `ALP_A_T_W2SUB:    t_w2sub_reg <= wdata[15:0];
+                `ALP_A_T_W3:       t_w3_reg <= wdata[15:0];
+                `ALP_A_T_W4:       t_w4_reg <= wdata[15:0];
+                `ALP_A_T_READY:    t_ready_reg <= wdata[15:0];
+                `ALP_A_T_DWELL:    t_dwell_reg <= wdata[15:0];
+                `ALP_A_SEQ_THRESH: seq_thresh_reg <= wdata[18:0];
+                `ALP_A_MSE_THRESH: mse_thresh_reg <= wdata[15:0];
+                `ALP_A_ENERGY_THRESH: begin
+                    ed_lo_reg <= wdata[15:0];
+                    ed_hi_reg <= wdata[31:16];
+                end
+                `ALP_A_SNR_REQ: snr_req_reg <= wdata[7:0];
+                `ALP_A_AGC: begin
+                    agc_target_reg    <= wdata[15:0];
+                    pga_manual_reg    <= wdata[20:16];
+                    pga_manual_en_reg <= wdata[24];
+                end
+                `ALP_A_FFE_INIT: begin
+                    ffe_init_reg   <= wdata[13:0];
+                    ffe_cursor_reg <= wdata[19:16];
+                end
+                `ALP_A_CANC:        err_shift_reg <= wdata[15:0];
+                `ALP_A_FINE_INIT:   fine_init_reg <= wdata[11:0];
+                `ALP_A_CLIP_THRESH: clip_thresh_reg <= wdata[15:0];
+                default: begin
+                end
+            endcase
+        end
+    end
+
+    // Gears, force and held state
+    always @(posedge clk) begin
+        if (!apb_rst_n) begin
+            gear_reg         <= GEAR_RESET;
+            gear_timer_reg   <= GEAR_TIMER_RESET;
+            gear_manual_reg  <= 1'b0;
+            gear_force_reg   <= {`ALP_GEAR_W{1'b0}};
+            force_en_reg     <= 1'b0;
+            force_window_reg <= 3'd0;
+            held_pga_reg     <= {NP{`ALP_PGA_RESET}};
+            held_phase_reg   <= {(NP * `ALP_PHASE_W) {1'b0}};
+            held_fine_reg    <= {NP{FINE_ONE}};
+            held_freq_reg    <= {`ALP_FREQ_W{1'b0}};
+            held_valid_reg   <= 1'b0;
+        end else if (write_en) begin
+            case (addr)
+                `ALP_A_GEAR0:           gear_reg[0*32+:32] <= wdata;
+                `ALP_A_GEAR0 + 12'h4:   gear_reg[1*32+:32] <= wdata;
+                `ALP_A_GEAR0 + 12'h8:   gear_reg[2*32+:32] <= wdata;
+                `ALP_A_GEAR0 + 12'hC:   gear_reg[3*32+:32] <= wdata;
+                `ALP_A_GEAR_T0:         gear_timer_reg[0*16+:16] <= wdata[15:0];
+                `ALP_A_GEAR_T0 + 12'h4: gear_timer_reg[1*16+:16] <= wdata[15:0];
+                `ALP_A_GEAR_T0 + 12'h8: gear_timer_reg[2*16+:16] <= wdata[15:0];
+                `ALP_A_GEAR_CTRL: begin
+                    gear_manual_reg <= wdata[0];
+                    gear_force_reg  <= wdata[5:4];
+                end
+                `ALP_A_FORCE: begin
+                    force_en_reg     <= wdata[0];
+                    force_window_reg <= wdata[6:4];
+                end
+                `ALP_A_HELD_PGA: begin
+                    held_pga_reg <= {wdata[28:24], wdata[20:16], wdata[12:8], wdata[4:0]};
+                end
+                `ALP_A_HELD_PHASE: begin
+                    held_phase_reg <= {wdata[30:24], wdata[22:16], wdata[14:8], wdata[6:0]};
+                end
+                `ALP_A_HELD_FINE_AB: held_fine_reg[0+:24] <= {wdata[27:16], wdata[11:0]};
+                `ALP_A_HELD_FINE_CD: held_fine_reg[24+:24] <= {wdata[27:16], wdata[11:0]};
+                `ALP_A_HELD_FREQ:    held_freq_reg <= wdata[15:0];
+                `ALP_A_HELD_VALID:   held_valid_reg <= wdata[0];
+                default: begin
+                end
+            endcase
+        end
+    end
+
+    // Diagnostic control
+    always @(posedge clk) begin
+        if (!apb_rst_n) begin
+            diag_pair_reg      <= 2'd0;
+            diag_start_tap_reg <= DIAG_TAP_RESET;
+            diag_thresh_reg    <= DIAG_THRESH_RESET;
+        end else if (write_en && addr == `ALP_A_DIAG_CTRL) begin
+            diag_pair_reg      <= wdata[5:4];
+            diag_start_tap_reg <= wdata[14:8];
+        end else if (write_en && addr == `ALP_A_DIAG_THRESH) begin
+            diag_thresh_reg <= wdata[15:0];
+        end
+    end
+
+    // Outputs
+    assign cfg_link_en        = link_en_reg;
+    assign cfg_role_master    = role_master_reg;
+    assign cfg_retrain_held   = retrain_held_reg;
+    assign cfg_use_loaded     = use_loaded_reg;
+    assign cfg_mode_100tx     = (BUILD_T != 0) && mode_100tx_reg;
+    assign cfg_rx_pair        = rx_pair_reg;
+    assign cfg_loopback       = loopback_reg;
+    assign cfg_pattern_sel    = pattern_sel_reg;
+    assign cfg_fixed_pattern  = fixed_pattern_reg;
+    assign cfg_silence        = silence_reg;
+    assign cfg_shape_taps     = shape_taps_reg;
+    assign cfg_bulk_delay     = bulk_delay_reg;
+    assign cfg_diag_ext_en    = diag_ext_en_reg;
+    assign cfg_diag_ext_pair  = diag_ext_pair_reg;
+    assign cfg_flag_filter    = seq_thresh_reg[3:0];
+    assign cfg_ready_k        = seq_thresh_reg[7:4];
+    assign cfg_mse_windows    = seq_thresh_reg[11:8];
+    assign cfg_marker_quiet   = seq_thresh_reg[15:12];
+    assign cfg_short_shift    = seq_thresh_reg[18:16];
+    assign cfg_t_quiet        = t_quiet_reg;
+    assign cfg_t_w1           = t_w1_reg;
+    assign cfg_t_w2           = t_w2_reg;
+    assign cfg_t_w2sub        = t_w2sub_reg;
+    assign cfg_t_w3           = t_w3_reg;
+    assign cfg_t_w4           = t_w4_reg;
+    assign cfg_t_ready        = t_ready_reg;
+    assign cfg_t_dwell        = t_dwell_reg;
+    assign cfg_gear           = gear_reg;
+    assign cfg_gear_timer     = gear_timer_reg;
+    assign cfg_gear_manual    = gear_manual_reg;
+    assign cfg_gear_force     = gear_force_reg;
+    assign cfg_force_en       = force_en_reg;
+    assign cfg_force_window   = force_window_reg;
+    assign cfg_err_shift_gear = err_shift_reg;
+    assign cfg_fine_init      = fine_init_reg;
+    assign cfg_clip_thresh    = clip_thresh_reg;
+    assign cfg_ed_hi          = ed_hi_reg;
+    assign cfg_ed_lo          = ed_lo_reg;
+    assign cfg_mse_thresh     = mse_thresh_reg;
+    assign cfg_snr_req        = snr_req_reg;
+    assign cfg_agc_target     = agc_target_reg;
+    assign cfg_pga_manual_en  = pga_manual_en_reg;
+    assign cfg_pga_manual     = pga_manual_reg;
+    assign cfg_ffe_cursor     = ffe_cursor_reg;
+    assign cfg_ffe_init       = ffe_init_reg;
+    assign cfg_held_pga       = held_pga_reg;
+    assign cfg_held_phase     = held_phase_reg;
+    assign cfg_held_fine      = held_fine_reg;
+    assign cfg_held_freq      = held_freq_reg;
+    assign cfg_held_valid     = held_valid_reg;
+    assign cfg_diag_pair      = diag_pair_reg;
+    assign cfg_diag_start_tap = diag_start_tap_reg;
+    assign cfg_diag_thresh    = diag_thresh_reg;
+
+endmodule
