@@ -11,8 +11,9 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
+STA        ?= sta
 
-.PHONY: all lint test elab synth synth-units coverage formal mutants pnr gls xreset help clean
+.PHONY: all lint test test-long elab synth synth-units coverage formal mutants pnr gls xreset help clean
 
 all: lint elab test
 
@@ -20,6 +21,7 @@ help:
 	@echo "lint   Verilator -Wall and slang on both builds"
 	@echo "elab   Yosys elaboration checks on both builds"
 	@echo "test   self-checking unit and top-level tests"
+	@echo "test-long  top-level runs past the CI time aim"
 	@echo "synth  Yosys synthesis of both builds on IHP SG13G2 with area per unit"
 	@echo "synth-units  Yosys synthesis of alp_ec and alp_next alone"
 	@echo "formal SymbiYosys proofs"
@@ -45,15 +47,25 @@ elab:
 test:
 	$(PYTHON) dv/scripts/run_tests.py $(TESTS)
 
-# Full builds; reports go to build/synth/
+# Runs past the CI time aim; their times are in the README
+test-long:
+	$(PYTHON) dv/scripts/run_tests.py --long --log-dir build/logs-long $(TESTS)
+
+# Full builds with area per unit against the budget, then slow-corner timing of build G;
+# reports go to build/synth/
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	@set -e; for b in $(BUILDS); do \
 	  echo "synth: build $$b"; \
 	  ALP_TOP=alp_top ALP_FLIST=rtl/alp_build_$$b.f ALP_LIBERTY=$(LIB_TYP) \
+	    ALP_NETLIST=$(BUILD_DIR)/synth/alp_top_$$b.v \
 	    $(YOSYS) -q -c syn/synth.tcl > $(BUILD_DIR)/synth/alp_top_$$b.log 2>&1; \
-	  $(PYTHON) syn/area_report.py $(BUILD_DIR)/synth/alp_top_$$b.log; \
+	  $(PYTHON) syn/area_report.py --budget $(BUILD_DIR)/synth/alp_top_$$b.log; \
 	done
+	@echo "sta: build G, slow corner, 16 ns"
+	@ALP_NETLIST=$(BUILD_DIR)/synth/alp_top_g.v ALP_LIBERTY_SLOW=$(LIB_SLOW) \
+	  $(STA) -no_init -exit syn/sta_top.tcl > $(BUILD_DIR)/synth/sta_top_g.log 2>&1
+	@$(PYTHON) syn/slack_report.py $(BUILD_DIR)/synth/sta_top_g.log
 
 synth-units:
 	@mkdir -p $(BUILD_DIR)/synth

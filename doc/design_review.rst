@@ -126,6 +126,81 @@ Architecture review
      - ``tx_lines_bulk`` (line positions with the extension); fault
        location on open and short channels is not built yet
 
+Receiver revision
+-----------------
+
+The first synthesis and the first back-to-back runs showed that the receiver
+as planned could not link or meet the area target. The far-end signal swamped
+the canceller error ahead of the FFE in tracking, the five-level slicer found
+false solutions on the three-level pattern, the frame's fixed symbols gave
+every line a mean that the DC loop removed ahead of the cancellers, the PGA was
+set on a signal with half the peak of data, and build G came to 4.64 mm^2. The
+cancellers now subtract after the FFE and adapt on the slicer error, training
+uses the levels -2, 0 and +2 with a three-level slicer and an end-of-training
+flag, the frame has zero mean, each end trains its FFE and DFE before its
+cancellers, and the area budget is set per unit. A reviewer with only the
+requirements and the revised architecture then worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 14
+     - A slave whose echo is 10 dB above the far end sets its W1 PGA on the
+       far end alone. In W2 the PGA drops by about 3.3 and a fine gain raised
+       by 3.3 clips the 10-bit FFE input on a fifth of the samples.
+     - high
+     - The fine gain never exceeds 1. The slave starts W1 at 1/r_max
+       (FINE_INIT) and W2 only raises it toward 1. In link the PGA holds, and
+       a clip count over CLIP_THRESH in an MSE window loses the link.
+     - ``afe_agc_provisional``, ``afe_agc_fine_step``; back-to-back links
+       ``top_b2b_short_5m`` and ``top_b2b_long_100m`` with no clipping after
+       W2
+   * - 15
+     - Every fine-gain step moves every canceller target, because the echo
+       reaches the subtraction point through the fine gain and the FFE. A 1.6
+       percent tracking step takes the residual echo from -45 dB to about -36
+       dB until the cancellers follow.
+     - high
+     - The PGA and fine gain move only in the acquisition windows before the
+       first canceller training and are frozen until retrain. There is no
+       fine-gain tracking loop, and the FFE absorbs slow drift.
+     - ``afe_agc_fine_track`` (nothing moves while held), the gain-hold
+       assertion of the sequencer checker, slicer SNR of the back-to-back
+       links against the twin
+   * - 16
+     - The end that switches to data first still receives the other end's
+       last training frames, takes the marker for a restart and drops the
+       link on every attempt.
+     - high
+     - An end counts as in link, for the marker rule and the MSE monitor,
+       only from the first symbol after the far end's end-of-training frame.
+     - ``seq_ready_master_last``, ``seq_ready_slave_last``,
+       ``top_b2b_master_last``, ``top_b2b_slave_last``
+   * - 17
+     - Short retrain timers cannot be agreed in W1, because the master cannot
+       hear the silent slave's flag, so the windows slip on every held
+       retrain.
+     - medium
+     - W1 always runs its full timer. Short timers apply from W2 on, once
+       each end has heard the far end's flag and shows its own.
+     - ``seq_case_short``, ``seq_case_short_one_side``
+   * - 18
+     - The area budget was not reachable with the levers named, because the
+       FFE and DFE had none and a taper that must fit the fault channels'
+       reflections saves little.
+     - high
+     - FFE partial products summed per subfilter in one compressor tree with
+       shared input multiples, DFE tap sum and subtraction in one tree, taper
+       from the gigabit channels only with fault location at a reduced PGA
+       code, and budgets of 3.45 mm^2 in all.
+     - ``make synth`` per unit against the budget
+
 Second reading
 --------------
 

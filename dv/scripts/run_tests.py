@@ -19,9 +19,10 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 
-def read_tests(root):
+def read_tests(root, suite="tests"):
     tests = []
-    for path in sorted(glob.glob(os.path.join(root, "dv", "tests", "*.tests"))):
+    pattern = "*.tests" if suite == "tests" else "long.list"
+    for path in sorted(glob.glob(os.path.join(root, "dv", "tests", pattern))):
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.strip()
@@ -72,6 +73,7 @@ def run_one(name, command, log_path, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
+    parser.add_argument("--long", action="store_true", help="run the long list instead of the CI suite")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--timeout", type=int, default=1500, help="seconds per test")
     parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
@@ -80,7 +82,8 @@ def main():
 
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
     os.chdir(root)
-    tests = read_tests(root)
+    suite = "long" if args.long else "tests"
+    tests = read_tests(root, suite)
     known = read_known(root)
     if args.patterns:
         tests = [t for t in tests if any(p in t[0] for p in args.patterns)]
@@ -89,7 +92,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     for name in known:
-        if name not in [t[0] for t in read_tests(root)]:
+        if name not in [t[0] for t in read_tests(root) + read_tests(root, "long")]:
             print(f"known_failures.txt names a test that does not exist: {name}")
             print("0 passed, 1 failed")
             return 1
