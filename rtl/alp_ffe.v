@@ -20,7 +20,7 @@ module alp_ffe (
     output wire                      cap_valid,
     output wire [  `ALP_GROUP_W-1:0] cap_group,
     output wire [   `ALP_XFER_W-1:0] cap_data,
-    output wire [   2*`ALP_EQ_W-1:0] y,
+    output wire [2*`ALP_FFE_Y_W-1:0] y,
     output wire                      sat_event
 );
 
@@ -29,80 +29,81 @@ module alp_ffe (
     localparam integer TAPS = `ALP_FFE_TAPS;
     localparam integer SUB_TAPS = TAPS / 2;
     localparam integer LANES = `ALP_FFE_LANES;
-    localparam integer Y_W = `ALP_EQ_W;
+    localparam integer Y_W = `ALP_FFE_Y_W;
     localparam integer ERR_W = `ALP_EQERR_W;
     localparam integer WORD_W = `ALP_COEF_W;
-    localparam integer PROD_W = X_W + C_W;
-    localparam integer SUM_PROD_W = PROD_W + 2;
-    localparam integer SUB_W = PROD_W + 2;
-    localparam integer SUM_W = PROD_W + 3;
-    localparam integer OUT_SHIFT = 11;
+    localparam integer COEF_FRAC = 11;
+    localparam integer OUT_SHIFT = COEF_FRAC - `ALP_FFE_Y_FRAC;
+    localparam integer SUB_W = X_W + C_W + 2;
+    localparam integer SUM_W = X_W + C_W + 3;
     localparam integer SHIFTED_W = SUM_W - OUT_SHIFT;
-    localparam integer SIGN_HIST = 9;
-    localparam integer SIGN_BASE = 3;
+    localparam integer ERR_LAT = `ALP_FFE_LAT + `ALP_DFE_LAT;
+    localparam integer SIGN_BASE = ERR_LAT - 1;
+    localparam integer SIGN_HIST = SIGN_BASE + SUB_TAPS;
     localparam integer LFSR_W = 16;
     localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
     localparam integer DITHER_W = LFSR_W + 1;
     localparam integer STEP_W = ERR_W + 1;
 
     // Sample lines, position 0 newest
-    reg     [       SUB_TAPS*X_W-1:0] even_line_reg;
-    reg     [       SUB_TAPS*X_W-1:0] odd_line_reg;
-    reg     [ SIGN_HIST-SUB_TAPS-1:0] even_sign_reg;
+    reg  [      SUB_TAPS*X_W-1:0] even_line_reg;
+    reg  [      SUB_TAPS*X_W-1:0] odd_line_reg;
+    reg  [SIGN_HIST-SUB_TAPS-1:0] even_sign_reg;
 
-    // Subfilter sums
-    reg     [              SUB_W-1:0] a_sum;
-    reg     [              SUB_W-1:0] b_sum;
-    reg     [              SUM_W-1:0] c_sum;
-    wire    [          SHIFTED_W-1:0] even_sum_high;
-    wire    [          OUT_SHIFT-1:0] unused_even_fraction;
-    reg     [          SHIFTED_W-1:0] even_shifted_reg;
-    reg     [              SUM_W-1:0] odd_part_reg;
-    reg     [              SUB_W-1:0] b_sum_reg;
+    // Subfilter operands and sums
+    wire [  SUB_TAPS*(X_W+1)-1:0] summed_line;
+    wire [      SUB_TAPS*C_W-1:0] even_coef;
+    wire [      SUB_TAPS*C_W-1:0] odd_coef;
+    wire [  SUB_TAPS*(C_W+1)-1:0] summed_coef;
+    wire [             SUB_W-1:0] a_sum;
+    wire [             SUB_W-1:0] b_sum;
+    wire [             SUM_W-1:0] c_sum;
+    wire [             SUM_W-1:0] even_sum;
+    wire [         OUT_SHIFT-1:0] unused_even_fraction;
+    reg  [         SHIFTED_W-1:0] even_shifted_reg;
+    wire [             SUM_W-1:0] odd_part;
+    wire                          odd_borrow;
+    reg  [         SHIFTED_W-1:0] odd_high_reg;
+    reg                           odd_borrow_reg;
+    reg  [             SUB_W-1:0] b_sum_reg;
 
     // Output stage
-    wire    [          OUT_SHIFT-1:0] unused_odd_fraction;
-    wire    [          SHIFTED_W-1:0] even_shifted;
-    wire    [          SHIFTED_W-1:0] odd_shifted;
-    wire    [                Y_W-1:0] even_clamped;
-    wire    [                Y_W-1:0] odd_clamped;
-    wire                              even_over;
-    wire                              odd_over;
-    reg     [              2*Y_W-1:0] y_reg;
+    wire [         SHIFTED_W-1:0] odd_shifted;
+    wire [               Y_W-1:0] even_clamped;
+    wire [               Y_W-1:0] odd_clamped;
+    wire                          even_over;
+    wire                          odd_over;
+    reg  [             2*Y_W-1:0] y_reg;
 
     // Coefficients and lanes
-    wire    [           TAPS*C_W-1:0] coef;
-    wire    [    SUB_TAPS*PROD_W-1:0] even_prod;
-    wire    [    SUB_TAPS*PROD_W-1:0] odd_prod;
-    wire    [SUB_TAPS*SUM_PROD_W-1:0] summed_prod;
-    wire    [          LANES*C_W-1:0] read_data;
-    wire    [          LANES*C_W-1:0] write_next;
-    wire    [              LANES-1:0] lane_saturated;
-    reg     [          LANES*C_W-1:0] write_data_reg;
-    wire    [        `ALP_GROUPS-1:0] group_write;
-    wire                              preload;
-    wire                              capture;
-    wire                              write_any;
-    wire                              adapt_only;
+    wire [          TAPS*C_W-1:0] coef;
+    wire [         LANES*C_W-1:0] read_data;
+    wire [         LANES*C_W-1:0] write_next;
+    wire [             LANES-1:0] lane_saturated;
+    reg  [         LANES*C_W-1:0] write_data_reg;
+    wire [       `ALP_GROUPS-1:0] group_write;
+    wire                          preload;
+    wire                          capture;
+    wire                          write_any;
+    wire                          adapt_only;
 
     // Step scaling
-    reg     [             LFSR_W-1:0] lfsr_reg;
-    wire    [              ERR_W-1:0] error_slot;
-    wire    [           DITHER_W-1:0] dither;
-    wire    [           DITHER_W-1:0] dithered;
-    wire    [           DITHER_W-1:0] scaled;
-    wire    [    DITHER_W-STEP_W-1:0] unused_scaled_high;
-    wire    [             STEP_W-1:0] step_pos;
-    wire    [             STEP_W-1:0] step_neg;
-    wire    [          SIGN_HIST-1:0] even_sign;
+    reg  [            LFSR_W-1:0] lfsr_reg;
+    wire [             ERR_W-1:0] error_slot;
+    wire [          DITHER_W-1:0] dither;
+    wire [          DITHER_W-1:0] dithered;
+    wire [          DITHER_W-1:0] scaled;
+    wire [   DITHER_W-STEP_W-1:0] unused_scaled_high;
+    wire [            STEP_W-1:0] step_pos;
+    wire [            STEP_W-1:0] step_neg;
+    wire [         SIGN_HIST-1:0] even_sign;
 
     // Status and capture
-    reg                               sat_reg;
-    reg                               cap_valid_reg;
-    reg     [       `ALP_GROUP_W-1:0] cap_group_reg;
-    reg     [          LANES*C_W-1:0] cap_data_reg;
+    reg                           sat_reg;
+    reg                           cap_valid_reg;
+    reg  [      `ALP_GROUP_W-1:0] cap_group_reg;
+    reg  [         LANES*C_W-1:0] cap_data_reg;
 
-    integer                           i;
     genvar k;
     genvar l;
 
@@ -117,82 +118,87 @@ module alp_ffe (
         even_sign_reg <= {even_sign_reg[SIGN_HIST-SUB_TAPS-2:0], even_line_reg[SUB_TAPS*X_W-1]};
     end
 
-    // Form the products of the three subfilters
+    // Form the operands of the summed subfilter
     generate
         for (k = 0; k < SUB_TAPS; k = k + 1) begin : g_tap
-            wire        [       X_W-1:0] even_x;
-            wire        [       X_W-1:0] odd_x;
-            wire        [         X_W:0] summed_x;
-            wire        [       C_W-1:0] even_c;
-            wire        [       C_W-1:0] odd_c;
-            wire        [         C_W:0] summed_c;
-            wire signed [    PROD_W-1:0] even_x_wide;
-            wire signed [    PROD_W-1:0] odd_x_wide;
-            wire signed [    PROD_W-1:0] even_c_wide;
-            wire signed [    PROD_W-1:0] odd_c_wide;
-            wire signed [SUM_PROD_W-1:0] summed_x_wide;
-            wire signed [SUM_PROD_W-1:0] summed_c_wide;
-            wire signed [    PROD_W-1:0] even_p;
-            wire signed [    PROD_W-1:0] odd_p;
-            wire signed [SUM_PROD_W-1:0] summed_p;
+            wire [X_W-1:0] even_x;
+            wire [X_W-1:0] odd_x;
+            wire [C_W-1:0] even_c;
+            wire [C_W-1:0] odd_c;
 
             assign even_x = even_line_reg[k*X_W+:X_W];
             assign odd_x = odd_line_reg[k*X_W+:X_W];
-            assign summed_x = {even_x[X_W-1], even_x} + {odd_x[X_W-1], odd_x};
             assign even_c = coef[(2*k)*C_W+:C_W];
             assign odd_c = coef[(2*k+1)*C_W+:C_W];
-            assign summed_c = {even_c[C_W-1], even_c} + {odd_c[C_W-1], odd_c};
 
-            // Sign-extend the operands. Synthesis trims the multipliers back to the operand widths.
-            assign even_x_wide = $signed({{(PROD_W - X_W) {even_x[X_W-1]}}, even_x});
-            assign odd_x_wide = $signed({{(PROD_W - X_W) {odd_x[X_W-1]}}, odd_x});
-            assign even_c_wide = $signed({{(PROD_W - C_W) {even_c[C_W-1]}}, even_c});
-            assign odd_c_wide = $signed({{(PROD_W - C_W) {odd_c[C_W-1]}}, odd_c});
-            assign summed_x_wide = $signed({{(SUM_PROD_W - X_W - 1) {summed_x[X_W]}}, summed_x});
-            assign summed_c_wide = $signed({{(SUM_PROD_W - C_W - 1) {summed_c[C_W]}}, summed_c});
-            assign even_p = even_x_wide * even_c_wide;
-            assign odd_p = odd_x_wide * odd_c_wide;
-            assign summed_p = summed_x_wide * summed_c_wide;
-
-            assign even_prod[k*PROD_W+:PROD_W] = $unsigned(even_p);
-            assign odd_prod[k*PROD_W+:PROD_W] = $unsigned(odd_p);
-            assign summed_prod[k*SUM_PROD_W+:SUM_PROD_W] = $unsigned(summed_p);
+            assign even_coef[k*C_W+:C_W] = even_c;
+            assign odd_coef[k*C_W+:C_W] = odd_c;
+            assign summed_line[k*(X_W+1)+:X_W+1] = {even_x[X_W-1], even_x} + {odd_x[X_W-1], odd_x};
+            assign summed_coef[k*(C_W+1)+:C_W+1] = {even_c[C_W-1], even_c} + {odd_c[C_W-1], odd_c};
         end
     endgenerate
 
-    // Sum each subfilter
-    always @(*) begin
-        a_sum = {SUB_W{1'b0}};
-        b_sum = {SUB_W{1'b0}};
-        c_sum = {SUM_W{1'b0}};
-        for (i = 0; i < SUB_TAPS; i = i + 1) begin
-            a_sum = a_sum + {{(SUB_W - PROD_W) {even_prod[i*PROD_W+PROD_W-1]}}, even_prod[i*PROD_W+:PROD_W]};
-            b_sum = b_sum + {{(SUB_W - PROD_W) {odd_prod[i*PROD_W+PROD_W-1]}}, odd_prod[i*PROD_W+:PROD_W]};
-            c_sum = c_sum + {{(SUM_W - SUM_PROD_W) {summed_prod[i*SUM_PROD_W+SUM_PROD_W-1]}},
-                             summed_prod[i*SUM_PROD_W+:SUM_PROD_W]};
-        end
-    end
+    // Sum each subfilter in one tree
+    alp_ffe_tree #(
+        .TAPS (SUB_TAPS),
+        .X_W  (X_W),
+        .C_W  (C_W),
+        .SUM_W(SUB_W)
+    ) u_even_tree (
+        .samples(even_line_reg),
+        .coefs  (even_coef),
+        .sum    (a_sum)
+    );
+
+    alp_ffe_tree #(
+        .TAPS (SUB_TAPS),
+        .X_W  (X_W),
+        .C_W  (C_W),
+        .SUM_W(SUB_W)
+    ) u_odd_tree (
+        .samples(odd_line_reg),
+        .coefs  (odd_coef),
+        .sum    (b_sum)
+    );
+
+    // Keep the summed subfilter modulo 2^SUM_W. The odd output always fits SUM_W bits, so the
+    // dropped high bits cancel exactly.
+    alp_ffe_tree #(
+        .TAPS (SUB_TAPS),
+        .X_W  (X_W + 1),
+        .C_W  (C_W + 1),
+        .SUM_W(SUM_W)
+    ) u_summed_tree (
+        .samples(summed_line),
+        .coefs  (summed_coef),
+        .sum    (c_sum)
+    );
 
     // Combine into even output and odd partial sum
-    assign {even_sum_high, unused_even_fraction} = {a_sum[SUB_W-1], a_sum} + {b_sum_reg[SUB_W-1], b_sum_reg};
+    assign even_sum = {a_sum[SUB_W-1], a_sum} + {b_sum_reg[SUB_W-1], b_sum_reg};
+    assign unused_even_fraction = even_sum[OUT_SHIFT-1:0];
+    assign odd_part = c_sum - {a_sum[SUB_W-1], a_sum};
 
-    // Keep the odd partial sum modulo 2^SUM_W. The odd output always fits SUM_W bits, so the
-    // dropped high bits of the summed subfilter cancel exactly.
+    // Keep only the borrow of the odd fraction bits. The high part of C - A and all of B go on,
+    // because B is also the delayed term of the next even output.
+    assign odd_borrow = odd_part[OUT_SHIFT-1:0] < b_sum[OUT_SHIFT-1:0];
+
     always @(posedge clk) begin
-        even_shifted_reg <= even_sum_high;
-        odd_part_reg     <= c_sum - {a_sum[SUB_W-1], a_sum};
+        even_shifted_reg <= even_sum[SUM_W-1:OUT_SHIFT];
+        odd_high_reg     <= odd_part[SUM_W-1:OUT_SHIFT];
+        odd_borrow_reg   <= odd_borrow;
         b_sum_reg        <= b_sum;
     end
 
-    assign even_shifted = even_shifted_reg;
-    assign {odd_shifted, unused_odd_fraction} = odd_part_reg - {b_sum_reg[SUB_W-1], b_sum_reg};
+    assign odd_shifted = odd_high_reg - {b_sum_reg[SUB_W-1], b_sum_reg[SUB_W-1:OUT_SHIFT]} -
+        {{(SHIFTED_W - 1) {1'b0}}, odd_borrow_reg};
 
     // Saturate once at the output
     alp_ffe_clamp #(
         .IN_W (SHIFTED_W),
         .OUT_W(Y_W)
     ) u_even_clamp (
-        .value    (even_shifted),
+        .value    (even_shifted_reg),
         .clamped  (even_clamped),
         .saturated(even_over)
     );

@@ -5,7 +5,7 @@ set -euo pipefail
 test_name="$1"
 seed="${2:-1}"
 root="$(cd "$(dirname "$0")/../../../.." && pwd)"
-build="$root/build/eq/$test_name"
+build="${TB_BUILD_DIR:-$root/build/eq}/$test_name"
 rtl="$root/rtl"
 
 cd "$root"
@@ -18,7 +18,7 @@ verilator --binary --timing --assert -j 2 \
     --top-module "tb_$test_name" -Mdir "$build" -o "tb_$test_name" \
     +incdir+"$rtl" \
     "$rtl/alp_clock_gate.v" "$rtl/alp_sat_add.v" "$rtl/alp_coef_bank.v" \
-    "$rtl/alp_ffe_clamp.v" "$rtl/alp_ffe.v" "$rtl/alp_dfe_core.v" "$rtl/alp_dfe.v" \
+    "$rtl/alp_ffe_clamp.v" "$rtl/alp_ffe_tree.v" "$rtl/alp_ffe.v" "$rtl/alp_dfe_core.v" "$rtl/alp_dfe.v" \
     dv/checkers/alp_dfe_serial_check.sv \
     "dv/tests/unit/eq/tb_$test_name.sv" > "$build/build.log" 2>&1 || {
     tail -40 "$build/build.log"

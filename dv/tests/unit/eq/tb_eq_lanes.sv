@@ -11,6 +11,8 @@ module tb_eq_lanes;
     localparam int DFE_C_W = `ALP_DFE_C_W;
     localparam int X_W = `ALP_FFE_X_W;
     localparam int Y_W = `ALP_EQ_W;
+    localparam int FFE_Y_W = `ALP_FFE_Y_W;
+    localparam int FFE_ERR_LAT = `ALP_FFE_LAT + `ALP_DFE_LAT;
     localparam int ERR_W = `ALP_EQERR_W;
     localparam int SYM_W = `ALP_SYM_W;
     localparam int WORD_W = `ALP_COEF_W;
@@ -42,7 +44,7 @@ module tb_eq_lanes;
     wire ffe_cap_valid;
     wire [`ALP_GROUP_W-1:0] ffe_cap_group;
     wire [`ALP_XFER_W-1:0] ffe_cap_data;
-    wire [2*Y_W-1:0] ffe_y;
+    wire [2*FFE_Y_W-1:0] ffe_y;
     wire ffe_sat;
     wire dfe_cap_valid;
     wire [`ALP_GROUP_W-1:0] dfe_cap_group;
@@ -218,7 +220,7 @@ module tb_eq_lanes;
             end else if (ffe_clear) begin
                 ffe_coef[k] = (k == int'(cfg_cursor)) ? int'($signed(cfg_init)) : 0;
             end else if (ffe_adapt) begin
-                int sample = even_x.exists(clock_index - 4 - k / 2) ? even_x[clock_index-4-k/2] : 0;
+                int sample = even_x.exists(clock_index - FFE_ERR_LAT - k / 2) ? even_x[clock_index-FFE_ERR_LAT-k/2] : 0;
                 ffe_coef[k] = saturate(ffe_coef[k] + ((sample < 0) ? q_ffe : -q_ffe), FFE_C_W);
                 updates++;
             end

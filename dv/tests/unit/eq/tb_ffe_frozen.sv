@@ -8,10 +8,11 @@ module tb_ffe_frozen;
     localparam int TAPS = `ALP_FFE_TAPS;
     localparam int X_W = `ALP_FFE_X_W;
     localparam int C_W = `ALP_FFE_C_W;
-    localparam int Y_W = `ALP_EQ_W;
+    localparam int Y_W = `ALP_FFE_Y_W;
     localparam int WORD_W = `ALP_COEF_W;
-    localparam int LATENCY = 3;
-    localparam int SHIFT = 11;
+    localparam int LATENCY = `ALP_FFE_LAT;
+    localparam int SHIFT = 11 - `ALP_FFE_Y_FRAC;
+    localparam longint Y_MAX = (longint'(1) << (Y_W - 1)) - 1;
     localparam int CLOCKS_PER_SET = 3000;
     localparam int WATCHDOG = 100000;
 
@@ -102,7 +103,7 @@ module tb_ffe_frozen;
             acc += longint'(coef[k]) * longint'(samples[n-k]);
         end
         shifted = acc >>> SHIFT;
-        clipped = (shifted > 2047) || (shifted < -2048);
+        clipped = (shifted > Y_MAX) || (shifted < -Y_MAX - 1);
         return saturate(shifted, Y_W);
     endfunction
 
