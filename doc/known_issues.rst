@@ -31,6 +31,18 @@ Failing tests
        -2 +2 pair), the DC loop held while the cancellers acquire, and more
        margin in the canceller formats or gears, with the model trained on
        the real frame.
+   * - ``seq_monitor_mse``, ``seq_reset_slave_in_link``,
+       ``seq_case_held_fail``
+     - A master in link does not notice a slave that has gone silent. Energy
+       detect works on ``ffe_x``, ahead of the canceller subtraction, so the
+       master's own echo keeps every pair above the energy threshold, and its
+       MSE stays low because decisions of zero fit a silent line. The slave
+       then hears the master's PCS data, never sees a training frame and
+       restarts on its W1 timeout in every attempt. A master restart is still
+       detected, by the slave's training-marker rule. The fix needs a loss
+       test that sees the far end alone, for example energy detect on the
+       slicer input, or a slave that answers data heard in W1 with training
+       frames so that the master's marker rule fires.
    * - ``top_b2b_*`` (long list, not in CI)
      - No back-to-back run reaches link. On the short channel both ends pass
        W1 to W4 and then restart on a deskew marker timeout. On the 100

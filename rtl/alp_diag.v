@@ -7,13 +7,16 @@ module alp_diag (
     input  wire                                          rst_n,
     input  wire [`ALP_PAIRS*2*`ALP_FFE_X_W-1:0]          ffe_x,
     input  wire [`ALP_PAIRS*2*`ALP_EQERR_W-1:0]          eq_err,
+    input  wire [`ALP_PAIRS*2-1:0]                       clip_inc,
     input  wire [15:0]                                   cfg_ed_hi,
     input  wire [15:0]                                   cfg_ed_lo,
     input  wire [`ALP_SNR_W-1:0]                         cfg_snr_req,
     input  wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
     input  wire [15:0]                                   cfg_diag_thresh,
+    input  wire [15:0]                                   cfg_clip_thresh,
     output wire [`ALP_PAIRS*`ALP_MSE_W-1:0]              mse,
     output wire                                          mse_valid,
+    output wire                                          clip_over,
     output wire [`ALP_PAIRS*`ALP_SNR_W-1:0]              snr,
     output wire [`ALP_PAIRS*`ALP_SNR_W-1:0]              snr_margin,
     output wire [`ALP_PAIRS-1:0]                         energy_det,
@@ -45,6 +48,7 @@ module alp_diag (
     localparam integer ED_ACC_W = X_W + ED_WINDOW_W + 1;
     localparam integer ED_SHIFT = ED_WINDOW_W + 1;
     localparam integer ED_LEVEL_W = ED_ACC_W - ED_SHIFT;
+    localparam integer CLIP_W = WINDOW_W + 2;
 
     // SNR of 2^15 over the MSE in sixteenths of a quarter dB
     localparam [11:0] SNR_FULL = 12'd2890;
@@ -107,8 +111,9 @@ module alp_diag (
         end
     endfunction
 
-    // Per-pair MSE and energy detect
+    // Per-pair MSE, clip count and energy detect
     wire [NP*MSE_W-1:0] mse_value;
+    wire [NP-1:0]       clip_high;
     wire [MSE_W-1:0]    mse_pair         [0:NP-1];
     reg                 mse_seen_reg;
     reg                 mse_valid_reg;
@@ -138,6 +143,9 @@ module alp_diag (
             wire [ED_ACC_W-1:0]  ed_base;
             wire [ED_ACC_W-1:0]  ed_sum;
             wire [ED_LEVEL_W-1:0] ed_level;
+            reg  [1:0]           clip_reg;
+            reg  [CLIP_W-1:0]    clip_acc_reg;
+            wire [CLIP_W-1:0]    clip_base;
 
             assign err_even = eq_err[(2*p)*ERR_W +: ERR_W];
             assign err_odd  = eq_err[(2*p+1)*ERR_W +: ERR_W];
@@ -175,6 +183,16 @@ module alp_diag (
                 end
             end
 
+            // Count the clipped samples of the window
+            assign clip_base = acc_first_reg ? {CLIP_W{1'b0}} : clip_acc_reg;
+
+            always @(posedge clk) begin
+                clip_reg     <= clip_inc[2*p+:2];
+                clip_acc_reg <= clip_base + {{(CLIP_W - 2) {1'b0}}, clip_reg};
+            end
+
+            assign clip_high[p] = (clip_acc_reg > {{(CLIP_W - 16) {1'b0}}, cfg_clip_thresh});
+
             // Accumulate the sample magnitude
             assign ed_base  = ed_first_reg ? {ED_ACC_W{1'b0}} : ed_acc_reg;
             assign ed_sum   = ed_base + {{(ED_ACC_W - X_W - 1) {1'b0}}, level_reg};
@@ -203,13 +221,17 @@ module alp_diag (
         end
     endgenerate
 
-    // Flag the first complete window
+    // Flag the first complete window and a window with too many clips
+    reg clip_over_reg;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             mse_seen_reg  <= 1'b0;
             mse_valid_reg <= 1'b0;
+            clip_over_reg <= 1'b0;
         end else begin
             mse_valid_reg <= mse_update_reg;
+            clip_over_reg <= mse_update_reg && |clip_high;
             if (mse_update_reg) begin
                 mse_seen_reg <= 1'b1;
             end
@@ -218,6 +240,7 @@ module alp_diag (
 
     assign mse       = mse_seen_reg ? mse_value : {(NP * MSE_W) {1'b0}};
     assign mse_valid = mse_valid_reg;
+    assign clip_over = clip_over_reg;
 
     // SNR, one pair per clock after the window end
     reg  [2:0]           snr_pair_reg;

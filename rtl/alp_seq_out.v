@@ -9,6 +9,7 @@ module alp_seq_out (
     input  wire [1:0]                  cfg_rx_pair,
     input  wire [1:0]                  cfg_diag_pair,
     input  wire [`ALP_GEARS*32-1:0]    cfg_gear,
+    input  wire [`ALP_GEARS*4-1:0]     cfg_err_shift_gear,
     input  wire                        cfg_gear_manual,
     input  wire [`ALP_GEAR_W-1:0]      cfg_gear_force,
     input  wire [`ALP_FILTERS-1:0]     bank_valid,
@@ -19,6 +20,7 @@ module alp_seq_out (
     input  wire                        short_mode,
     input  wire [3:0]                  clear_count,
     output wire                        gears_run,
+    output wire                        canc_train,
     output wire [1:0]                  tx_mode,
     output wire                        tx_short_flag,
     output wire [`ALP_PAIRS-1:0]       tx_silence,
@@ -37,9 +39,11 @@ module alp_seq_out (
     output wire [`ALP_MU_W-1:0]        blw_mu,
     output wire [`ALP_MU_W-1:0]        tim_kp,
     output wire [`ALP_MU_W-1:0]        tim_ki,
+    output wire [3:0]                  err_shift,
+    output wire [`ALP_PAIRS-1:0]       rx_far_silent,
+    output wire                        dc_hold,
     output wire                        agc_meas_echo,
     output wire                        agc_meas_far,
-    output wire                        fine_run,
     output wire                        blw_run,
     output wire                        tim_loop_run,
     output wire                        tim_loop_hold,
@@ -78,20 +82,23 @@ module alp_seq_out (
     assign in_run      = (step == STEP_RUN);
 
     // Adaptation phases of the current window
+    wire canc_window;
     wire canc_acquire;
     wire canc_track;
     wire rx_acquire;
     wire rx_track;
+    wire joint;
     wire diag_train;
 
-    assign canc_acquire = in_run && !cfg_mode_100tx &&
-                          ((master_path && state == ST_W3) || (!master_path && state == ST_W2));
-    assign canc_track   = !cfg_mode_100tx && (state == ST_W4 || state == ST_READY || state == ST_LINK);
-    assign rx_acquire   = in_run && ((master_path && state == ST_W4) || (!master_path && state == ST_W1));
-    assign rx_track     = (state == ST_READY || state == ST_LINK) ||
-                          (!master_path && !cfg_mode_100tx && (state == ST_W3 || state == ST_W4));
+    assign canc_window  = !cfg_mode_100tx && ((master_path && state == ST_W3) || (!master_path && state == ST_W2));
+    assign canc_acquire = in_run && canc_window;
+    assign canc_track   = !cfg_mode_100tx && (state == ST_READY || state == ST_LINK);
+    assign rx_acquire   = in_run && ((master_path && state == ST_W2) || (!master_path && state == ST_W1));
+    assign rx_track     = (state == ST_READY || state == ST_LINK) || (!master_path && !cfg_mode_100tx && state == ST_W3);
+    assign joint        = in_run && !cfg_mode_100tx && state == ST_W4;
     assign diag_train   = (state == ST_DIAG) && in_run;
-    assign gears_run    = canc_acquire || rx_acquire || diag_train;
+    assign gears_run    = canc_acquire || rx_acquire || joint || diag_train;
+    assign canc_train   = canc_acquire || diag_train;
 
     // Step exponents of the gear in use
     wire [GW-1:0] gear_used;
@@ -111,8 +118,8 @@ module alp_seq_out (
     endgenerate
 
     assign gear_used = cfg_gear_manual ? cfg_gear_force : gear_count;
-    assign canc_gear = (cfg_gear_manual || canc_acquire || diag_train) ? gear_used : GEAR_TRACK;
-    assign rx_gear   = (cfg_gear_manual || rx_acquire) ? gear_used : GEAR_TRACK;
+    assign canc_gear = (cfg_gear_manual || canc_acquire || joint || diag_train) ? gear_used : GEAR_TRACK;
+    assign rx_gear   = (cfg_gear_manual || rx_acquire || joint) ? gear_used : GEAR_TRACK;
     assign canc_word = gear_word_low[canc_gear];
     assign rx_word   = gear_word_high[rx_gear];
 
@@ -125,6 +132,17 @@ module alp_seq_out (
     assign tim_kp  = rx_word[19:16];
     assign tim_ki  = rx_word[23:20];
     assign gear    = gear_used;
+
+    // Canceller error shift of the canceller gear
+    wire [3:0] shift_word [0:`ALP_GEARS-1];
+
+    generate
+        for (g = 0; g < `ALP_GEARS; g = g + 1) begin : g_shift_word
+            assign shift_word[g] = cfg_err_shift_gear[g*4+:4];
+        end
+    endgenerate
+
+    assign err_shift = shift_word[canc_gear];
 
     // Transmitter
     wire transmit;
@@ -143,16 +161,19 @@ module alp_seq_out (
     wire canc_on;
     wire rx_on;
 
-    assign canc_on = canc_acquire || canc_track;
-    assign rx_on   = rx_acquire || rx_track;
+    assign canc_on = canc_acquire || joint || canc_track;
+    assign rx_on   = rx_acquire || joint || rx_track;
 
     assign ec_adapt   = (canc_on ? used_pairs : {NP{1'b0}}) | (diag_train ? diag_onehot : {NP{1'b0}});
     assign next_adapt = canc_on ? used_pairs : {NP{1'b0}};
     assign ffe_adapt  = rx_on ? used_pairs : {NP{1'b0}};
     assign dfe_adapt  = rx_on ? used_pairs : {NP{1'b0}};
     assign canc_off   = cfg_mode_100tx;
-    assign fine_run   = rx_on;
     assign blw_run    = rx_on;
+
+    // Far end silent while the cancellers acquire, DC estimate held
+    assign rx_far_silent = (canc_window || state == ST_DIAG) ? {NP{1'b1}} : {NP{1'b0}};
+    assign dc_hold       = canc_train;
 
     // Coefficient clearing
     wire [NF-1:0] clear_all;

@@ -24,4 +24,11 @@
 `define ALP_SEQ_STEP_RUN     3'd5
 `define ALP_SEQ_STEP_SNAP    3'd6
 
+// Guard of two energy windows plus margin, and the least settle wait, in timer units
+`define ALP_SEQ_GUARD        16'd64
+`define ALP_SEQ_SETTLE_MIN   16'd2
+
+// Clock in which the bank clear of 8 clocks has been reported
+`define ALP_SEQ_CLEAR_DONE   4'd9
+
 `endif

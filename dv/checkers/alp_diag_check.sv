@@ -6,6 +6,7 @@ module alp_diag_check (
     input wire                            clk,
     input wire                            rst_n,
     input wire                            mse_valid,
+    input wire                            clip_over,
     input wire                            scan_start,
     input wire [`ALP_SHADOW_ADDR_W-1:0]   scan_addr,
     input wire                            scan_busy,
@@ -19,6 +20,10 @@ module alp_diag_check (
         else $error("alp_diag_check: mse_valid longer than one clock");
     assert property (@(posedge clk) disable iff (!rst_n) scan_done |=> !scan_done)
         else $error("alp_diag_check: scan_done longer than one clock");
+
+    // Clip overflow only at a window end
+    assert property (@(posedge clk) disable iff (!rst_n) clip_over |-> mse_valid)
+        else $error("alp_diag_check: clip_over outside a window end");
 
     // A scan reads each entry once, in order, and ends with done
     assert property (@(posedge clk) disable iff (!rst_n) scan_done |-> !scan_busy)
@@ -36,6 +41,7 @@ bind alp_diag alp_diag_check u_alp_diag_check (
     .clk       (clk),
     .rst_n     (rst_n),
     .mse_valid (mse_valid),
+    .clip_over (clip_over),
     .scan_start(scan_start),
     .scan_addr (scan_addr),
     .scan_busy (scan_busy),

@@ -1,12 +1,28 @@
 // Sequencer checker
 
 `include "alp_defines.vh"
+`include "alp_seq_states.vh"
 
 module alp_seq_check (
     input wire                       clk,
     input wire                       rst_n,
+    input wire                       cfg_role_master,
+    input wire                       cfg_mode_100tx,
+    input wire                       cfg_force_en,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_quiet,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_w1,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_w2,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_w2sub,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_w3,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_w4,
+    input wire [`ALP_TIMER_W-1:0]    cfg_t_ready,
     input wire [1:0]                 tx_mode,
     input wire                       tx_ready_flag,
+    input wire                       tx_eot_flag,
+    input wire [`ALP_PAIRS-1:0]      rx_far_silent,
+    input wire                       dc_hold,
+    input wire                       gain_hold,
+    input wire                       armed,
     input wire [`ALP_PAIRS-1:0]      ec_adapt,
     input wire [`ALP_PAIRS-1:0]      next_adapt,
     input wire [`ALP_PAIRS-1:0]      ffe_adapt,
@@ -33,8 +49,18 @@ module alp_seq_check (
     input wire                       ev_restart
 );
 
-    localparam [4:0] ST_READY = 5'd7;
-    localparam [4:0] ST_DIAG = 5'd9;
+    localparam [4:0] ST_IDLE = `ALP_SEQ_IDLE;
+    localparam [4:0] ST_QUIET = `ALP_SEQ_QUIET;
+    localparam [4:0] ST_LISTEN = `ALP_SEQ_LISTEN;
+    localparam [4:0] ST_W1 = `ALP_SEQ_W1;
+    localparam [4:0] ST_W2 = `ALP_SEQ_W2;
+    localparam [4:0] ST_W3 = `ALP_SEQ_W3;
+    localparam [4:0] ST_W4 = `ALP_SEQ_W4;
+    localparam [4:0] ST_READY = `ALP_SEQ_READY;
+    localparam [4:0] ST_LINK = `ALP_SEQ_LINK;
+    localparam [4:0] ST_DIAG = `ALP_SEQ_DIAG;
+    localparam integer UNIT = 1 << `ALP_TIMER_UNIT_LOG2;
+    localparam integer GUARD = `ALP_SEQ_GUARD;
 
     // Pulses last one clock
     assert property (@(posedge clk) disable iff (!rst_n) ev_restart |=> !ev_restart)
@@ -83,6 +109,18 @@ module alp_seq_check (
         else $error("alp_seq_check: illegal state %0d", state);
     assert property (@(posedge clk) disable iff (!rst_n) tx_ready_flag |-> state == ST_READY)
         else $error("alp_seq_check: ready flag outside the ready state");
+    assert property (@(posedge clk) disable iff (!rst_n) tx_eot_flag |-> tx_ready_flag)
+        else $error("alp_seq_check: end-of-training flag without the ready flag");
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $rose(tx_mode == `ALP_TXM_DATA) && $past(tx_mode == `ALP_TXM_TRAIN) |-> $past(tx_eot_flag))
+        else $error("alp_seq_check: data without an end-of-training frame before it");
+
+    // Cancellers acquire with the DC estimate held and the far end silent
+    assert property (@(posedge clk) disable iff (!rst_n) dc_hold |-> ec_adapt != 0 && rx_far_silent != 0)
+        else $error("alp_seq_check: DC estimate held outside canceller acquisition");
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rx_far_silent != 0 |-> ffe_adapt == 0 && dfe_adapt == 0)
+        else $error("alp_seq_check: equalizers adapt with the decisions forced");
 
     // Nothing runs while the sequencer is idle
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,8 +129,6 @@ module alp_seq_check (
         else $error("alp_seq_check: activity while idle");
 
     // Pass the quiet or diagnostic clear before any adaptation out of reset
-    localparam [4:0] ST_QUIET = 5'd1;
-
     reg quiet_seen_reg;
 
     always @(posedge clk) begin
@@ -107,6 +143,51 @@ module alp_seq_check (
                      (|{ec_adapt, next_adapt, ffe_adapt, dfe_adapt}) |-> quiet_seen_reg)
         else $error("alp_seq_check: adaptation before the banks were cleared");
 
+    // Hold the gain from the first canceller training until the next attempt or idle
+    assert property (@(posedge clk) disable iff (!rst_n) dc_hold |-> gain_hold)
+        else $error("alp_seq_check: canceller training without gain_hold");
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $fell(gain_hold) |-> state == ST_QUIET || state == ST_IDLE)
+        else $error("alp_seq_check: gain_hold dropped before a restart");
+
+    // Bound every window by its timer, in clocks from the entry
+    reg [4:0] last_state_reg;
+    integer   state_clks;
+    integer   state_limit;
+    wire      master_path;
+    wire      bounded;
+
+    assign master_path = cfg_role_master && !cfg_mode_100tx;
+
+    always @(posedge clk) begin
+        last_state_reg <= state;
+        if (!rst_n || state != last_state_reg) begin
+            state_clks <= 0;
+        end else begin
+            state_clks <= state_clks + 1;
+        end
+    end
+
+    always @(*) begin
+        case (state)
+            ST_QUIET:  state_limit = cfg_t_quiet + 1;
+            ST_LISTEN: state_limit = cfg_t_w1;
+            ST_W1:     state_limit = (master_path || cfg_mode_100tx) ? cfg_t_w1 : cfg_t_w1 + GUARD;
+            ST_W2:     state_limit = cfg_t_w2sub + cfg_t_w2 + (master_path ? 3 * GUARD : GUARD);
+            ST_W3:     state_limit = master_path ? cfg_t_w3 : cfg_t_w3 + GUARD;
+            ST_W4:     state_limit = cfg_t_w4;
+            ST_DIAG:   state_limit = cfg_t_w3 + cfg_t_ready + 1;
+            default:   state_limit = cfg_t_ready;
+        endcase
+    end
+
+    // The link is bounded only until its training-frame check is armed
+    assign bounded = !cfg_force_en && state != ST_IDLE &&
+                     !(state == ST_LINK && (armed || cfg_mode_100tx));
+
+    assert property (@(posedge clk) disable iff (!rst_n) bounded && state == last_state_reg |-> state_clks <= UNIT * state_limit + 2)
+        else $error("alp_seq_check: state %0d ran past its timer", state);
+
     // Change the reason only with a restart
     assert property (@(posedge clk) disable iff (!rst_n) $changed(reason) |-> ev_restart)
         else $error("alp_seq_check: reason changed without a restart");
@@ -116,8 +197,23 @@ endmodule
 bind alp_seq alp_seq_check u_alp_seq_check (
     .clk             (clk),
     .rst_n           (rst_n),
+    .cfg_role_master (cfg_role_master),
+    .cfg_mode_100tx  (cfg_mode_100tx),
+    .cfg_force_en    (cfg_force_en),
+    .cfg_t_quiet     (cfg_t_quiet),
+    .cfg_t_w1        (cfg_t_w1),
+    .cfg_t_w2        (cfg_t_w2),
+    .cfg_t_w2sub     (cfg_t_w2sub),
+    .cfg_t_w3        (cfg_t_w3),
+    .cfg_t_w4        (cfg_t_w4),
+    .cfg_t_ready     (cfg_t_ready),
     .tx_mode         (tx_mode),
     .tx_ready_flag   (tx_ready_flag),
+    .tx_eot_flag     (tx_eot_flag),
+    .rx_far_silent   (rx_far_silent),
+    .dc_hold         (dc_hold),
+    .gain_hold       (gain_hold),
+    .armed           (armed),
     .ec_adapt        (ec_adapt),
     .next_adapt      (next_adapt),
     .ffe_adapt       (ffe_adapt),

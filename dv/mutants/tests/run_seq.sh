@@ -5,9 +5,12 @@ set -euo pipefail
 test_name=${1:?usage: run_seq.sh TEST [SEED]}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/mutants/tests/seq"
+build="${TB_BUILD_DIR:-$root/build/mutants/tests}/seq"
 sources=(
     "$root/rtl/alp_seq_out.v"
+    "$root/rtl/alp_seq_timer.v"
+    "$root/rtl/alp_seq_link.v"
+    "$root/rtl/alp_seq_fsm.v"
     "$root/rtl/alp_seq.v"
     "$root/dv/checkers/alp_seq_check.sv"
     "$root/dv/tests/unit/seq/seq_end.sv"

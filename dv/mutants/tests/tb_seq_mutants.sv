@@ -17,36 +17,40 @@ module tb_seq_mutants;
     wire [1:0] m_tx_mode;
     wire       m_ready_flag;
     wire       m_short_flag;
+    wire       m_eot_flag;
     wire [1:0] s_tx_mode;
     wire       s_ready_flag;
     wire       s_short_flag;
+    wire       s_eot_flag;
 
     seq_end #(
-        .FRAME_OFFSET(17),
-        .NAME        ("master")
+        .NAME("master")
     ) u_m (
         .clk           (clk),
         .far_tx_mode   (s_tx_mode),
         .far_ready_flag(s_ready_flag),
         .far_short_flag(s_short_flag),
+        .far_eot_flag  (s_eot_flag),
         .line_on       (1'b1),
         .tx_mode       (m_tx_mode),
         .tx_ready_flag (m_ready_flag),
-        .tx_short_flag (m_short_flag)
+        .tx_short_flag (m_short_flag),
+        .tx_eot_flag   (m_eot_flag)
     );
 
     seq_end #(
-        .FRAME_OFFSET(90),
-        .NAME        ("slave")
+        .NAME("slave")
     ) u_s (
         .clk           (clk),
         .far_tx_mode   (m_tx_mode),
         .far_ready_flag(m_ready_flag),
         .far_short_flag(m_short_flag),
+        .far_eot_flag  (m_eot_flag),
         .line_on       (1'b1),
         .tx_mode       (s_tx_mode),
         .tx_ready_flag (s_ready_flag),
-        .tx_short_flag (s_short_flag)
+        .tx_short_flag (s_short_flag),
+        .tx_eot_flag   (s_eot_flag)
     );
 
     integer errors = 0;
@@ -158,7 +162,8 @@ module tb_seq_mutants;
             "slave_force_loaded": test_slave_force_loaded();
             default:              fail($sformatf("unknown test %s", test_name));
         endcase
-        errors = errors + u_m.control_errors + u_s.control_errors + u_m.quiet_errors + u_s.quiet_errors;
+        errors = errors + u_m.control_errors + u_s.control_errors + u_m.quiet_errors + u_s.quiet_errors +
+                 u_m.eot_errors + u_s.eot_errors;
         if (errors == 0) begin
             $display("PASS %s", test_name);
         end else begin

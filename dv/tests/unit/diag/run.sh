@@ -5,7 +5,7 @@ set -euo pipefail
 test_name=${1:?usage: run.sh TEST [SEED]}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../../../.." && pwd)
-build="$root/build/seqdiag/diag"
+build="${TB_BUILD_DIR:-$root/build/seqdiag}/diag"
 sources=(
     "$root/rtl/alp_diag_log.v"
     "$root/rtl/alp_diag.v"

@@ -18,6 +18,8 @@ module tb_diag;
 
     reg  [NP*2*10-1:0]  ffe_x = '0;
     reg  [NP*2*12-1:0]  eq_err = '0;
+    reg  [NP*2-1:0]     clip_inc = '0;
+    reg  [15:0]         cfg_clip_thresh = 16'd100;
     reg  [15:0]         cfg_ed_hi = 16'd20;
     reg  [15:0]         cfg_ed_lo = 16'd8;
     reg  [7:0]          cfg_snr_req = 8'd100;
@@ -27,6 +29,7 @@ module tb_diag;
     reg  [15:0]         shadow [0:127];
     wire [NP*16-1:0]    mse;
     wire                mse_valid;
+    wire                clip_over;
     wire [NP*8-1:0]     snr;
     wire [NP*8-1:0]     snr_margin;
     wire [NP-1:0]       energy_det;
@@ -43,13 +46,16 @@ module tb_diag;
         .rst_n             (rst_n),
         .ffe_x             (ffe_x),
         .eq_err            (eq_err),
+        .clip_inc          (clip_inc),
         .cfg_ed_hi         (cfg_ed_hi),
         .cfg_ed_lo         (cfg_ed_lo),
         .cfg_snr_req       (cfg_snr_req),
         .cfg_diag_start_tap(cfg_diag_start_tap),
         .cfg_diag_thresh   (cfg_diag_thresh),
+        .cfg_clip_thresh   (cfg_clip_thresh),
         .mse               (mse),
         .mse_valid         (mse_valid),
+        .clip_over         (clip_over),
         .snr               (snr),
         .snr_margin        (snr_margin),
         .energy_det        (energy_det),
@@ -209,6 +215,70 @@ module tb_diag;
                 if (errors > 10) break;
             end
             release u_diag.snr_mse;
+        end
+    endtask
+
+    // Clip count per window against the threshold
+    integer clip_pulses = 0;
+
+    always @(posedge clk) begin
+        if (rst_n && clip_over) begin
+            clip_pulses <= clip_pulses + 1;
+            if (!mse_valid) begin
+                errors = errors + 1;
+                $display("[%0d] ERROR clip_over outside the window end", cycle);
+            end
+        end
+    end
+
+    task automatic test_clip;
+        integer count [0:NP-1];
+        integer target [0:NP-1];
+        integer pulses;
+        reg     expected;
+        begin
+            do_reset();
+            check("clip_over after reset", clip_over, 0);
+            for (int w = 0; w < 3; w++) begin
+                // Window 0 ends at the threshold, window 1 one above it, window 2 clips every sample
+                cfg_clip_thresh = (w == 2) ? 16'hffff : 16'd100;
+                for (int p = 0; p < NP; p++) begin
+                    count[p]  = 0;
+                    target[p] = (w == 0) ? 100 - p : (w == 1) ? ((p == 2) ? 101 : 60) : ((p == 1) ? 65536 : 0);
+                end
+                expected = (w != 0);
+                for (int c = 0; c < WINDOW; c++) begin
+                    for (int p = 0; p < NP; p++) begin
+                        integer value;
+                        value = 0;
+                        if (count[p] < target[p] && (w == 2 || $urandom_range(200, 0) == 0 || WINDOW - c <= target[p] - count[p])) begin
+                            value = (target[p] - count[p] >= 2 && $urandom_range(1, 0) == 1) || w == 2 ? 2 : 1;
+                        end
+                        clip_inc[2*p +: 2] = value[1:0];
+                        count[p] = count[p] + value;
+                    end
+                    @(posedge clk);
+                    #1;
+                end
+                for (int p = 0; p < NP; p++) check($sformatf("window %0d pair %0d clips driven", w, p), count[p], target[p]);
+                clip_inc = '0;
+                pulses = clip_pulses;
+                while (!mse_valid) begin
+                    @(posedge clk);
+                    #1;
+                end
+                check($sformatf("window %0d clip_over", w), clip_pulses - pulses, 0);
+                @(posedge clk);
+                #1;
+                check($sformatf("window %0d clip_over at the window end", w), clip_pulses - pulses, expected);
+                $display("[%0d] window %0d: threshold %0d, clip_over %0d", cycle, w, cfg_clip_thresh, clip_pulses - pulses);
+
+                // Realign to the next window start
+                while (u_diag.window_count_reg != 0) begin
+                    @(posedge clk);
+                    #1;
+                end
+            end
         end
     endtask
 
@@ -372,6 +442,7 @@ module tb_diag;
             "mse":    test_mse();
             "energy": test_energy();
             "scan":   test_scan();
+            "clip":   test_clip();
             default: begin
                 errors = errors + 1;
                 $display("ERROR unknown test %s", test_name);

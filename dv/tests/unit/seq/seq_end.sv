@@ -3,17 +3,18 @@
 `include "alp_defines.vh"
 
 module seq_end #(
-    parameter integer FRAME_OFFSET = 0,
-    parameter string  NAME = "end"
+    parameter string NAME = "end"
 ) (
     input  wire       clk,
     input  wire [1:0] far_tx_mode,
     input  wire       far_ready_flag,
     input  wire       far_short_flag,
+    input  wire       far_eot_flag,
     input  wire       line_on,
     output wire [1:0] tx_mode,
     output wire       tx_ready_flag,
-    output wire       tx_short_flag
+    output wire       tx_short_flag,
+    output wire       tx_eot_flag
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -53,6 +54,7 @@ module seq_end #(
     reg  [15:0]               cfg_t_ready = 16'd400;
     reg  [127:0]              cfg_gear = {32'h4444_4444, 32'h3333_3333, 32'h2222_2222, 32'h1111_1111};
     reg  [47:0]               cfg_gear_timer = {16'd16, 16'd16, 16'd16};
+    reg  [15:0]               cfg_err_shift_gear = {4'd7, 4'd6, 4'd5, 4'd4};
     reg                       cfg_gear_manual = 1'b0;
     reg  [1:0]                cfg_gear_force = 2'd0;
     reg                       cfg_force_en = 1'b0;
@@ -63,6 +65,8 @@ module seq_end #(
 
     // Environment knobs
     reg                       block_flags = 1'b0;
+    reg                       block_eot = 1'b0;
+    reg                       inject_clip = 1'b0;
     reg                       inject_skew = 1'b0;
     reg                       inject_dsk_timeout = 1'b0;
     reg                       inject_marker = 1'b0;
@@ -76,6 +80,7 @@ module seq_end #(
     reg  [NP-1:0]             energy_det;
     reg  [NP*16-1:0]          mse;
     reg                       mse_valid;
+    reg                       clip_over;
     reg  [NP-1:0]             agc_settled;
     reg                       tim_search_done;
     reg                       dsk_done;
@@ -85,6 +90,7 @@ module seq_end #(
     reg                       far_flags_valid;
     reg                       far_ready;
     reg                       far_short;
+    reg                       far_eot;
     reg  [NF-1:0]             bank_valid;
     reg                       diag_done;
 
@@ -94,6 +100,10 @@ module seq_end #(
     wire [NP-1:0]             ffe_adapt;
     wire [NP-1:0]             dfe_adapt;
     wire                      canc_off;
+    wire [NP-1:0]             rx_far_silent;
+    wire [3:0]                err_shift;
+    wire                      dc_hold;
+    wire                      gain_hold;
     wire [NF-1:0]             coef_clear;
     wire [NF-1:0]             bank_cleared;
     wire [3:0]                ec_mu;
@@ -108,7 +118,6 @@ module seq_end #(
     wire                      agc_meas_echo;
     wire                      agc_meas_far;
     wire                      agc_set;
-    wire                      fine_run;
     wire                      blw_run;
     wire                      held_load;
     wire                      tim_search_start;
@@ -152,6 +161,7 @@ module seq_end #(
         .cfg_t_ready      (cfg_t_ready),
         .cfg_gear         (cfg_gear),
         .cfg_gear_timer   (cfg_gear_timer),
+        .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_gear_manual  (cfg_gear_manual),
         .cfg_gear_force   (cfg_gear_force),
         .cfg_force_en     (cfg_force_en),
@@ -162,6 +172,7 @@ module seq_end #(
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
+        .clip_over        (clip_over),
         .agc_settled      (agc_settled),
         .tim_search_done  (tim_search_done),
         .dsk_done         (dsk_done),
@@ -171,17 +182,20 @@ module seq_end #(
         .far_flags_valid  (far_flags_valid),
         .far_ready        (far_ready),
         .far_short        (far_short),
+        .far_eot          (far_eot),
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
+        .tx_eot_flag      (tx_eot_flag),
         .tx_silence       (tx_silence),
         .ec_adapt         (ec_adapt),
         .next_adapt       (next_adapt),
         .ffe_adapt        (ffe_adapt),
         .dfe_adapt        (dfe_adapt),
         .canc_off         (canc_off),
+        .rx_far_silent    (rx_far_silent),
         .coef_clear       (coef_clear),
         .bank_cleared     (bank_cleared),
         .ec_mu            (ec_mu),
@@ -192,12 +206,14 @@ module seq_end #(
         .blw_mu           (blw_mu),
         .tim_kp           (tim_kp),
         .tim_ki           (tim_ki),
+        .err_shift        (err_shift),
         .agc_clear        (agc_clear),
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
-        .fine_run         (fine_run),
         .blw_run          (blw_run),
+        .dc_hold          (dc_hold),
+        .gain_hold        (gain_hold),
         .held_load        (held_load),
         .tim_search_start (tim_search_start),
         .tim_loop_run     (tim_loop_run),
@@ -228,24 +244,35 @@ module seq_end #(
     localparam [4:0] S_LINK = 5'd8;
     localparam [4:0] S_DIAG = 5'd9;
 
-    // Line: far-end signal after the line delay
+    // Line: far-end signal and frame flags after the line delay
     reg [LINE_DELAY-1:0] far_on_line = '0;
+    reg [LINE_DELAY-1:0] far_train_line = '0;
+    reg [LINE_DELAY-1:0] far_ready_line = '0;
+    reg [LINE_DELAY-1:0] far_short_line = '0;
+    reg [LINE_DELAY-1:0] far_eot_line = '0;
     wire                 far_on;
     wire                 far_train;
 
     always @(posedge clk) begin
-        far_on_line <= {far_on_line[LINE_DELAY-2:0], line_on && (far_tx_mode != `ALP_TXM_SILENT)};
+        far_on_line    <= {far_on_line[LINE_DELAY-2:0], line_on && (far_tx_mode != `ALP_TXM_SILENT)};
+        far_train_line <= {far_train_line[LINE_DELAY-2:0], line_on && (far_tx_mode == `ALP_TXM_TRAIN)};
+        far_ready_line <= {far_ready_line[LINE_DELAY-2:0], far_ready_flag};
+        far_short_line <= {far_short_line[LINE_DELAY-2:0], far_short_flag};
+        far_eot_line   <= {far_eot_line[LINE_DELAY-2:0], far_eot_flag};
     end
 
     assign far_on    = far_on_line[LINE_DELAY-1];
-    assign far_train = line_on && (far_tx_mode == `ALP_TXM_TRAIN);
+    assign far_train = far_train_line[LINE_DELAY-1];
 
     // Canceller and receiver training as the line sees them
     integer ec_clks = 0;
     integer rx_clks = 0;
     wire    ec_trained = (ec_clks >= ECHO_CLKS);
     wire    rx_trained = (rx_clks >= TRAIN_CLKS);
-    wire    own_echo = (tx_mode != `ALP_TXM_SILENT) && !ec_trained && !cfg_mode_100tx;
+    wire    transmitting = (tx_mode != `ALP_TXM_SILENT);
+
+    // The energy detect sees the own echo whenever the end transmits, because it works ahead of the subtraction
+    wire    own_echo = transmitting && !cfg_mode_100tx;
 
     always @(posedge clk) begin
         if (coef_clear[`ALP_FILT_EC]) begin
@@ -292,32 +319,34 @@ module seq_end #(
         energy_det = {NP{ed_det}};
     end
 
-    // Far-end frames: flags sampled at the frame start, reported after a whole valid frame
-    integer frame_count = FRAME_OFFSET;
-    reg     frame_ok = 1'b0;
+    // Far-end frames: a frame starts with the far end's training and is reported when it is complete
+    integer far_pos = 0;
     reg     frame_ready = 1'b0;
     reg     frame_short = 1'b0;
+    reg     frame_eot = 1'b0;
     wire    converged;
     wire    decoding;
     wire    decodable = rx_trained && !cfg_mode_100tx && decoding;
+    integer eot_frames = 0;
+    integer eot_cycle = -1;
 
     always @(posedge clk) begin
         far_flags_valid <= 1'b0;
+        far_eot         <= 1'b0;
         marker_seen     <= inject_marker;
-        frame_count     <= (frame_count == `ALP_FRAME_CLKS - 1) ? 0 : frame_count + 1;
-        if (frame_count == 0) begin
-            frame_ok    <= far_train;
-            frame_ready <= far_ready_flag;
-            frame_short <= far_short_flag;
-        end else begin
-            frame_ok <= frame_ok && far_train;
+        far_pos         <= far_train ? (far_pos + 1) % `ALP_FRAME_CLKS : 0;
+        if (far_train && far_pos == 3) begin
+            frame_ready <= far_ready_line[LINE_DELAY-1];
+            frame_short <= far_short_line[LINE_DELAY-1];
+            frame_eot   <= far_eot_line[LINE_DELAY-1];
         end
-        if (frame_count == `ALP_FRAME_CLKS - 1 && frame_ok && far_train && decodable && rst_n) begin
+        if (far_train && far_pos == `ALP_FRAME_CLKS - 1 && decodable && rst_n) begin
             marker_seen <= 1'b1;
             if (!block_flags) begin
                 far_flags_valid <= 1'b1;
                 far_ready       <= frame_ready;
                 far_short       <= frame_short;
+                far_eot         <= frame_eot && !block_eot;
             end
         end
     end
@@ -382,6 +411,10 @@ module seq_end #(
     // MSE windows; a receiver that converges late neither decodes frames nor shows a low MSE
     integer mse_count = 0;
     integer ready_clks = 0;
+    wire    mse_good;
+
+    // Decisions of zero fit a silent far end, so the MSE is low then once the own echo is cancelled
+    assign mse_good = !mse_force_bad && converged && (far_on ? rx_trained : (!transmitting || ec_trained));
 
     assign converged = (mse_good_delay == 0 || state == S_LINK ||
                         (state == S_READY && ready_clks >= mse_good_delay));
@@ -391,9 +424,11 @@ module seq_end #(
         mse_valid <= 1'b0;
         ready_clks <= (state == S_READY) ? ready_clks + 1 : 0;
         mse_count <= (mse_count == MSE_PERIOD - 1) ? 0 : mse_count + 1;
+        clip_over <= 1'b0;
         if (mse_count == MSE_PERIOD - 1) begin
             mse_valid <= 1'b1;
-            if (rx_trained && far_on && !mse_force_bad && converged) begin
+            clip_over <= inject_clip;
+            if (mse_good) begin
                 mse <= {NP{MSE_GOOD}};
             end else begin
                 mse <= {NP{MSE_BAD}};
@@ -521,6 +556,71 @@ module seq_end #(
         in_state   <= 0;
     end
 
+    // Own end-of-training frame: the last frame before data, whole and frame-aligned
+    integer train_clks = 0;
+    integer eot_clks = 0;
+    integer eot_errors = 0;
+    integer eot_sent = 0;
+    integer link_cycle = -1;
+    integer eot_before_link = 0;
+    integer eot_after_link = 0;
+    reg     canc_trained = 1'b0;
+    integer rx_adapt_clks [0:15];
+    integer canc_adapt_clks [0:15];
+    integer far_silent_clks [0:15];
+    integer dc_hold_clks [0:15];
+    integer gain_hold_clks [0:15];
+    integer gear3_w4_clks = 0;
+
+    initial begin
+        for (int i = 0; i < 16; i++) begin
+            rx_adapt_clks[i]   = 0;
+            canc_adapt_clks[i] = 0;
+            far_silent_clks[i] = 0;
+            dc_hold_clks[i]    = 0;
+            gain_hold_clks[i]  = 0;
+        end
+    end
+
+    always @(posedge clk) if (live && rst_n) begin
+        train_clks <= (tx_mode == `ALP_TXM_TRAIN) ? train_clks + 1 : 0;
+        eot_clks   <= tx_eot_flag ? eot_clks + 1 : 0;
+        if (tx_eot_flag && state != S_READY) begin
+            eot_errors <= eot_errors + 1;
+            $display("[%0d] %s: ERROR end-of-training flag in state %0d", cycle, NAME, state);
+        end
+        if (tx_mode == `ALP_TXM_DATA && train_clks > 0 && !cfg_force_en) begin
+            eot_sent <= eot_sent + 1;
+            if (train_clks % `ALP_FRAME_CLKS != 0 || eot_clks != `ALP_FRAME_CLKS) begin
+                eot_errors <= eot_errors + 1;
+                $display("[%0d] %s: ERROR data after %0d training clocks with %0d end-of-training clocks",
+                         cycle, NAME, train_clks, eot_clks);
+            end
+        end
+        if (ev_link_up && link_cycle < 0) link_cycle <= cycle;
+        if (far_eot) begin
+            eot_frames <= eot_frames + 1;
+            if (eot_cycle < 0) eot_cycle <= cycle;
+            if (state == S_LINK) eot_after_link <= eot_after_link + 1;
+            if (state == S_READY) eot_before_link <= eot_before_link + 1;
+        end
+        if (ffe_adapt != 0) rx_adapt_clks[state] <= rx_adapt_clks[state] + 1;
+        if (ec_adapt != 0) canc_adapt_clks[state] <= canc_adapt_clks[state] + 1;
+        if (rx_far_silent == {NP{1'b1}}) far_silent_clks[state] <= far_silent_clks[state] + 1;
+        if (dc_hold) dc_hold_clks[state] <= dc_hold_clks[state] + 1;
+        if (gain_hold) gain_hold_clks[state] <= gain_hold_clks[state] + 1;
+        if (state == S_W4 && gear == 2'd3 && ec_adapt != 0 && ffe_adapt != 0) gear3_w4_clks <= gear3_w4_clks + 1;
+    end
+
+    // Canceller training of this attempt, as gain_hold must follow it
+    always @(posedge clk) begin
+        if (!rst_n || state == S_QUIET || state == S_IDLE) begin
+            canc_trained <= 1'b0;
+        end else if (dc_hold && ec_adapt != 0) begin
+            canc_trained <= 1'b1;
+        end
+    end
+
     // Expected outputs per window, from the window table of the specification
     task automatic check_controls;
         reg master;
@@ -528,21 +628,43 @@ module seq_end #(
         reg exp_data;
         reg exp_rx;
         reg exp_canc;
+        reg exp_silent;
+        reg canc_window;
         integer elapsed;
         begin
-            elapsed   = (state != last_state) ? 0 : in_state;
-            master    = cfg_role_master && !cfg_mode_100tx;
-            exp_data  = (state == S_LINK);
-            exp_train = (master && (state == S_W1 || state == S_W3)) ||
-                        (!master && state == S_W2 && elapsed > GAP_CLKS + 16) ||
-                        state == S_W4 || state == S_READY;
-            exp_canc  = (state == S_W4 || state == S_READY || state == S_LINK) ||
-                        (master && state == S_W3) ||
-                        (!master && state == S_W2 && ec_adapt != 0);
-            exp_rx    = (state == S_READY || state == S_LINK) ||
-                        (!master && (state == S_W3 || state == S_W4)) ||
-                        (master && state == S_W4) ||
-                        (!master && state == S_W1 && ffe_adapt != 0);
+            elapsed     = (state != last_state) ? 0 : in_state;
+            master      = cfg_role_master && !cfg_mode_100tx;
+            canc_window = !cfg_mode_100tx && ((master && state == S_W3) || (!master && state == S_W2));
+
+            // Hold the gain from the first canceller training until the attempt ends
+            if (gain_hold != ((canc_trained && state != S_QUIET && state != S_IDLE) || (dc_hold && ec_adapt != 0))) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR gain_hold %0d in state %0d", cycle, NAME, gain_hold, state);
+            end
+
+            // Canceller error shift of the canceller gear; gear g has ec_mu g + 1 and shift g + 4
+            if (err_shift != ec_mu + 4'd3) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR err_shift %0d with ec_mu %0d", cycle, NAME, err_shift, ec_mu);
+            end
+
+            // Never force decisions while the far-end signal is on the line
+            if (rx_far_silent != 0 && far_on) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR far end on with rx_far_silent in state %0d", cycle, NAME, state);
+            end
+
+            exp_data   = (state == S_LINK);
+            exp_train  = (master && (state == S_W1 || state == S_W3)) ||
+                         (!master && state == S_W2 && elapsed > GAP_CLKS + 16) ||
+                         state == S_W4 || state == S_READY;
+            exp_canc   = (state == S_W4 || state == S_READY || state == S_LINK) ||
+                         (canc_window && ec_adapt != 0);
+            exp_rx     = (state == S_W4 || state == S_READY || state == S_LINK) ||
+                         (!master && state == S_W3) ||
+                         (master && state == S_W2 && ffe_adapt != 0) ||
+                         (!master && state == S_W1 && ffe_adapt != 0);
+            exp_silent = canc_window;
             if (cfg_mode_100tx || cfg_force_en || state == S_DIAG) begin
                 return;
             end
@@ -559,10 +681,21 @@ module seq_end #(
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR canceller adapt %b in state %0d", cycle, NAME, ec_adapt, state);
             end
-            if ((ffe_adapt != 0) != exp_rx || (dfe_adapt != 0) != exp_rx ||
-                fine_run != exp_rx || blw_run != exp_rx) begin
+            if ((ffe_adapt != 0) != exp_rx || (dfe_adapt != 0) != exp_rx || blw_run != exp_rx) begin
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR receiver adapt %b in state %0d", cycle, NAME, ffe_adapt, state);
+            end
+            if (rx_far_silent != (exp_silent ? 4'hf : 4'h0)) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR rx_far_silent %b in state %0d", cycle, NAME, rx_far_silent, state);
+            end
+            if (dc_hold != (canc_window && ec_adapt != 0)) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR dc_hold %0d in state %0d", cycle, NAME, dc_hold, state);
+            end
+            if (canc_window && ec_adapt != 0 && ffe_adapt != 0) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR equalizers adapt while the cancellers acquire", cycle, NAME);
             end
             if (agc_meas_echo && !((master && state == S_W1) || (!master && state == S_W2))) begin
                 control_errors = control_errors + 1;
@@ -581,10 +714,14 @@ module seq_end #(
                 $display("[%0d] %s: ERROR loop run in state %0d", cycle, NAME, state);
             end
 
-            // Cancellers acquire only while the far end is silent
-            if (ec_adapt != 0 && ec_mu != ec_track && far_on) begin
+            // Cancellers acquire with the far end on only in W4, jointly with the equalizers
+            if (ec_adapt != 0 && ec_mu != ec_track && far_on && state != S_W4) begin
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR canceller acquisition with the far end on", cycle, NAME);
+            end
+            if (state == S_W4 && !cfg_gear_manual && ec_mu != ffe_mu) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR W4 gears differ, ec_mu %0d ffe_mu %0d", cycle, NAME, ec_mu, ffe_mu);
             end
 
             // Tracking gear in the ready state and the link

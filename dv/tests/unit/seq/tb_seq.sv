@@ -27,36 +27,40 @@ module tb_seq;
     wire [1:0] m_tx_mode;
     wire       m_ready_flag;
     wire       m_short_flag;
+    wire       m_eot_flag;
     wire [1:0] s_tx_mode;
     wire       s_ready_flag;
     wire       s_short_flag;
+    wire       s_eot_flag;
 
     seq_end #(
-        .FRAME_OFFSET(17),
-        .NAME        ("master")
+        .NAME("master")
     ) u_m (
         .clk           (clk),
         .far_tx_mode   (s_tx_mode),
         .far_ready_flag(s_ready_flag),
         .far_short_flag(s_short_flag),
+        .far_eot_flag  (s_eot_flag),
         .line_on       (s_to_m),
         .tx_mode       (m_tx_mode),
         .tx_ready_flag (m_ready_flag),
-        .tx_short_flag (m_short_flag)
+        .tx_short_flag (m_short_flag),
+        .tx_eot_flag   (m_eot_flag)
     );
 
     seq_end #(
-        .FRAME_OFFSET(90),
-        .NAME        ("slave")
+        .NAME("slave")
     ) u_s (
         .clk           (clk),
         .far_tx_mode   (m_tx_mode),
         .far_ready_flag(m_ready_flag),
         .far_short_flag(m_short_flag),
+        .far_eot_flag  (m_eot_flag),
         .line_on       (m_to_s),
         .tx_mode       (s_tx_mode),
         .tx_ready_flag (s_ready_flag),
-        .tx_short_flag (s_short_flag)
+        .tx_short_flag (s_short_flag),
+        .tx_eot_flag   (s_eot_flag)
     );
 
     integer errors = 0;
@@ -233,6 +237,136 @@ module tb_seq;
             expect_equal("master W3 length in units", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
             expect_equal("slave W3 length in units", (u_s.state_length[S_W3] + 15) / 16, u_s.cfg_t_w3 + 64);
             expect_equal("W4 length in units", (u_m.state_length[S_W4] + 15) / 16, u_m.cfg_t_w4);
+            expect_equal("master end-of-training frames sent", u_m.eot_sent, 1);
+            expect_equal("slave end-of-training frames sent", u_s.eot_sent, 1);
+            expect_equal("master end-of-training frames seen", u_m.eot_frames, 1);
+            expect_equal("slave end-of-training frames seen", u_s.eot_frames, 1);
+            if (u_m.rx_adapt_clks[S_W2] == 0) fail("master equalizers did not train in W2");
+            if (u_m.rx_adapt_clks[S_W3] != 0) fail("master equalizers adapted in W3");
+            if (u_s.rx_adapt_clks[S_W2] != 0) fail("slave equalizers adapted in W2");
+            if (u_m.canc_adapt_clks[S_W2] != 0 || u_s.canc_adapt_clks[S_W3] != 0) fail("cancellers adapted with the far end on");
+            if (u_m.gear3_w4_clks == 0 || u_s.gear3_w4_clks == 0) fail("W4 did not reach the tracking gear");
+        end
+    endtask
+
+    // Both ends converge apart, and each enters the link around the far end's end-of-training frame
+    task automatic test_eot(input bit master_last);
+        begin
+            test_ready(master_last);
+            $display("[%0d] link entries: master %0d, slave %0d; far end-of-training: master %0d, slave %0d",
+                     u_m.cycle, u_m.link_cycle, u_s.link_cycle, u_m.eot_cycle, u_s.eot_cycle);
+            expect_equal("master end-of-training frames sent", u_m.eot_sent, 1);
+            expect_equal("slave end-of-training frames sent", u_s.eot_sent, 1);
+            expect_equal("master end-of-training frames seen", u_m.eot_frames, 1);
+            expect_equal("slave end-of-training frames seen", u_s.eot_frames, 1);
+
+            // The end that converged last has long seen the other's flag, so it switches first and
+            // hears the other's remaining training frames and its end-of-training frame in link
+            if (master_last) begin
+                expect_equal("master saw the frame in link", u_m.eot_after_link, 1);
+                expect_equal("slave saw the frame before its link", u_s.eot_before_link, 1);
+                if (!(u_m.link_cycle < u_s.link_cycle)) fail("master did not switch first");
+            end else begin
+                expect_equal("slave saw the frame in link", u_s.eot_after_link, 1);
+                expect_equal("master saw the frame before its link", u_m.eot_before_link, 1);
+                if (!(u_s.link_cycle < u_m.link_cycle)) fail("slave did not switch first");
+            end
+            if (u_m.markers_in_link + u_s.markers_in_link == 0) fail("no end saw a training frame in link");
+        end
+    endtask
+
+    // Without the far end's end-of-training frame the end never counts as in link
+    task automatic test_eot_missing;
+        integer count;
+        begin
+            u_m.block_eot = 1'b1;
+            start_both();
+            wait_state_m(S_LINK, 80000);
+            expect_equal("slave in link", u_s.state, S_LINK);
+
+            // Neither a bad MSE nor a training frame drops a link that is not counted yet
+            u_m.mse_force_bad = 1'b1;
+            repeat (4000) @(posedge clk);
+            u_m.inject_marker = 1'b1;
+            @(posedge clk);
+            u_m.inject_marker = 1'b0;
+            count = 4002;
+            while (u_m.restarts == 0 && count < 20000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_MARKER_STUCK);
+            if (count < u_m.cfg_t_ready * 16 - 16) fail("master left the link before its frame timeout");
+            u_m.mse_force_bad = 1'b0;
+            u_m.block_eot = 1'b0;
+            wait_restart_s(20000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_LINK_MARKER);
+            wait_both_link(80000);
+            hold_link(8000);
+        end
+    endtask
+
+    // ADC clipping over the threshold in link drops it
+    task automatic test_monitor_clip;
+        begin
+            u_m.inject_clip = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            expect_equal("clip before the link ignored", u_m.restarts, 0);
+            wait_restart_m(5000);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_CLIP);
+            u_m.inject_clip = 1'b0;
+            wait_restart_s(20000);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_LINK_MARKER);
+            wait_both_link(80000);
+            hold_link(8000);
+        end
+    endtask
+
+    // Hold windows of both roles: DC estimate, gain and forced decisions
+    task automatic test_holds(input bit far_silent);
+        integer m_w3;
+        integer s_w2;
+        begin
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            m_w3 = u_m.state_length[S_W3];
+            s_w2 = u_s.state_length[S_W2];
+            for (int st = 0; st < 16; st++) begin
+                if (far_silent) begin
+                    if (u_m.far_silent_clks[st] != ((st == S_W3) ? m_w3 : 0)) begin
+                        fail($sformatf("master rx_far_silent for %0d clocks in state %0d", u_m.far_silent_clks[st], st));
+                    end
+                    if (u_s.far_silent_clks[st] != ((st == S_W2) ? s_w2 : 0)) begin
+                        fail($sformatf("slave rx_far_silent for %0d clocks in state %0d", u_s.far_silent_clks[st], st));
+                    end
+                end else begin
+                    if ((u_m.dc_hold_clks[st] != 0) != (st == S_W3)) fail($sformatf("master dc_hold in state %0d", st));
+                    if ((u_s.dc_hold_clks[st] != 0) != (st == S_W2)) fail($sformatf("slave dc_hold in state %0d", st));
+                    if (st == S_W4 || st == S_READY) begin
+                        if (u_m.gain_hold_clks[st] != u_m.state_length[st]) fail($sformatf("master gain_hold low in state %0d", st));
+                        if (u_s.gain_hold_clks[st] != u_s.state_length[st]) fail($sformatf("slave gain_hold low in state %0d", st));
+                    end
+                end
+            end
+            if (far_silent) begin
+                $display("[%0d] rx_far_silent: master W3 %0d clocks, slave W2 %0d clocks", u_m.cycle, m_w3, s_w2);
+            end else begin
+                expect_equal("master dc_hold over W3", u_m.dc_hold_clks[S_W3], m_w3);
+                if (u_s.dc_hold_clks[S_W2] == 0 || u_s.dc_hold_clks[S_W2] >= s_w2) fail("slave dc_hold not in the W2 training only");
+                expect_equal("master gain_hold before W3", u_m.gain_hold_clks[S_W1] + u_m.gain_hold_clks[S_W2], 0);
+                expect_equal("slave gain_hold before W2", u_s.gain_hold_clks[S_LISTEN] + u_s.gain_hold_clks[S_W1], 0);
+                expect_equal("master gain_hold over W3", u_m.gain_hold_clks[S_W3], m_w3);
+                expect_equal("slave gain_hold over W3", u_s.gain_hold_clks[S_W3], u_s.state_length[S_W3]);
+                expect_equal("slave gain_hold in W2 training", u_s.gain_hold_clks[S_W2], u_s.dc_hold_clks[S_W2]);
+                if (!u_m.gain_hold || !u_s.gain_hold) fail("gain_hold low in link");
+
+                // A restart ends the hold
+                software_restart_both();
+                repeat (4) @(posedge clk);
+                if (u_m.gain_hold || u_s.gain_hold) fail("gain_hold high after a restart");
+            end
         end
     endtask
 
@@ -360,8 +494,10 @@ module tb_seq;
             u_m.inject_marker = 1'b0;
             wait_restart_m(100);
             expect_equal("master reason", u_m.last_reason, `ALP_RSN_LINK_MARKER);
+
+            // The slave's energy detect keeps its own echo, so it sees the master's new W1 frames
             wait_restart_s(20000);
-            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_LINK_MARKER);
             wait_both_link(80000);
             hold_link(8000);
         end
@@ -672,6 +808,9 @@ module tb_seq;
             expect_equal("forced restarts", u_m.restarts, 0);
             expect_equal("forced gear", u_m.gear, 3);
             if (u_m.ec_adapt != 4'hf || u_m.tx_mode != `ALP_TXM_TRAIN) fail("forced W3 outputs");
+            if (u_m.rx_far_silent != 4'hf || !u_m.dc_hold || !u_m.gain_hold || u_m.ffe_adapt != 0) begin
+                fail("forced W3 holds");
+            end
             u_m.cfg_force_window = 3'd5;
             u_m.cfg_force_en = 1'b0;
             wait_restart_m(10);
@@ -693,7 +832,9 @@ module tb_seq;
             u_m.rst_n = 1'b0;
             repeat (4) @(posedge clk);
             u_m.rst_n = 1'b1;
-            repeat (4) @(posedge clk);
+
+            // Let the slave's output from before its reset leave the line
+            repeat (24) @(posedge clk);
             u_m.cfg_diag_start = 1'b1;
             @(posedge clk);
             u_m.cfg_diag_start = 1'b0;
@@ -705,8 +846,12 @@ module tb_seq;
             expect_equal("diag tx silence", u_m.tx_silence, 4'b1011);
             expect_equal("diag ec adapt", u_m.ec_adapt, 4'b0100);
             expect_equal("diag tx mode", u_m.tx_mode, `ALP_TXM_TRAIN);
+            expect_equal("diag far silent", u_m.rx_far_silent, 4'hf);
+            expect_equal("diag dc hold", u_m.dc_hold, 1);
+            expect_equal("diag gain hold", u_m.gain_hold, 1);
             wait_state_m(S_IDLE, 10000);
             expect_equal("seq idle after diag", u_m.seq_idle, 1);
+            expect_equal("gain hold after diag", u_m.gain_hold, 0);
 
             // No completion: the timeout returns to idle
             u_m.diag_never = 1'b1;
@@ -788,9 +933,16 @@ module tb_seq;
             "force":           test_force();
             "diag":            test_diag();
             "mode100":         test_mode100();
+            "eot_master_last": test_eot(1'b1);
+            "eot_slave_last":  test_eot(1'b0);
+            "eot_missing":     test_eot_missing();
+            "monitor_clip":    test_monitor_clip();
+            "holds":           test_holds(1'b0);
+            "far_silent":      test_holds(1'b1);
             default:           fail($sformatf("unknown test %s", test_name));
         endcase
-        errors = errors + u_m.control_errors + u_s.control_errors + u_m.quiet_errors + u_s.quiet_errors;
+        errors = errors + u_m.control_errors + u_s.control_errors + u_m.quiet_errors + u_s.quiet_errors +
+                 u_m.eot_errors + u_s.eot_errors;
         if (errors == 0) begin
             $display("PASS %s", test_name);
         end else begin

@@ -1,0 +1,189 @@
+// Sequencer timers and gears
+
+`include "alp_defines.vh"
+`include "alp_seq_states.vh"
+
+module alp_seq_timer (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   master_path,
+    input  wire                                   cfg_mode_100tx,
+    input  wire [2:0]                             cfg_short_shift,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_quiet,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_w1,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_w2,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_w2sub,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_w3,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_w4,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_ready,
+    input  wire [(`ALP_GEARS-1)*`ALP_TIMER_W-1:0] cfg_gear_timer,
+    input  wire [4:0]                             state,
+    input  wire [4:0]                             state_next,
+    input  wire [2:0]                             step,
+    input  wire                                   window_enter,
+    input  wire                                   step_enter,
+    input  wire                                   short_mode,
+    input  wire                                   gears_run,
+    output wire                                   frame_tick,
+    output wire                                   win_expired,
+    output wire                                   win_started,
+    output wire                                   step_expired,
+    output wire                                   step_settled,
+    output wire                                   clear_done,
+    output wire [3:0]                             clear_count,
+    output wire [`ALP_GEAR_W-1:0]                 gear_count
+);
+
+    localparam integer TW = `ALP_TIMER_W;
+    localparam integer UNIT_LOG2 = `ALP_TIMER_UNIT_LOG2;
+    localparam integer FRAME_W = 7;
+    localparam integer WIN_W = TW + 2;
+    localparam integer GW = `ALP_GEAR_W;
+    localparam [TW-1:0] GUARD = `ALP_SEQ_GUARD;
+    localparam [TW-1:0] SETTLE_MIN = `ALP_SEQ_SETTLE_MIN;
+    localparam [3:0] CLEAR_DONE = `ALP_SEQ_CLEAR_DONE;
+    localparam [GW-1:0] GEAR_TRACK = 2'd3;
+
+    // States and steps decoded here
+    localparam [4:0] ST_QUIET = `ALP_SEQ_QUIET;
+    localparam [4:0] ST_LISTEN = `ALP_SEQ_LISTEN;
+    localparam [4:0] ST_W1 = `ALP_SEQ_W1;
+    localparam [4:0] ST_W2 = `ALP_SEQ_W2;
+    localparam [4:0] ST_W3 = `ALP_SEQ_W3;
+    localparam [4:0] ST_W4 = `ALP_SEQ_W4;
+    localparam [4:0] ST_READY = `ALP_SEQ_READY;
+    localparam [4:0] ST_LINK = `ALP_SEQ_LINK;
+    localparam [4:0] ST_DIAG = `ALP_SEQ_DIAG;
+    localparam [2:0] STEP_GAP = `ALP_SEQ_STEP_GAP;
+    localparam [2:0] STEP_MEAS = `ALP_SEQ_STEP_MEAS;
+    localparam [2:0] STEP_SETTLE = `ALP_SEQ_STEP_SETTLE;
+    localparam [2:0] STEP_SEARCH = `ALP_SEQ_STEP_SEARCH;
+    localparam [2:0] STEP_SNAP = `ALP_SEQ_STEP_SNAP;
+
+    reg [FRAME_W-1:0] prescale_reg;
+    reg [WIN_W-1:0]   win_count_reg;
+    reg [TW-1:0]      step_count_reg;
+    reg [GW-1:0]      gear_reg;
+    reg [3:0]         clear_count_reg;
+
+    // Prescaler ticks
+    wire unit_tick;
+
+    assign unit_tick  = (prescale_reg[UNIT_LOG2-1:0] == {UNIT_LOG2{1'b1}});
+    assign frame_tick = (prescale_reg == {FRAME_W{1'b1}});
+
+    // Shortened timers after the acknowledgement
+    wire [2:0]    shift;
+    wire [TW-1:0] t_w3_used;
+    wire [TW-1:0] t_w4_used;
+    wire [TW-1:0] gear_time;
+    reg  [TW-1:0] gear_timer;
+
+    assign shift     = short_mode ? cfg_short_shift : 3'd0;
+    assign t_w3_used = cfg_t_w3 >> shift;
+    assign t_w4_used = cfg_t_w4 >> shift;
+
+    // Gear 3 is tracking and never ends
+    always @(*) begin
+        case (gear_reg)
+            2'd0:    gear_timer = cfg_gear_timer[0+:TW];
+            2'd1:    gear_timer = cfg_gear_timer[TW+:TW];
+            2'd2:    gear_timer = cfg_gear_timer[2*TW+:TW];
+            default: gear_timer = {TW{1'b1}};
+        endcase
+    end
+
+    assign gear_time = gear_timer >> shift;
+
+    // Window length or timeout
+    reg [WIN_W-1:0] win_limit;
+
+    always @(*) begin
+        case (state)
+            ST_QUIET:  win_limit = {2'b00, cfg_t_quiet};
+            ST_LISTEN: win_limit = {2'b00, cfg_t_w1};
+            ST_W1:
+            win_limit = master_path || cfg_mode_100tx ? {2'b00, cfg_t_w1} :
+                                                        {2'b00, cfg_t_w1} + {2'b00, GUARD};
+            ST_W2: begin
+                if (master_path) begin
+                    win_limit = {2'b00, cfg_t_w2sub} + {2'b00, cfg_t_w2} + {2'b00, GUARD} * 3;
+                end else begin
+                    win_limit = {2'b00, cfg_t_w2sub} + {2'b00, cfg_t_w2} + {2'b00, GUARD};
+                end
+            end
+            ST_W3:
+            win_limit = master_path ? {2'b00, t_w3_used} : {2'b00, t_w3_used} + {2'b00, GUARD};
+            ST_W4:     win_limit = {2'b00, t_w4_used};
+            ST_DIAG:   win_limit = {2'b00, cfg_t_w3};
+            default:   win_limit = {2'b00, cfg_t_ready};
+        endcase
+    end
+
+    // Step length or least wait
+    reg [TW-1:0] step_limit;
+
+    always @(*) begin
+        case (step)
+            STEP_GAP:    step_limit = GUARD;
+            STEP_MEAS:   step_limit = cfg_t_w2sub;
+            STEP_SETTLE: step_limit = SETTLE_MIN;
+            STEP_SEARCH: step_limit = SETTLE_MIN;
+            STEP_SNAP:   step_limit = cfg_t_ready;
+            default:     step_limit = gear_time;
+        endcase
+    end
+
+    assign win_expired  = (win_count_reg >= win_limit);
+    assign win_started  = (win_count_reg != {WIN_W{1'b0}});
+    assign step_expired = (step_count_reg >= step_limit);
+    assign step_settled = (step_count_reg >= SETTLE_MIN);
+    assign clear_done   = (clear_count_reg == CLEAR_DONE);
+
+    // Count windows, steps and gears in units
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            prescale_reg    <= {FRAME_W{1'b0}};
+            win_count_reg   <= {WIN_W{1'b0}};
+            step_count_reg  <= {TW{1'b0}};
+            gear_reg        <= {GW{1'b0}};
+            clear_count_reg <= 4'd0;
+        end else begin
+            prescale_reg <= prescale_reg + 1'b1;
+
+            // Restart the window count at every entry
+            if (window_enter) begin
+                win_count_reg <= {WIN_W{1'b0}};
+            end else if (unit_tick && win_count_reg != {WIN_W{1'b1}}) begin
+                win_count_reg <= win_count_reg + 1'b1;
+            end
+
+            // Restart the step count and the gear at every step, and step the gears
+            if (window_enter || step_enter) begin
+                step_count_reg <= {TW{1'b0}};
+                gear_reg       <= {GW{1'b0}};
+            end else if (gears_run && step_expired && gear_reg != GEAR_TRACK) begin
+                step_count_reg <= {TW{1'b0}};
+                gear_reg       <= gear_reg + 1'b1;
+            end else if (unit_tick && step_count_reg != {TW{1'b1}}) begin
+                step_count_reg <= step_count_reg + 1'b1;
+            end
+
+            // Clear the banks at the quiet and diagnostic entries
+            if (state_next != state && (state_next == ST_QUIET || state_next == ST_DIAG)) begin
+                clear_count_reg <= 4'd0;
+            end else if (clear_count_reg != CLEAR_DONE) begin
+                clear_count_reg <= clear_count_reg + 1'b1;
+            end
+
+            // Track from the ready state on
+            if (window_enter && (state_next == ST_READY || state_next == ST_LINK)) begin
+                gear_reg <= GEAR_TRACK;
+            end
+        end
+    end
+
+    assign clear_count = clear_count_reg;
+    assign gear_count  = gear_reg;
+
+endmodule
