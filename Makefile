@@ -23,7 +23,7 @@ help:
 	@echo "test   self-checking unit and top-level tests"
 	@echo "test-long  top-level runs past the CI time aim"
 	@echo "synth  Yosys synthesis of both builds on IHP SG13G2 with area per unit"
-	@echo "synth-units  Yosys synthesis of alp_ec and alp_next alone"
+	@echo "synth-units  Yosys synthesis of alp_ec, alp_next and alp_ffe alone"
 	@echo "formal SymbiYosys proofs"
 	@echo "mutants  the mutant table, each mutant against its test"
 
@@ -69,7 +69,7 @@ synth:
 
 synth-units:
 	@mkdir -p $(BUILD_DIR)/synth
-	@set -e; for u in alp_ec alp_next; do \
+	@set -e; for u in alp_ec alp_next alp_ffe; do \
 	  echo "synth: $$u"; \
 	  ALP_TOP=$$u ALP_FLIST=rtl/alp_build_g.f ALP_LIBERTY=$(LIB_TYP) \
 	    $(YOSYS) -q -c syn/synth.tcl > $(BUILD_DIR)/synth/$$u.log 2>&1; \

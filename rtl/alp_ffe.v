@@ -95,7 +95,6 @@ module alp_ffe (
     wire [          DITHER_W-1:0] scaled;
     wire [   DITHER_W-STEP_W-1:0] unused_scaled_high;
     wire [            STEP_W-1:0] step_pos;
-    wire [            STEP_W-1:0] step_neg;
     wire [         SIGN_HIST-1:0] even_sign;
 
     // Status and capture
@@ -249,7 +248,6 @@ module alp_ffe (
     assign scaled = $unsigned($signed(dithered) >>> mu);
     assign unused_scaled_high = scaled[DITHER_W-1:STEP_W];
     assign step_pos = scaled[STEP_W-1:0];
-    assign step_neg = -step_pos;
 
     // Advance the dither register
     always @(posedge clk) begin
@@ -274,17 +272,19 @@ module alp_ffe (
     // Update lanes
     generate
         for (l = 0; l < LANES; l = l + 1) begin : g_lane
-            wire        [   C_W-1:0] read_value;
-            wire signed [   C_W-1:0] adapted;
-            wire        [   C_W-1:0] preload_value;
-            wire                     preload_saturated;
-            wire        [   C_W-1:0] clear_value;
-            wire        [STEP_W-1:0] step;
-            wire                     negative;
-            wire                     adapt_saturated;
-            wire        [       3:0] tap_index;
-            wire        [       1:0] lane_index;
-            reg         [   C_W-1:0] group_value;
+            wire [   C_W-1:0] read_value;
+            wire [   C_W-1:0] adapted;
+            wire [   C_W-1:0] preload_value;
+            wire              preload_saturated;
+            wire [   C_W-1:0] clear_value;
+            wire              negative;
+            wire              subtract;
+            wire [STEP_W-1:0] step_term;
+            wire [     C_W:0] adapt_sum;
+            wire              adapt_saturated;
+            wire [       3:0] tap_index;
+            wire [       1:0] lane_index;
+            reg  [   C_W-1:0] group_value;
 
             assign lane_index = l;
             assign tap_index  = {lane_index, grp_phase};
@@ -301,20 +301,17 @@ module alp_ffe (
 
             assign read_value = group_value;
 
-            // Step against the sign of the sample that met tap 4l + g
-            assign negative   = grp_phase[1] ? even_sign[SIGN_BASE+2*l+1] : even_sign[SIGN_BASE+2*l];
-            assign step       = negative ? step_pos : step_neg;
+            // Step against the sign of the sample that met tap 4l + g. A subtraction inverts the
+            // step and adds the one as a carry, so no lane needs its own negation.
+            assign negative = grp_phase[1] ? even_sign[SIGN_BASE+2*l+1] : even_sign[SIGN_BASE+2*l];
+            assign subtract = ~negative;
+            assign step_term = step_pos ^ {STEP_W{subtract}};
+            assign adapt_sum = {read_value[C_W-1], read_value} +
+                {{(C_W + 1 - STEP_W) {step_term[STEP_W-1]}}, step_term} + {{C_W{1'b0}}, subtract};
 
-            alp_sat_add #(
-                .A_W  (C_W),
-                .B_W  (STEP_W),
-                .OUT_W(C_W)
-            ) u_adapt (
-                .a        ($signed(read_value)),
-                .b        ($signed(step)),
-                .sum      (adapted),
-                .saturated(adapt_saturated)
-            );
+            // Saturate the adapted value
+            assign adapt_saturated = adapt_sum[C_W] ^ adapt_sum[C_W-1];
+            assign adapted = adapt_saturated ? {adapt_sum[C_W], {(C_W - 1) {~adapt_sum[C_W]}}} : adapt_sum[C_W-1:0];
 
             alp_ffe_clamp #(
                 .IN_W (WORD_W),
@@ -332,7 +329,7 @@ module alp_ffe (
             assign clear_value = (tap_index == cfg_cursor) ? cfg_init : {C_W{1'b0}};
 
             // Pick by slot priority
-            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? clear_value : $unsigned(adapted);
+            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? clear_value : adapted;
             assign lane_saturated[l] = adapt_saturated;
             assign read_data[l*C_W+:C_W] = read_value;
         end

@@ -23,17 +23,17 @@ module alp_ffe_tree #(
         input integer rows_per_tap;
         integer tap;
         integer digit;
-        reg [SUM_W-1:0] total;
+        reg [SUM_W-1:0] offset;
         begin
-            total = {SUM_W{1'b0}};
+            offset = {SUM_W{1'b0}};
             for (tap = 0; tap < TAPS; tap = tap + 1) begin
                 for (digit = 0; digit < rows_per_tap; digit = digit + 1) begin
                     if (ROW_W - 1 + 2 * digit < SUM_W) begin
-                        total = total - ({{(SUM_W - 1) {1'b0}}, 1'b1} << (ROW_W - 1 + 2 * digit));
+                        offset = offset - ({{(SUM_W - 1) {1'b0}}, 1'b1} << (ROW_W - 1 + 2 * digit));
                     end
                 end
             end
-            row_offsets = total;
+            row_offsets = offset;
         end
     endfunction
 

@@ -30,7 +30,7 @@ The port lists are shared by both units except where the table says otherwise.
 Port                 Width  Use
 ===================  =====  ===========================================================
 ``x``                2x10   FFE input samples (alp_ffe)
-``y``                2x12   FFE output in slicer units, the DFE input
+``y``                2x14   FFE output in quarter slicer units, the DFE input
 ``eq_err``           2x12   slicer error, an output of alp_dfe and an input of alp_ffe
 ``dec_sym``          2x3    decisions, -2 to +2 (alp_dfe)
 ``dec_soft``         2x8    soft values (alp_dfe)
@@ -55,18 +55,21 @@ Feed-forward equalizer
 ----------------------
 
 The FFE has 12 taps with 14-bit coefficients over 10-bit samples. The output is
-exactly the direct-form convolution, shifted right by 11 and saturated once to
-12 bits:
+exactly the direct-form convolution, shifted right by 9 and saturated once to
+14 bits:
 
 .. math::
 
-   y[n] = \mathrm{sat}_{12}\Big(\big(\textstyle\sum_{k=0}^{11} C_k\, x[n-k]\big) \ggg 11\Big)
+   y[n] = \mathrm{sat}_{14}\Big(\big(\textstyle\sum_{k=0}^{11} C_k\, x[n-k]\big) \ggg 9\Big)
 
-A coefficient of 2048 therefore passes the sample through with unit gain, and
-the coefficient range is -4 to just under +4. The AGC target and ``cfg_init``
-set the scale together. With the cursor at 2048 the levels in ``x`` sit at 0,
-+-128 and +-256, and with the cursor at 4096 at half those values. The sum
-needs at most 27 bits, because 12 x 512 x 8192 is below 2^26.
+The output is in quarter slicer units (``ALP_FFE_Y_FRAC`` is 2), so a
+coefficient of 2048 passes the sample through with unit gain in slicer units
+and *y* is then four times *x*. The coefficient range is -4 to just under +4.
+The AGC target and ``cfg_init`` set the scale together. With the cursor at 2048
+the levels in ``x`` sit at 0, +-128 and +-256 slicer units, and with the cursor
+at 4096 at half those values. The output range of +-2048 slicer units leaves
+room for the echo and NEXT that reach the FFE uncancelled. The sum needs at
+most 27 bits, because 12 x 512 x 8192 is below 2^26.
 
 Structure
 ~~~~~~~~~
@@ -86,20 +89,36 @@ The even output is A(t) + B(t-1) and the odd output is C(t) - A(t) - B(t).
 All sums are exact. C and the difference C - A are kept modulo 2^27, which
 loses nothing because the odd output itself always fits 27 bits.
 
+Each subfilter is one module, alp_ffe_tree. It recodes every sample into
+radix-4 Booth digits (five for a 10-bit sample, six for the 11-bit summed
+sample) and forms one row per digit, 0, c or 2c of the tap's coefficient,
+inverted for a negative digit. The rows carry their sign bit inverted instead
+of a sign extension, and one constant per subfilter takes the offset back. The
+rows, the ones that complete the negations and the constant of all six taps
+are added in one expression, so synthesis builds one compressor tree with one
+carry-propagate adder per subfilter and no multiplier of its own.
+
+Only the top bits of the outputs go on to the last stage. The even output is
+registered after the shift. For the odd output, the bits of C - A above the
+fraction are registered together with one borrow bit, which says whether the
+9 fraction bits of C - A are smaller than those of B. All 26 bits of B are
+registered, because B is also the delayed term of the next even output.
+
 Latency
 ~~~~~~~
 
 The samples on ``x`` in clock *t* are at tap 0 of the outputs on ``y`` in clock
-*t + 3*. The products are formed in clock *t + 1*, one clock after the input
-register, so the coefficients seen by an output are those of that clock, except
-that subfilter B of the even output was formed one clock earlier:
+*t + 3* (``ALP_FFE_LAT``). The products are formed in clock *t + 1*, one clock
+after the sample lines take the input, so the coefficients seen by an output
+are those of that clock, except that subfilter B of the even output was formed
+one clock earlier:
 
 .. math::
 
-   y[2t] &= \mathrm{sat}_{12}\Big(\big(\textstyle\sum_{i=0}^{5} C_{2i}(t+1)\, x[2t-2i]
-            + \sum_{i=0}^{5} C_{2i+1}(t)\, x[2t-2i-1]\big) \ggg 11\Big)
+   y[2t] &= \mathrm{sat}_{14}\Big(\big(\textstyle\sum_{i=0}^{5} C_{2i}(t+1)\, x[2t-2i]
+            + \sum_{i=0}^{5} C_{2i+1}(t)\, x[2t-2i-1]\big) \ggg 9\Big)
 
-   y[2t+1] &= \mathrm{sat}_{12}\Big(\big(\textstyle\sum_{k=0}^{11} C_k(t+1)\, x[2t+1-k]\big) \ggg 11\Big)
+   y[2t+1] &= \mathrm{sat}_{14}\Big(\big(\textstyle\sum_{k=0}^{11} C_k(t+1)\, x[2t+1-k]\big) \ggg 9\Big)
 
 Here the *y* values are those on the port in clock *t + 3*. With the
 coefficients frozen both lines reduce to the direct form above.
@@ -199,11 +218,12 @@ DFE    0x1D0F  sat_12(*b_k* + *d[m - 1 - k]* *q*)
 
 The signs follow from the slicer input, which grows with the FFE output and
 falls with the DFE sum. The error on ``eq_err`` in clock *T* belongs to the DFE
-input of clock *T - 1* and to the FFE input of clock *T - 4*. For the DFE, the
-symbol *m* in the table is *2T - 2* for the even groups and *2T - 1* for the
-odd groups. For the FFE, counted in samples on ``x``, *m* is *2T - 8* for the
-even groups and *2T - 7* for the odd groups. The sample *x[m - k]* that met tap
-*k* is then always an even sample, *x* of clock *T - 4 -* floor(*k* / 2). No
+input of clock *T - 1*. For the DFE, the symbol *m* in the table is *2T - 2*
+for the even groups and *2T - 1* for the odd groups. The FFE pairs the error
+with its input of clock *T - 6*, six clocks being ``ALP_FFE_LAT`` plus
+``ALP_DFE_LAT``. Counted in samples on ``x``, *m* is *2T - 12* for the even
+groups and *2T - 11* for the odd groups. The sample *x[m - k]* that met tap *k*
+is then always an even sample, *x* of clock *T - 6 -* floor(*k* / 2). No
 product in the update is a true multiplier. The FFE update is a conditional
 negation of *q*, and the DFE update a select of 0, *q* or 2 *q* and a
 conditional negation.
@@ -233,10 +253,11 @@ has no effect.
 Storage                             Bits      Contents
 ==================================  ========  ======================================
 FFE sample lines                    120       six clocks of even and odd samples
-FFE sign history                    3         signs of three older even samples
-FFE subfilter registers             69        A + B of the previous clock (top 16
-                                              bits), C - A (27 bits), B (26 bits)
-FFE output register                 24        ``y``
+FFE sign history                    5         signs of five older even samples
+FFE subfilter registers             63        A + B of the previous clock and C - A
+                                              (top 18 bits each), the odd borrow,
+                                              B (26 bits)
+FFE output register                 28        ``y``
 DFE decision history                51        the last 17 decisions
 DFE slicer input register           24        selected slicer inputs
 Write registers, FFE and DFE        42, 48    one per lane
