@@ -12,6 +12,7 @@ rtl/alp_afe_agc.v
 rtl/alp_afe_ctl.v
 rtl/alp_timing_product.v
 rtl/alp_sum_tree.v
+rtl/alp_canc_csa.v
 rtl/alp_canc_step.v
 rtl/alp_canc_lane.v
 rtl/alp_canc_core.v
@@ -24,6 +25,7 @@ rtl/alp_dfe_core.v
 rtl/alp_dfe.v
 rtl/alp_pair_slice.v
 rtl/alp_timing.v
+rtl/alp_deskew_frame.v
 rtl/alp_deskew.v
 rtl/alp_diag_log.v
 rtl/alp_diag.v

@@ -24,7 +24,9 @@ module alp_deskew #(
     output wire                                          marker_seen,
     output wire                                          far_flags_valid,
     output wire                                          far_ready,
-    output wire                                          far_short
+    output wire                                          far_short,
+    output wire                                          far_eot,
+    output wire [2*`ALP_PAIRS-1:0]                       rx_five_level
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -34,24 +36,11 @@ module alp_deskew #(
     localparam integer DELAY_MAX = 8;
     localparam integer HIST_SYMS = DELAY_MAX + 2;
     localparam integer OLD_SYMS = HIST_SYMS - 2;
-    localparam integer POS_W = 9;
     localparam integer LAG_W = 8;
     localparam integer OFS_W = 4;
     localparam integer TIMEOUT_W = 11;
 
-    // Frame positions counted from the last symbol of a marker
-    localparam [POS_W-1:0] POS_READY = 9'd1;
-    localparam [POS_W-1:0] POS_SHORT = 9'd2;
-    localparam [POS_W-1:0] POS_PATTERN_FIRST = 9'd3;
-    localparam [POS_W-1:0] POS_PATTERN_LAST = 9'd252;
-    localparam [POS_W-1:0] POS_FRAME_END = 9'd256;
-    localparam [POS_W-1:0] POS_LOST = 9'd257;
-
-    localparam [SW-1:0] SYM_PLUS2 = 3'b010;
-    localparam [SW-1:0] SYM_MINUS2 = 3'b110;
-    localparam [SW-1:0] SYM_PLUS1 = 3'b001;
-    localparam [SW-1:0] SYM_ZERO = 3'b000;
-    localparam [SW-1:0] SYM_MINUS1 = 3'b111;
+    localparam integer POS_W = 8;
 
     localparam signed [LAG_W:0] SKEW_MAX = 9'sd8;
 
@@ -61,18 +50,6 @@ module alp_deskew #(
     localparam [2:0] ST_MEASURE = 3'd2;
     localparam [2:0] ST_APPLY = 3'd3;
     localparam [2:0] ST_DONE = 3'd4;
-
-    // Classify one symbol at its frame position
-    function automatic symbol_bad(input [POS_W-1:0] position, input [SW-1:0] symbol);
-        reg is_flag;
-        reg is_three;
-        begin
-            is_flag = (symbol == SYM_PLUS2) || (symbol == SYM_MINUS2);
-            is_three = (symbol == SYM_PLUS1) || (symbol == SYM_ZERO) || (symbol == SYM_MINUS1);
-            symbol_bad = ((position == POS_READY || position == POS_SHORT) && !is_flag) ||
-                         (position >= POS_PATTERN_FIRST && position <= POS_PATTERN_LAST && !is_three);
-        end
-    endfunction
 
     // Build T receive mode
     wire mode_100tx;
@@ -85,37 +62,25 @@ module alp_deskew #(
         end
     endgenerate
 
-    reg  [2:0]          state_reg;
-    reg  [NP-1:0]       pattern_ok_reg;
-    reg  [NP*POS_W-1:0] pos_reg;
-    wire [NP-1:0]       frame_end;
-    wire [NP*XW-1:0]    current_even;
-    wire [NP*XW-1:0]    current_odd;
-    reg  [NP*OLD_SYMS*XW-1:0] history_reg;
+    reg  [2:0]                 state_reg;
+    wire [NP-1:0]              pattern_ok_all;
+    wire [NP*POS_W-1:0]        position;
+    wire [NP-1:0]              frame_end;
+    wire [2:0]                 flags_a;
+    wire [NP*XW-1:0]           current_even;
+    wire [NP*XW-1:0]           current_odd;
+    reg  [NP*OLD_SYMS*XW-1:0]  history_reg;
     wire [NP*HIST_SYMS*XW-1:0] history_all;
-    reg  [NP*OFS_W-1:0] offset_reg;
-    reg                 ready_flag_reg;
-    reg                 short_flag_reg;
+    reg  [NP*OFS_W-1:0]        offset_reg;
 
     // Frame checker per pair
     genvar p;
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_check
             wire [HIST_SYMS*XW-1:0] history;
-            wire [SW-1:0]    sym [0:4];
-            wire             marker_even;
-            wire             marker_odd;
-            wire [POS_W-1:0] pos_even;
-            wire [POS_W-1:0] pos_mid;
-            wire [POS_W-1:0] pos_odd;
-            wire [POS_W-1:0] pos_next;
-            wire             accept_even;
-            wire             accept_odd;
-            wire             end_even;
-            wire             end_odd;
-            wire             good_mid;
-            wire             good_next;
-            reg              good_reg;
+            wire [7*SW-1:0]         recent;
+            wire [2:0]              flags;
+            wire [2:0]              unused_flags;
             genvar k;
 
             assign current_even[p*XW+:XW] = {dec_soft[p*2*FW+:FW], dec_sym[p*2*SW+:SW]};
@@ -128,74 +93,38 @@ module alp_deskew #(
                 history_reg[p*OLD_SYMS*XW+:OLD_SYMS*XW] <= history[OLD_SYMS*XW-1:0];
             end
 
-            for (k = 0; k < 5; k = k + 1) begin : g_sym
-                assign sym[k] = history[k*XW+:SW];
+            for (k = 0; k < 7; k = k + 1) begin : g_recent
+                assign recent[k*SW+:SW] = history[k*XW+:SW];
             end
 
-            // Find a marker ending on the even or the odd symbol
-            assign marker_even = (sym[4] == SYM_PLUS2) && (sym[3] == SYM_MINUS2) &&
-                                 (sym[2] == SYM_PLUS2) && (sym[1] == SYM_MINUS2);
-            assign marker_odd = (sym[3] == SYM_PLUS2) && (sym[2] == SYM_MINUS2) &&
-                                (sym[1] == SYM_PLUS2) && (sym[0] == SYM_MINUS2);
+            alp_deskew_frame u_frame (
+                .clk        (clk),
+                .rst_n      (rst_n),
+                .start      (start),
+                .symbols    (recent),
+                .frame_end  (frame_end[p]),
+                .frame_flags(flags),
+                .position   (position[p*POS_W+:POS_W]),
+                .pattern_ok (pattern_ok_all[p]),
+                .five_level (rx_five_level[2*p+:2])
+            );
 
-            // Step the even symbol and ignore a marker that overlaps the last one
-            assign pos_even = pos_reg[p*POS_W+:POS_W] + 1'b1;
-            assign accept_even = marker_even && (pos_even != POS_READY) && (pos_even != POS_SHORT);
-            assign end_even = accept_even && good_reg && (pos_even == POS_FRAME_END);
-            assign good_mid = accept_even || (good_reg && !symbol_bad(pos_even, sym[1]));
-            assign pos_mid = accept_even ? {POS_W{1'b0}} : pos_even;
-
-            // Step the odd symbol
-            assign pos_odd = pos_mid + 1'b1;
-            assign accept_odd = marker_odd && (pos_odd != POS_READY) && (pos_odd != POS_SHORT);
-            assign end_odd = accept_odd && good_mid && (pos_odd == POS_FRAME_END);
-            assign good_next = accept_odd || (good_mid && !symbol_bad(pos_odd, sym[0]));
-            assign pos_next = accept_odd ? {POS_W{1'b0}} :
-                              (pos_odd > POS_LOST) ? POS_LOST : pos_odd;
-
-            assign frame_end[p] = end_even || end_odd;
-
-            always @(posedge clk) begin
-                if (!rst_n || start) begin
-                    pos_reg[p*POS_W+:POS_W] <= POS_LOST;
-                    good_reg <= 1'b0;
-                    pattern_ok_reg[p] <= 1'b0;
-                end else begin
-                    pos_reg[p*POS_W+:POS_W] <= pos_next;
-                    good_reg <= good_next;
-                    if (accept_odd) begin
-                        pattern_ok_reg[p] <= end_odd;
-                    end else if (accept_even) begin
-                        pattern_ok_reg[p] <= end_even;
-                    end else if (pos_odd > POS_FRAME_END) begin
-                        pattern_ok_reg[p] <= 1'b0;
-                    end
-                end
-            end
-
-            // Keep the flags of pair A
-            if (p == 0) begin : g_flags
-                always @(posedge clk) begin
-                    if (pos_odd == POS_READY) begin
-                        ready_flag_reg <= (sym[0] == SYM_PLUS2);
-                    end else if (pos_even == POS_READY) begin
-                        ready_flag_reg <= (sym[1] == SYM_PLUS2);
-                    end
-                    if (pos_odd == POS_SHORT) begin
-                        short_flag_reg <= (sym[0] == SYM_PLUS2);
-                    end else if (pos_even == POS_SHORT) begin
-                        short_flag_reg <= (sym[1] == SYM_PLUS2);
-                    end
-                end
+            // Take the far flags from pair A alone
+            if (p == 0) begin : g_flags_a
+                assign flags_a = flags;
+                assign unused_flags = 3'd0;
+            end else begin : g_flags_other
+                assign unused_flags = flags;
             end
         end
     endgenerate
 
-    // Report frame events
+    // Report frame events and the flags of pair A
     reg marker_seen_reg;
     reg far_flags_valid_reg;
     reg far_ready_reg;
     reg far_short_reg;
+    reg far_eot_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -203,12 +132,14 @@ module alp_deskew #(
             far_flags_valid_reg <= 1'b0;
             far_ready_reg <= 1'b0;
             far_short_reg <= 1'b0;
+            far_eot_reg <= 1'b0;
         end else begin
             marker_seen_reg <= |frame_end;
             far_flags_valid_reg <= frame_end[0];
+            far_eot_reg <= frame_end[0] && flags_a[2];
             if (frame_end[0]) begin
-                far_ready_reg <= ready_flag_reg;
-                far_short_reg <= short_flag_reg;
+                far_ready_reg <= flags_a[0];
+                far_short_reg <= flags_a[1];
             end
         end
     end
@@ -217,14 +148,14 @@ module alp_deskew #(
     reg  [NP*LAG_W-1:0] lag_reg;
     wire                found;
 
-    assign found = (&pattern_ok_reg) || mode_100tx;
+    assign found = (&pattern_ok_all) || mode_100tx;
 
     always @(posedge clk) begin
         if (state_reg == ST_SEARCH && found) begin
             lag_reg[0+:LAG_W] <= {LAG_W{1'b0}};
-            lag_reg[LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : pos_reg[0+:LAG_W] - pos_reg[POS_W+:LAG_W];
-            lag_reg[2*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : pos_reg[0+:LAG_W] - pos_reg[2*POS_W+:LAG_W];
-            lag_reg[3*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : pos_reg[0+:LAG_W] - pos_reg[3*POS_W+:LAG_W];
+            lag_reg[LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : position[0+:LAG_W] - position[POS_W+:LAG_W];
+            lag_reg[2*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : position[0+:LAG_W] - position[2*POS_W+:LAG_W];
+            lag_reg[3*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : position[0+:LAG_W] - position[3*POS_W+:LAG_W];
         end
     end
 
@@ -374,10 +305,11 @@ module alp_deskew #(
     assign fail_timeout = fail_timeout_reg && !start;
     assign m_pcs_rx_valid = rst_n && rx_enable && (done || mode_100tx);
     assign offset = offset_reg;
-    assign pattern_ok = pattern_ok_reg;
+    assign pattern_ok = pattern_ok_all;
     assign marker_seen = marker_seen_reg;
     assign far_flags_valid = far_flags_valid_reg;
     assign far_ready = far_ready_reg;
     assign far_short = far_short_reg;
+    assign far_eot = far_eot_reg;
 
 endmodule

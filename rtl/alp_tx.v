@@ -13,6 +13,7 @@ module alp_tx #(
     input  wire [1:0]                                    tx_mode,
     input  wire                                          tx_ready_flag,
     input  wire                                          tx_short_flag,
+    input  wire                                          tx_eot_flag,
     input  wire [`ALP_PAIRS-1:0]                         seq_silence,
     input  wire                                          cfg_role_master,
     input  wire [1:0]                                    cfg_pattern_sel,
@@ -56,9 +57,12 @@ module alp_tx #(
     localparam [SW-1:0] SYM_MINUS2 = 3'b110;
     localparam [PRBS_W-1:0] PRBS_SEED = {PRBS_W{1'b1}};
 
-    localparam [FRAME_CNT_W-1:0] CLK_MARKER_LO = 7'd0;
-    localparam [FRAME_CNT_W-1:0] CLK_MARKER_HI = 7'd1;
-    localparam [FRAME_CNT_W-1:0] CLK_FLAGS = 7'd2;
+    // Frame clocks of the header, two symbols per clock
+    localparam [FRAME_CNT_W-1:0] CLK_MARKER_LAST = `ALP_MARKER_SYMS / 2 - 1;
+    localparam [FRAME_CNT_W-1:0] CLK_READY = `ALP_FLAG_READY_POS / 2;
+    localparam [FRAME_CNT_W-1:0] CLK_SHORT = `ALP_FLAG_SHORT_POS / 2;
+    localparam [FRAME_CNT_W-1:0] CLK_EOT = `ALP_FLAG_EOT_POS / 2;
+    localparam [FRAME_CNT_W-1:0] CLK_PRBS_FIRST = `ALP_FRAME_HDR_SYMS / 2;
 
     localparam signed [FIR_W-1:0] DAC_MAX = (1 <<< (DW - 1)) - 1;
     localparam signed [FIR_W-1:0] DAC_MIN = -(1 <<< (DW - 1));
@@ -74,9 +78,14 @@ module alp_tx #(
         legal_pam3 = (code == 3'b000) || (code == 3'b001) || (code == 3'b111);
     endfunction
 
-    // Map two PRBS bits to one three-level symbol, b0 - b1
+    // Map two PRBS bits to one training symbol, 2 * (b0 - b1)
     function automatic [SW-1:0] three_level(input [1:0] bits);
-        three_level = {bits[1] & ~bits[0], bits[1] & ~bits[0], bits[1] ^ bits[0]};
+        three_level = {bits[1] & ~bits[0], bits[1] ^ bits[0], 1'b0};
+    endfunction
+
+    // Send a flag as a balanced pair, +2 -2 when set and -2 +2 when clear
+    function automatic [2*SW-1:0] flag_pair(input flag);
+        flag_pair = flag ? {SYM_MINUS2, SYM_PLUS2} : {SYM_PLUS2, SYM_MINUS2};
     endfunction
 
     // Multiply a tap by a symbol: select 0, h or 2h and invert for a negative symbol
@@ -209,12 +218,27 @@ module alp_tx #(
         end
     endgenerate
 
-    // Training frame flags
-    wire [SW-1:0] ready_symbol;
-    wire [SW-1:0] short_symbol;
+    // Form the shared marker and flag symbols of this clock
+    reg [2*SW-1:0] header_pair;
+    wire           header_on;
 
-    assign ready_symbol = (seq_train && tx_ready_flag) ? SYM_PLUS2 : SYM_MINUS2;
-    assign short_symbol = (seq_train && tx_short_flag) ? SYM_PLUS2 : SYM_MINUS2;
+    assign header_on = (frame_clk_reg < CLK_PRBS_FIRST);
+
+    always @(*) begin
+        if (frame_clk_reg < CLK_MARKER_LAST) begin
+            header_pair = {SYM_MINUS2, SYM_PLUS2};
+        end else if (frame_clk_reg == CLK_MARKER_LAST) begin
+            header_pair = {SYM_PLUS2, SYM_MINUS2};
+        end else if (frame_clk_reg == CLK_READY) begin
+            header_pair = flag_pair(seq_train && tx_ready_flag);
+        end else if (frame_clk_reg == CLK_SHORT) begin
+            header_pair = flag_pair(seq_train && tx_short_flag);
+        end else if (frame_clk_reg == CLK_EOT) begin
+            header_pair = flag_pair(seq_train && tx_eot_flag);
+        end else begin
+            header_pair = {2{SYM_ZERO}};
+        end
+    end
 
     // Fixed pattern symbols of this clock
     wire [4:0]      fixed_base;
@@ -257,9 +281,7 @@ module alp_tx #(
             assign illegal[2*p+1] = take && !pair_off && !legal[1];
 
             // Form the training symbols of this pair
-            assign train_pair = (frame_clk_reg == CLK_MARKER_LO || frame_clk_reg == CLK_MARKER_HI) ?
-                                {SYM_MINUS2, SYM_PLUS2} :
-                                (frame_clk_reg == CLK_FLAGS) ? {short_symbol, ready_symbol} :
+            assign train_pair = header_on ? header_pair :
                                 {three_level(prbs_bits[p*PRBS_STEP+2+:2]), three_level(prbs_bits[p*PRBS_STEP+:2])};
 
             assign silent_next[p] = !rst_n || cfg_silence[p] || pair_off ||

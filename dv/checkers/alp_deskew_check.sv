@@ -18,7 +18,10 @@ module alp_deskew_check (
     input wire [`ALP_PAIRS*4-1:0]              offset,
     input wire [`ALP_PAIRS-1:0]                pattern_ok,
     input wire                                 marker_seen,
-    input wire                                 far_flags_valid
+    input wire                                 far_flags_valid,
+    input wire                                 far_eot,
+    input wire                                 start,
+    input wire [2*`ALP_PAIRS-1:0]              rx_five_level
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -106,10 +109,26 @@ module alp_deskew_check (
     assert property (@(posedge clk) disable iff (!rst_n) far_flags_valid |-> marker_seen)
     else $error("alp_deskew_check: far flags without a valid frame");
 
+    assert property (@(posedge clk) disable iff (!rst_n) far_eot |-> far_flags_valid)
+    else $error("alp_deskew_check: far_eot without a frame on pair A");
+
+    // Five-level bits drop only on a restart and never lead their odd partner
+    assert property (@(posedge clk) !rst_n || start |=> (rx_five_level == {(2 * NP) {1'b0}}))
+    else $error("alp_deskew_check: rx_five_level not cleared by reset or start");
+
     generate
         for (g = 0; g < NP; g = g + 1) begin : g_frame
             assert property (@(posedge clk) disable iff (!rst_n) $rose(pattern_ok[g]) |-> marker_seen)
             else $error("alp_deskew_check: pattern_ok of pair %0d rose without a valid frame", g);
+
+            assert property (@(posedge clk) disable iff (!rst_n) rx_five_level[2*g] |-> rx_five_level[2*g+1])
+            else $error("alp_deskew_check: pair %0d even five-level bit without the odd bit", g);
+
+            assert property (@(posedge clk) rst_n && !start && rx_five_level[2*g+1] |=> rx_five_level[2*g+1])
+            else $error("alp_deskew_check: pair %0d five-level bit fell without a restart", g);
+
+            assert property (@(posedge clk) rst_n && !start && rx_five_level[2*g] |=> rx_five_level[2*g])
+            else $error("alp_deskew_check: pair %0d five-level bit fell without a restart", g);
         end
     endgenerate
 
@@ -131,5 +150,8 @@ bind alp_deskew alp_deskew_check u_deskew_check (
     .offset         (offset),
     .pattern_ok     (pattern_ok),
     .marker_seen    (marker_seen),
-    .far_flags_valid(far_flags_valid)
+    .far_flags_valid(far_flags_valid),
+    .far_eot        (far_eot),
+    .start          (start),
+    .rx_five_level  (rx_five_level)
 );

@@ -11,20 +11,30 @@ module alp_tx_check (
     input wire [`ALP_PAIRS*2*`ALP_DAC_W-1:0]   dac_code,
     input wire [3:0]                           illegal_inc,
     input wire [`ALP_PAIRS-1:0]                silent_reg,
-    input wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]   sym_reg
+    input wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]   sym_reg,
+    input wire                                 train_on,
+    input wire [6:0]                           frame_clk_reg
 );
 
     localparam integer NP = `ALP_PAIRS;
     localparam integer SW = `ALP_SYM_W;
     localparam integer DW = `ALP_DAC_W;
 
+    localparam integer HEADER_CLKS = `ALP_FRAME_HDR_SYMS / 2;
+
     reg reset_seen_reg = 1'b0;
+    reg header_sent_reg = 1'b0;
 
     // Note the first reset, since the symbol register holds no value before it
     always @(posedge clk) begin
         if (!rst_n) begin
             reset_seen_reg <= 1'b1;
         end
+    end
+
+    // Note the clocks whose symbols are the marker or a flag
+    always @(posedge clk) begin
+        header_sent_reg <= rst_n && train_on && (frame_clk_reg < HEADER_CLKS);
     end
 
     // Ready follows the mode and the reset
@@ -55,6 +65,12 @@ module alp_tx_check (
                              (sym_reg[p*2*SW+:SW] != 3'b101) && (sym_reg[p*2*SW+SW+:SW] != 3'b011) &&
                              (sym_reg[p*2*SW+SW+:SW] != 3'b100) && (sym_reg[p*2*SW+SW+:SW] != 3'b101))
             else $error("alp_tx_check: pair %0d sends an illegal code", p);
+
+            // Send every header clock as a balanced pair of outer levels
+            assert property (@(posedge clk) disable iff (!reset_seen_reg)
+                             header_sent_reg && !silent_reg[p] |->
+                             ((sym_reg[p*2*SW+:2*SW] == 6'b110_010) || (sym_reg[p*2*SW+:2*SW] == 6'b010_110)))
+            else $error("alp_tx_check: pair %0d sends an unbalanced header clock", p);
         end
     endgenerate
 
@@ -69,5 +85,7 @@ bind alp_tx alp_tx_check u_tx_check (
     .dac_code      (dac_code),
     .illegal_inc   (illegal_inc),
     .silent_reg    (silent_reg),
-    .sym_reg       (sym_reg)
+    .sym_reg       (sym_reg),
+    .train_on      (train_on),
+    .frame_clk_reg (frame_clk_reg)
 );

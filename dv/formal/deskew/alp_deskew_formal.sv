@@ -30,6 +30,8 @@ module alp_deskew_formal (
     wire               far_flags_valid;
     wire               far_ready;
     wire               far_short;
+    wire               far_eot;
+    wire [2*NP-1:0]    rx_five_level;
 
     alp_deskew #(
         .BUILD_T(0)
@@ -53,7 +55,9 @@ module alp_deskew_formal (
         .marker_seen    (marker_seen),
         .far_flags_valid(far_flags_valid),
         .far_ready      (far_ready),
-        .far_short      (far_short)
+        .far_short      (far_short),
+        .far_eot        (far_eot),
+        .rx_five_level  (rx_five_level)
     );
 
     // Start from reset
@@ -75,6 +79,7 @@ module alp_deskew_formal (
     reg                   kept_valid_reg;
     reg  [NP*OFS_W-1:0]   offset_last_reg;
     reg                   done_last_reg;
+    reg                   restart_last_reg;
     reg  [NP*KEEP*XW-1:0] column;
     integer p;
 
@@ -95,6 +100,7 @@ module alp_deskew_formal (
         kept_valid_reg <= started_reg;
         offset_last_reg <= offset;
         done_last_reg <= done && rst_n;
+        restart_last_reg <= !rst_n || start;
         for (p = 0; p < NP; p = p + 1) begin
             expected_reg[p*2*XW+:2*XW] <= {
                 column[(p*KEEP+offset[p*OFS_W+:OFS_W])*XW+:XW], column[(p*KEEP+offset[p*OFS_W+:OFS_W]+1)*XW+:XW]
@@ -127,6 +133,16 @@ module alp_deskew_formal (
         end
         if (started_reg) begin
             assert (!m_pcs_rx_valid || (rst_n && rx_enable && done));
+        end
+
+        // Five-level bits drop on a restart, and an even bit never comes before its odd bit
+        if (started_reg && restart_last_reg) begin
+            assert (rx_five_level == {(2 * NP) {1'b0}});
+        end
+        for (p = 0; p < NP; p = p + 1) begin
+            if (started_reg && rx_five_level[2*p]) begin
+                assert (rx_five_level[2*p+1]);
+            end
         end
     end
 

@@ -9,11 +9,12 @@ depth 12
 smtbmc yices
 
 [script]
-read -formal alp_defines.vh alp_deskew.v
+read -formal alp_defines.vh alp_deskew_frame.v alp_deskew.v
 read -formal alp_deskew_formal.sv
 prep -top alp_deskew_formal
 
 [files]
 ../../../rtl/alp_defines.vh
+../../../rtl/alp_deskew_frame.v
 ../../../rtl/alp_deskew.v
 alp_deskew_formal.sv

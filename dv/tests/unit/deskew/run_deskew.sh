@@ -15,7 +15,7 @@ if [ "$build" = "t" ]; then
     define=1
 fi
 
-sources=(rtl/alp_deskew.v rtl/alp_defines.vh dv/checkers/alp_deskew_check.sv dv/tests/unit/deskew/tb_alp_deskew.sv)
+sources=(rtl/alp_deskew.v rtl/alp_deskew_frame.v rtl/alp_defines.vh dv/checkers/alp_deskew_check.sv dv/tests/unit/deskew/tb_alp_deskew.sv)
 binary="$out/obj/Vtb_alp_deskew"
 stale=0
 if [ ! -x "$binary" ]; then
@@ -30,11 +30,11 @@ fi
 
 if [ "$stale" -ne 0 ]; then
     echo "run_deskew: building build $build"
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-initial unique --x-assign unique -O2 \
         -Irtl +define+ALP_BUILD_T_DEFAULT=$define \
         --top-module tb_alp_deskew --Mdir "$out/obj" -o Vtb_alp_deskew \
-        rtl/alp_deskew.v dv/checkers/alp_deskew_check.sv dv/tests/unit/deskew/tb_alp_deskew.sv > "$out/build.log" 2>&1 \
+        rtl/alp_deskew_frame.v rtl/alp_deskew.v dv/checkers/alp_deskew_check.sv dv/tests/unit/deskew/tb_alp_deskew.sv > "$out/build.log" 2>&1 \
         || { cat "$out/build.log"; echo "run_deskew: build failed"; echo "FAIL"; exit 1; }
     touch "$binary"
 fi

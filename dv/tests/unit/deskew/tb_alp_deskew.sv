@@ -12,6 +12,10 @@ module tb_alp_deskew;
     localparam integer DEPTH = 4096;
     localparam integer FRAME_SYMS = `ALP_FRAME_SYMS;
     localparam integer TIMEOUT_CLKS = 2048;
+    localparam integer MARKER_SYMS = `ALP_MARKER_SYMS;
+    localparam integer HEADER_SYMS = `ALP_FRAME_HDR_SYMS;
+    localparam integer DFE_LAT = `ALP_DFE_LAT;
+    localparam [MARKER_SYMS*SW-1:0] MARKER = {3'b010, 3'b110, 3'b110, 3'b010, 3'b110, 3'b010};
 
     // Stream kinds
     localparam integer KIND_IDLE = 0;
@@ -42,6 +46,8 @@ module tb_alp_deskew;
     wire                         far_flags_valid;
     wire                         far_ready;
     wire                         far_short;
+    wire                         far_eot;
+    wire [2*NP-1:0]              rx_five_level;
 
     alp_deskew u_dut (
         .clk            (clk),
@@ -63,19 +69,26 @@ module tb_alp_deskew;
         .marker_seen    (marker_seen),
         .far_flags_valid(far_flags_valid),
         .far_ready      (far_ready),
-        .far_short      (far_short)
+        .far_short      (far_short),
+        .far_eot        (far_eot),
+        .rx_five_level  (rx_five_level)
     );
 
     // Transmitted streams, indexed by transmit symbol modulo DEPTH
     reg [SW-1:0] tx_sym [0:NP-1][0:DEPTH-1];
     reg [FW-1:0] tx_soft [0:NP-1][0:DEPTH-1];
-    reg [1:0]    frame_flags [0:63];
+    reg [2:0]    frame_flags [0:63];
 
     integer kind [0:NP-1];
     integer origin;
     integer delay [0:NP-1];
     integer corrupt_pair;
     integer corrupt_at;
+    integer eot_frame;
+    integer data_from;
+    integer five_check;
+    integer five_enabled;
+    integer five_rises;
     integer inject_percent;
     integer inject_left;
     integer clock_index;
@@ -123,10 +136,15 @@ module tb_alp_deskew;
 
     function automatic [SW-1:0] random_three();
         case ($urandom % 4)
-            0: random_three = 3'b111;
-            1: random_three = 3'b001;
+            0: random_three = 3'b110;
+            1: random_three = 3'b010;
             default: random_three = 3'b000;
         endcase
+    endfunction
+
+    // A flag as a balanced pair: +2 -2 set, -2 +2 clear
+    function automatic [SW-1:0] flag_symbol(input flag, input second);
+        flag_symbol = (flag ^ second) ? 3'b010 : 3'b110;
     endfunction
 
     // Produce the transmit symbol n of every pair
@@ -139,19 +157,22 @@ module tb_alp_deskew;
             position = (n - origin) % FRAME_SYMS;
             frame = (n - origin) / FRAME_SYMS;
             if (n >= origin && position == 0) begin
-                frame_flags[frame%64] = $urandom % 4;
+                frame_flags[frame%64] = $urandom % 8;
+                if (eot_frame >= 0) begin
+                    frame_flags[frame%64][2] = (frame == eot_frame);
+                end
             end
             for (p = 0; p < NP; p = p + 1) begin
                 case (kind[p])
                     KIND_TRAIN: begin
                         if (n < origin) begin
                             symbol = random_three();
-                        end else if (position < 4) begin
-                            symbol = position[0] ? 3'b110 : 3'b010;
-                        end else if (position == 4) begin
-                            symbol = frame_flags[frame%64][0] ? 3'b010 : 3'b110;
-                        end else if (position == 5) begin
-                            symbol = frame_flags[frame%64][1] ? 3'b010 : 3'b110;
+                        end else if (data_from >= 0 && n >= data_from) begin
+                            symbol = random_pam5();
+                        end else if (position < MARKER_SYMS) begin
+                            symbol = MARKER[position*SW+:SW];
+                        end else if (position < HEADER_SYMS) begin
+                            symbol = flag_symbol(frame_flags[frame%64][(position-MARKER_SYMS)/2], position[0]);
                         end else begin
                             symbol = random_three();
                         end
@@ -171,12 +192,12 @@ module tb_alp_deskew;
             end
             // Put the marker into data now and then
             if (inject_left == 0 && inject_percent > 0 && ($urandom % 1000) < inject_percent) begin
-                inject_left = 4;
+                inject_left = MARKER_SYMS;
             end
             if (inject_left > 0) begin
                 for (p = 0; p < NP; p = p + 1) begin
                     if (kind[p] == KIND_DATA) begin
-                        tx_sym[p][n%DEPTH] = inject_left[0] ? 3'b110 : 3'b010;
+                        tx_sym[p][n%DEPTH] = MARKER[(MARKER_SYMS-inject_left)*SW+:SW];
                     end
                 end
                 inject_left = inject_left - 1;
@@ -213,19 +234,66 @@ module tb_alp_deskew;
 
     // Check the far flags against the frame that just ended on pair A
     task automatic check_flags();
-        integer n_odd;
+        integer n;
+        integer s;
         integer frame;
         begin
-            if (far_flags_valid && kind[0] == KIND_TRAIN) begin
-                n_odd = 2 * clock_index + 1 - delay[0];
-                frame = (n_odd - 3 - origin) / FRAME_SYMS - 1;
+            if (far_eot && !far_flags_valid) begin
+                fail("far_eot without far_flags_valid");
+            end
+            // A frame that began before the origin of the current frames was cut by the change
+            // of the streams and is not checked
+            if (far_flags_valid && kind[0] == KIND_TRAIN && 2 * clock_index + 1 - delay[0] >= origin + FRAME_SYMS - 1) begin
+                // The last symbol of the frame was on the input in the last clock
+                frame = -1;
+                for (s = 0; s < 2; s = s + 1) begin
+                    n = 2 * clock_index + s - delay[0];
+                    if (n >= origin && (n - origin) % FRAME_SYMS == FRAME_SYMS - 1) begin
+                        frame = (n - origin) / FRAME_SYMS;
+                    end
+                end
                 if (frame < 0) begin
-                    fail("far flags before a complete frame");
-                end else if ({far_short, far_ready} !== frame_flags[frame%64]) begin
-                    fail($sformatf("far flags %0d%0d differ from those of frame %0d", far_short, far_ready, frame));
+                    fail("far flags outside the clock of a frame end");
+                end else if ({far_eot, far_short, far_ready} !== frame_flags[frame%64]) begin
+                    fail($sformatf("far flags %0d%0d%0d differ from those of frame %0d (%03b)", far_eot, far_short,
+                                   far_ready, frame, frame_flags[frame%64]));
                 end
                 flag_checks = flag_checks + 1;
             end
+        end
+    endtask
+
+    // Check the five-level bits: a bit is set from the first symbol after the end-of-training
+    // frame that is on the DFE input, ALP_DFE_LAT clocks before it reaches the deskew input
+    task automatic check_five();
+        integer p;
+        integer s;
+        integer n;
+        reg     want;
+        begin
+            for (p = 0; p < NP; p = p + 1) begin
+                for (s = 0; s < 2; s = s + 1) begin
+                    n = 2 * (clock_index + 1 + DFE_LAT) + s - delay[p];
+                    want = (five_enabled != 0) && (data_from >= 0) && (n >= data_from);
+                    if (five_check != 0 && rx_five_level[2*p+s] !== want) begin
+                        fail($sformatf("pair %0d rx_five_level[%0d] is %0d, expected %0d for symbol %0d (data from %0d)",
+                                       p, s, rx_five_level[2*p+s], want, n, data_from));
+                    end
+                    if (five_check != 0 && want && n == data_from) begin
+                        five_rises = five_rises + 1;
+                    end
+                end
+            end
+        end
+    endtask
+
+    // Step until symbol n of a pair has been on the input and the outputs show it
+    task automatic step_past(input integer pair, input integer n);
+        begin
+            while (2 * clock_index + 1 - delay[pair] < n) begin
+                step();
+            end
+            step();
         end
     endtask
 
@@ -240,6 +308,7 @@ module tb_alp_deskew;
             #1;
             check_outputs();
             check_flags();
+            check_five();
             start = 1'b0;
             clock_index = clock_index + 1;
             while (next_tx <= 2 * clock_index + 1) begin
@@ -252,7 +321,7 @@ module tb_alp_deskew;
                     n = (n < 0) ? 0 : n;
                     symbol = tx_sym[p][n%DEPTH];
                     if (p == corrupt_pair && n == corrupt_at) begin
-                        symbol = 3'b010;
+                        symbol = 3'b001;
                     end
                     dec_sym[(2*p+s)*SW+:SW] = symbol;
                     dec_soft[(2*p+s)*FW+:FW] = tx_soft[p][n%DEPTH];
@@ -495,14 +564,14 @@ module tb_alp_deskew;
             if (reports < 9) begin
                 fail("too few far flag reports");
             end
-            // Break one symbol of the PRBS part on pair A
+            // Break one symbol of the PRBS part of frame 13 on pair A
             corrupt_pair = 0;
-            corrupt_at = origin + 256 * 13 + 100;
-            steps(128 * 2 + 64);
+            corrupt_at = origin + FRAME_SYMS * 13 + 100;
+            step_past(0, origin + FRAME_SYMS * 14 - 1);
             if (pattern_ok[0] !== 1'b0) begin
                 fail("pattern_ok of pair A stays high after a corrupted frame");
             end
-            steps(128 * 2);
+            step_past(0, origin + FRAME_SYMS * 15 - 1);
             if (pattern_ok !== {NP{1'b1}}) begin
                 fail("pattern_ok does not recover after the corrupted frame");
             end
@@ -600,6 +669,98 @@ module tb_alp_deskew;
         end
     endtask
 
+    // Five-level timing at every skew with the pairs out of order
+    task automatic scenario_five();
+        integer skew;
+        integer repeat_index;
+        integer round;
+        integer order [0:NP-1];
+        integer level [0:NP-1];
+        integer i;
+        integer k;
+        integer swap;
+        integer base;
+        integer result;
+        integer spread;
+        integer latest;
+        begin
+            five_check = 1;
+            round = 0;
+            for (skew = 0; skew <= 8; skew = skew + 1) begin
+                for (repeat_index = 0; repeat_index < 3; repeat_index = repeat_index + 1) begin
+                    // Draw an arrival order and levels from 0 to the skew
+                    for (i = 0; i < NP; i = i + 1) begin
+                        order[i] = i;
+                    end
+                    for (i = NP - 1; i > 0; i = i - 1) begin
+                        k = $urandom % (i + 1);
+                        swap = order[i];
+                        order[i] = order[k];
+                        order[k] = swap;
+                    end
+                    level[0] = 0;
+                    level[1] = $urandom % (skew + 1);
+                    level[2] = $urandom % (skew + 1);
+                    level[3] = skew;
+                    base = $urandom % 4;
+                    for (i = 0; i < NP; i = i + 1) begin
+                        delay[order[i]] = base + level[i];
+                    end
+                    $display("tb_alp_deskew: five-level round %0d, skew %0d: delays %0d %0d %0d %0d", round, skew,
+                             delay[0], delay[1], delay[2], delay[3]);
+
+                    // Train, measure, then send the end-of-training frame and data
+                    five_enabled = 0;
+                    data_from = -1;
+                    eot_frame = 1000;
+                    checking = 0;
+                    train_all();
+                    steps($urandom % 300);
+                    search(result);
+                    expect_result(spread);
+                    if (result != 0) begin
+                        fail($sformatf("five-level round %0d: result %0d instead of done", round, result));
+                    end
+                    checking = 1;
+                    eot_frame = (next_tx - origin) / FRAME_SYMS + 1 + $urandom % 2;
+                    data_from = origin + FRAME_SYMS * (eot_frame + 1);
+                    five_enabled = 1;
+                    latest = 0;
+                    for (i = 0; i < NP; i = i + 1) begin
+                        latest = (delay[i] > latest) ? delay[i] : latest;
+                    end
+                    while (2 * clock_index - latest < data_from + 64) begin
+                        step();
+                    end
+                    if (far_ready === 1'bx) begin
+                        fail("far_ready unknown");
+                    end
+
+                    // Drop the bits by a restart or by a reset
+                    if (round % 3 == 2) begin
+                        rst_n = 1'b0;
+                        five_enabled = 0;
+                        steps(3);
+                        rst_n = 1'b1;
+                        step();
+                    end else begin
+                        start = 1'b1;
+                        five_enabled = 0;
+                        step();
+                        steps(20);
+                    end
+                    data_from = -1;
+                    eot_frame = -1;
+                    round = round + 1;
+                end
+            end
+            $display("tb_alp_deskew: %0d five-level rises checked", five_rises);
+            if (five_rises != NP * round) begin
+                fail($sformatf("%0d five-level rises seen, expected %0d", five_rises, NP * round));
+            end
+        end
+    endtask
+
     initial begin
         integer p;
 
@@ -623,6 +784,11 @@ module tb_alp_deskew;
         origin = 0;
         corrupt_pair = -1;
         corrupt_at = -1;
+        eot_frame = -1;
+        data_from = -1;
+        five_check = 0;
+        five_enabled = 0;
+        five_rises = 0;
         inject_percent = 0;
         inject_left = 0;
         expect_delay = 0;
@@ -648,6 +814,7 @@ module tb_alp_deskew;
             "frames": scenario_frames();
             "long": scenario_long();
             "mode100": scenario_mode100();
+            "five": scenario_five();
             default: fail($sformatf("unknown scenario %0s", scenario));
         endcase
         $display("tb_alp_deskew: %0d clocks, %0d output symbols checked, %0d far flag reports checked", clock_index,

@@ -14,6 +14,11 @@ LINE_SYMS = 112
 HIST_SYMS = 17
 EXT_CLKS = 24
 FRAME_CLKS = 128
+FRAME_SYMS = 2 * FRAME_CLKS
+# Header: marker +2 -2 +2 -2 -2 +2, then ready, short retrain and end of training
+MARKER = (2, -2, 2, -2, -2, 2)
+HEADER_CLKS = 6
+FLAG_CLKS = {"ready_flag": 3, "short_flag": 4, "eot_flag": 5}
 PRBS_DEGREE = 20
 PRBS_PERIOD = (1 << PRBS_DEGREE) - 1
 PAIR_PHASE_BITS = 1 << 18
@@ -55,7 +60,22 @@ def training_symbols(master, t, pair):
     bits = SEQUENCES[master]
     base = (4 * t + pair * PAIR_PHASE_BITS) % PRBS_PERIOD
     b = [int(bits[(base + i) % PRBS_PERIOD]) for i in range(4)]
-    return b[0] - b[1], b[2] - b[3]
+    return 2 * (b[0] - b[1]), 2 * (b[2] - b[3])
+
+
+def flag_symbols(flag):
+    """A flag as a balanced pair of symbols."""
+    return [2, -2] if flag else [-2, 2]
+
+
+def header_symbols(frame_clk, flags):
+    """Symbols (even, odd) of a header clock; flags maps a flag name to its value."""
+    if frame_clk < len(MARKER) // 2:
+        return list(MARKER[2 * frame_clk:2 * frame_clk + 2])
+    for name, clk in FLAG_CLKS.items():
+        if frame_clk == clk:
+            return flag_symbols(flags[name])
+    raise ValueError(f"frame clock {frame_clk} is not in the header")
 
 
 def fir(taps, symbols):
@@ -112,12 +132,9 @@ class TxModel:
                 pair = [inp["fixed"][(2 * self.fixed_index) % 8], inp["fixed"][(2 * self.fixed_index + 1) % 8]]
             elif train_on:
                 c = self.frame_clk
-                if c in (0, 1):
-                    pair = [2, -2]
-                elif c == 2:
-                    ready_flag = 2 if (seq_train and inp["ready_flag"]) else -2
-                    short_flag = 2 if (seq_train and inp["short_flag"]) else -2
-                    pair = [ready_flag, short_flag]
+                if c < HEADER_CLKS:
+                    flags = {name: seq_train and inp[name] for name in FLAG_CLKS}
+                    pair = header_symbols(c, flags)
                 else:
                     pair = list(training_symbols(inp["role"], self.train_t, p))
             elif take:
@@ -177,22 +194,23 @@ def parse_full(line):
         "tx_mode": int(f[3]),
         "ready_flag": f[4] == "1",
         "short_flag": f[5] == "1",
-        "seq_silence": [(int(f[6], 16) >> p) & 1 == 1 for p in range(PAIRS)],
-        "role": int(f[7]),
-        "sel": int(f[8]),
-        "fixed": unpack(int(f[9], 16), 8, 3),
-        "cfg_silence": [(int(f[10], 16) >> p) & 1 == 1 for p in range(PAIRS)],
-        "taps": unpack(int(f[11], 16), 4, 8),
-        "bulk": int(f[12], 16),
-        "ext_en": f[13] == "1",
-        "ext_pair": int(f[14]),
-        "mode100": f[15] == "1",
+        "eot_flag": f[6] == "1",
+        "seq_silence": [(int(f[7], 16) >> p) & 1 == 1 for p in range(PAIRS)],
+        "role": int(f[8]),
+        "sel": int(f[9]),
+        "fixed": unpack(int(f[10], 16), 8, 3),
+        "cfg_silence": [(int(f[11], 16) >> p) & 1 == 1 for p in range(PAIRS)],
+        "taps": unpack(int(f[12], 16), 4, 8),
+        "bulk": int(f[13], 16),
+        "ext_en": f[14] == "1",
+        "ext_pair": int(f[15]),
+        "mode100": f[16] == "1",
     }
     out = {
-        "ready": f[16] == "1",
-        "illegal": int(f[17], 16),
-        "dac": unpack(int(f[18], 16), 8, 8),
-        "lines": unpack(int(f[19], 16), PAIRS * LINE_SYMS, 3),
+        "ready": f[17] == "1",
+        "illegal": int(f[18], 16),
+        "dac": unpack(int(f[19], 16), 8, 8),
+        "lines": unpack(int(f[20], 16), PAIRS * LINE_SYMS, 3),
     }
     return inp, out
 
@@ -341,12 +359,12 @@ def check_corr(path, bound):
         for p in range(PAIRS):
             base = (4 * t + p * PAIR_PHASE_BITS) % PRBS_PERIOD
             b = [bits[(base + i) % PRBS_PERIOD].astype(np.int64) for i in range(4)]
-            expected[:, p, 0] = b[0] - b[1]
-            expected[:, p, 1] = b[2] - b[3]
+            expected[:, p, 0] = 2 * (b[0] - b[1])
+            expected[:, p, 1] = 2 * (b[2] - b[3])
         frame_clk = t % FRAME_CLKS
-        expected[frame_clk < 2, :, 0] = 2
-        expected[frame_clk < 2, :, 1] = -2
-        expected[frame_clk == 2, :, :] = -2
+        clear = {name: False for name in FLAG_CLKS}
+        for c in range(HEADER_CLKS):
+            expected[frame_clk == c, :, :] = header_symbols(c, clear)
         mismatch = np.argwhere(data != expected)
         if mismatch.size:
             c, p, s = mismatch[0]
@@ -361,7 +379,7 @@ def check_corr(path, bound):
         full_patterns[role] = symbols.copy()
         # Leave out the marker and the flags, which are the same on every pair
         position = np.arange(clocks * 2) % (2 * FRAME_CLKS)
-        symbols[:, position < 6] = 0.0
+        symbols[:, position < 2 * HEADER_CLKS] = 0.0
         patterns[role] = symbols
     window = 1 << 17
     span = 96
@@ -384,10 +402,115 @@ def check_corr(path, bound):
     return ok
 
 
+def read_compact(path):
+    """Rows of the compact dump: role, line heads (even, odd) per pair, pattern select,
+    tx_mode and the three flags."""
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            f = line.split()
+            heads = [unpack(int(f[1 + p], 16), 2, 3)[::-1] for p in range(PAIRS)]
+            rows.append((int(f[0]), heads, int(f[5]), int(f[6]), f[7] == "1", f[8] == "1", f[9] == "1"))
+    return rows
+
+
+def check_mean(path, bound_sigma):
+    """Check every training frame: header, balanced flags, PRBS, and the mean per frame."""
+    rows = read_compact(path)
+    ok = True
+    bursts = []
+    start = None
+    for i, row in enumerate(rows):
+        training = row[2] == 0 and row[3] == TXM_TRAIN
+        if training and start is None:
+            start = i
+        if not training and start is not None:
+            bursts.append((start, i))
+            start = None
+    if start is not None:
+        bursts.append((start, len(rows)))
+    if not bursts:
+        print("check_tx: no training burst in the dump")
+        return False
+    for first, end in bursts:
+        master = rows[first][0] == 1
+        name = "master" if master else "slave"
+        # The head of a line shows the symbols chosen two clocks earlier
+        clocks = min(end, len(rows) - 2) - first
+        frames = clocks // FRAME_CLKS
+        clocks = frames * FRAME_CLKS
+        sent = np.array([rows[first + i + 2][1] for i in range(clocks)], dtype=np.int64)
+        print(f"check_tx: {name}: {frames} complete frames recorded")
+        bits = prbs_sequence(master)
+        t = np.arange(clocks)
+        frame_clk = t % FRAME_CLKS
+        mismatches = 0
+        flag_checks = 0
+        for p in range(PAIRS):
+            base = (4 * t + p * PAIR_PHASE_BITS) % PRBS_PERIOD
+            b = [bits[(base + i) % PRBS_PERIOD].astype(np.int64) for i in range(4)]
+            prbs = np.stack([2 * (b[0] - b[1]), 2 * (b[2] - b[3])], axis=1)
+            body = frame_clk >= HEADER_CLKS
+            bad = np.argwhere(np.any(sent[body, p, :] != prbs[body], axis=1))
+            if bad.size:
+                c = int(t[body][bad[0][0]])
+                print(f"check_tx: {name}: pair {p} training clock {c}: PRBS symbols {sent[c, p]} "
+                      f"expected {prbs[c]}")
+                mismatches += 1
+        # Decode the marker and the flags of every frame on every pair
+        for frame in range(frames):
+            for p in range(PAIRS):
+                header = sent[frame * FRAME_CLKS:frame * FRAME_CLKS + HEADER_CLKS, p, :].reshape(-1)
+                if tuple(header[:len(MARKER)]) != MARKER:
+                    print(f"check_tx: {name}: frame {frame} pair {p}: marker {header[:len(MARKER)]}")
+                    mismatches += 1
+                    continue
+                for index, (flag, clk) in enumerate(FLAG_CLKS.items()):
+                    pair = tuple(header[2 * clk:2 * clk + 2])
+                    if pair not in ((2, -2), (-2, 2)):
+                        print(f"check_tx: {name}: frame {frame} pair {p}: {flag} symbols {pair} not balanced")
+                        mismatches += 1
+                        continue
+                    # The flag is taken in the clock in which it is sent
+                    wanted = rows[first + frame * FRAME_CLKS + clk][4 + index]
+                    flag_checks += 1
+                    if (pair == (2, -2)) != wanted:
+                        print(f"check_tx: {name}: frame {frame} pair {p}: {flag} decodes as "
+                              f"{int(pair == (2, -2))}, input was {int(wanted)}")
+                        mismatches += 1
+        if mismatches:
+            ok = False
+        else:
+            print(f"check_tx: {name}: markers, PRBS and {flag_checks} balanced flags match the inputs")
+        # Sum the header and the PRBS part of every frame
+        per_frame = sent.reshape(frames, FRAME_CLKS, PAIRS, 2)
+        header_sum = per_frame[:, :HEADER_CLKS].sum(axis=(1, 3))
+        prbs_sum = per_frame[:, HEADER_CLKS:].sum(axis=(1, 3))
+        if np.any(header_sum != 0):
+            frame, p = np.argwhere(header_sum != 0)[0]
+            print(f"check_tx: {name}: frame {frame} pair {p}: header sum {header_sum[frame, p]}, expected 0")
+            ok = False
+        else:
+            print(f"check_tx: {name}: header sum 0 in all {frames} frames on every pair")
+        prbs_syms = frames * (FRAME_SYMS - 2 * HEADER_CLKS)
+        sigma = np.sqrt(2.0 / prbs_syms)
+        for p in range(PAIRS):
+            mean = prbs_sum[:, p].sum() / prbs_syms
+            print(f"check_tx: {name}: pair {'ABCD'[p]}: PRBS sum per frame from {prbs_sum[:, p].min()} to "
+                  f"{prbs_sum[:, p].max()}, standard deviation {prbs_sum[:, p].std():.1f}; mean over "
+                  f"{prbs_syms} PRBS symbols {mean:+.5f} ({mean / sigma:+.2f} sigma of a random sequence)")
+            if abs(mean) > bound_sigma * sigma:
+                print(f"check_tx: {name}: pair {'ABCD'[p]}: mean beyond {bound_sigma} sigma")
+                ok = False
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dump")
     parser.add_argument("--corr", action="store_true")
+    parser.add_argument("--mean", action="store_true")
+    parser.add_argument("--sigma", type=float, default=4.0)
     parser.add_argument("--bound", type=float, default=0.02)
     parser.add_argument("--build-t", action="store_true")
     parser.add_argument("--datapath", action="store_true")
@@ -395,6 +518,8 @@ def main():
     try:
         if args.corr:
             ok = check_corr(args.dump, args.bound)
+        elif args.mean:
+            ok = check_mean(args.dump, args.sigma)
         else:
             ok = check_full(args.dump, args.build_t, args.datapath)
     except (OSError, ValueError, IndexError) as error:

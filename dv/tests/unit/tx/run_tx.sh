@@ -32,7 +32,7 @@ fi
 
 if [ "$stale" -ne 0 ]; then
     echo "run_tx: building build $build"
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-initial unique --x-assign unique -O2 \
         -Irtl +define+ALP_BUILD_T_DEFAULT=$define \
         --top-module tb_alp_tx --Mdir "$out/obj" -o Vtb_alp_tx \

@@ -23,6 +23,7 @@ module tb_alp_tx;
     reg  [1:0]                       tx_mode;
     reg                              tx_ready_flag;
     reg                              tx_short_flag;
+    reg                              tx_eot_flag;
     reg  [NP-1:0]                    seq_silence;
     reg                              cfg_role_master;
     reg  [1:0]                       cfg_pattern_sel;
@@ -46,6 +47,7 @@ module tb_alp_tx;
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
+        .tx_eot_flag      (tx_eot_flag),
         .seq_silence      (seq_silence),
         .cfg_role_master  (cfg_role_master),
         .cfg_pattern_sel  (cfg_pattern_sel),
@@ -85,15 +87,17 @@ module tb_alp_tx;
     always @(negedge clk) begin
         if (dump != 0) begin
             if (full_lines != 0) begin
-                $fwrite(dump, "%0d %h %0d %0d %0d %0d %h %0d %0d %h %h %h %h %0d %0d %0d %0d %h %h %h\n", rst_n,
-                        s_pcs_tx_symbol, s_pcs_tx_valid, tx_mode, tx_ready_flag, tx_short_flag, seq_silence,
+                $fwrite(dump, "%0d %h %0d %0d %0d %0d %0d %h %0d %0d %h %h %h %h %0d %0d %0d %0d %h %h %h\n", rst_n,
+                        s_pcs_tx_symbol, s_pcs_tx_valid, tx_mode, tx_ready_flag, tx_short_flag, tx_eot_flag,
+                        seq_silence,
                         cfg_role_master, cfg_pattern_sel, cfg_fixed_pattern, cfg_silence, cfg_shape_taps,
                         cfg_bulk_delay, cfg_diag_ext_en, cfg_diag_ext_pair, cfg_mode_100tx, s_pcs_tx_ready,
                         illegal_inc, dac_code, tx_lines);
             end else begin
-                $fwrite(dump, "%0d %h %h %h %h %0d\n", cfg_role_master, tx_lines[0*`ALP_LINE_W+:2*SW],
-                        tx_lines[1*`ALP_LINE_W+:2*SW], tx_lines[2*`ALP_LINE_W+:2*SW], tx_lines[3*`ALP_LINE_W+:2*SW],
-                        cfg_pattern_sel);
+                $fwrite(dump, "%0d %h %h %h %h %0d %0d %0d %0d %0d\n", cfg_role_master,
+                        tx_lines[0*`ALP_LINE_W+:2*SW], tx_lines[1*`ALP_LINE_W+:2*SW],
+                        tx_lines[2*`ALP_LINE_W+:2*SW], tx_lines[3*`ALP_LINE_W+:2*SW], cfg_pattern_sel, tx_mode,
+                        tx_ready_flag, tx_short_flag, tx_eot_flag);
             end
         end
     end
@@ -150,6 +154,7 @@ module tb_alp_tx;
             tx_mode = `ALP_TXM_SILENT;
             tx_ready_flag = 1'b0;
             tx_short_flag = 1'b0;
+            tx_eot_flag = 1'b0;
             seq_silence = {NP{1'b0}};
             cfg_role_master = 1'b1;
             cfg_pattern_sel = 2'd0;
@@ -178,6 +183,7 @@ module tb_alp_tx;
                 repeat (12) begin
                     tx_ready_flag = $urandom % 2;
                     tx_short_flag = $urandom % 2;
+                    tx_eot_flag = $urandom % 2;
                     seq_silence = (($urandom % 4) == 0) ? ($urandom % 16) : 4'h0;
                     run(40 + $urandom % 90);
                 end
@@ -306,6 +312,32 @@ module tb_alp_tx;
         end
     endtask
 
+    // Training frames of both roles with the flags changing at random
+    task automatic scenario_mean();
+        integer role;
+        integer clocks;
+        integer length;
+        begin
+            full_lines = 0;
+            for (role = 1; role >= 0; role = role - 1) begin
+                $display("tb_alp_tx: frames of role %0s, %0d clocks", (role != 0) ? "master" : "slave", CORR_CLOCKS);
+                cfg_role_master = role[0];
+                tx_mode = `ALP_TXM_SILENT;
+                run(4);
+                tx_mode = `ALP_TXM_TRAIN;
+                clocks = 0;
+                while (clocks < CORR_CLOCKS) begin
+                    tx_ready_flag = $urandom % 2;
+                    tx_short_flag = $urandom % 2;
+                    tx_eot_flag = $urandom % 2;
+                    length = 1 + $urandom % 200;
+                    run(length);
+                    clocks = clocks + length;
+                end
+            end
+        end
+    endtask
+
     initial begin
         if (!$value$plusargs("scenario=%s", scenario)) begin
             scenario = "frame";
@@ -332,6 +364,7 @@ module tb_alp_tx;
             "lines": scenario_lines();
             "mode100": scenario_mode100();
             "corr": scenario_corr();
+            "mean": scenario_mean();
             default: begin
                 $display("tb_alp_tx: unknown scenario %0s", scenario);
                 $display("FAIL");
