@@ -7,10 +7,15 @@ module alp_dfe #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    input  wire [   2*`ALP_EQ_W-1:0] y,
+    input  wire [2*`ALP_FFE_Y_W-1:0] y,
+    input  wire [ 2*`ALP_CANC_W-1:0] ec_est,
+    input  wire [ 2*`ALP_CANC_W-1:0] next_est,
     input  wire [     `ALP_MU_W-1:0] mu,
     input  wire                      adapt,
     input  wire                      clear,
+    input  wire                      far_silent,
+    input  wire [               1:0] five_level,
+    input  wire [               3:0] err_shift,
     input  wire                      cfg_mode_100tx,
     input  wire [  `ALP_GROUP_W-1:0] grp_phase,
     input  wire                      op_sel,
@@ -23,36 +28,41 @@ module alp_dfe #(
     output wire [  2*`ALP_SYM_W-1:0] dec_sym,
     output wire [ 2*`ALP_SOFT_W-1:0] dec_soft,
     output wire [2*`ALP_EQERR_W-1:0] eq_err,
+    output wire [ 2*`ALP_CERR_W-1:0] canc_err,
     output wire                      sat_event
 );
 
     localparam integer TAPS = `ALP_DFE_TAPS;
     localparam integer C_W = `ALP_DFE_C_W;
     localparam integer LANES = `ALP_DFE_LANES;
-    localparam integer Y_W = `ALP_EQ_W;
+    localparam integer Y_W = `ALP_FFE_Y_W;
+    localparam integer E_W = `ALP_CANC_W;
+    localparam integer Z_W = `ALP_EQ_W;
     localparam integer ERR_W = `ALP_EQERR_W;
+    localparam integer CERR_W = `ALP_CERR_W;
     localparam integer SYM_W = `ALP_SYM_W;
     localparam integer SOFT_W = `ALP_SOFT_W;
     localparam integer WORD_W = `ALP_COEF_W;
+    localparam integer LEVEL_SHIFT = `ALP_LEVEL_SHIFT;
+    localparam integer U_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W);
+    localparam integer SUM_W = C_W + $clog2(TAPS) + 1;
+    localparam integer ZQ_W = ((U_W > SUM_W) ? U_W : SUM_W) + 1;
     localparam integer FRAC = 2;
-    localparam integer SOFT_SHIFT = 2;
+    localparam integer SOFT_SHIFT = FRAC + 2;
     localparam integer HISTORY = TAPS + 1;
     localparam integer LFSR_W = 16;
     localparam [LFSR_W-1:0] LFSR_SEED = 16'h1D0F;
     localparam integer DITHER_W = LFSR_W + 1;
     localparam integer STEP_W = ERR_W + 2;
 
-    // Decision history, position m holds the decision m + 1 symbols back
-    reg  [ HISTORY*SYM_W-1:0] history_reg;
-    reg  [         2*Y_W-1:0] z_reg;
-
-    wire [         SYM_W-1:0] even_dec;
-    wire [         SYM_W-1:0] odd_dec;
-    wire [           Y_W-1:0] even_z;
-    wire [           Y_W-1:0] odd_z;
-    wire                      even_sat;
-    wire                      odd_sat;
-    wire                      three_level;
+    // Feedback and slicer
+    wire [ HISTORY*SYM_W-1:0] history;
+    wire [          ZQ_W-1:0] zq_even;
+    wire [          ZQ_W-1:0] zq_odd;
+    wire [               1:0] three_level;
+    wire [               1:0] z_saturated;
+    wire [      2*CERR_W-1:0] canc_err_next;
+    reg  [      2*CERR_W-1:0] canc_err_reg;
 
     // Coefficients and lanes
     wire [      TAPS*C_W-1:0] coef;
@@ -79,6 +89,9 @@ module alp_dfe #(
     wire [        STEP_W-1:0] step_double_neg;
 
     // Status and capture
+    reg  [   `ALP_GROUPS-1:0] group_loaded_reg;
+    reg  [               1:0] loaded_reg;
+    wire                      loaded;
     reg                       sat_reg;
     reg                       cap_valid_reg;
     reg  [  `ALP_GROUP_W-1:0] cap_group_reg;
@@ -88,81 +101,120 @@ module alp_dfe #(
     genvar l;
 
     wire unused_pre_data;
+    wire unused_history;
 
+    // Odd history positions above the first feed the core alone
     assign unused_pre_data = ^pre_data[`ALP_XFER_W-1:LANES*WORD_W];
+    assign unused_history  = ^history;
 
-    // Select the slicer levels
+    // Select the slicer levels per symbol
     generate
-        if (BUILD_T != 0) begin : g_three_level
-            assign three_level = cfg_mode_100tx;
-        end else begin : g_five_level
+        if (BUILD_T != 0) begin : g_mode_100tx
+            assign three_level = ~five_level | {2{cfg_mode_100tx}};
+        end else begin : g_gigabit
             wire unused_mode_100tx;
 
             assign unused_mode_100tx = cfg_mode_100tx;
-            assign three_level       = 1'b0;
+            assign three_level       = ~five_level;
         end
     endgenerate
 
-    // Unrolled feedback and slicer
+    // Subtraction point, unrolled feedback and slicer
     alp_dfe_core #(
         .TAPS       (TAPS),
+        .HISTORY    (HISTORY),
         .C_W        (C_W),
         .Y_W        (Y_W),
-        .FRAC       (FRAC),
-        .LEVEL_SHIFT(`ALP_LEVEL_SHIFT)
+        .E_W        (E_W),
+        .LEVEL_SHIFT(LEVEL_SHIFT),
+        .ZQ_W       (ZQ_W)
     ) u_core (
+        .clk        (clk),
         .y_even     (y[Y_W-1:0]),
         .y_odd      (y[2*Y_W-1:Y_W]),
-        .history    (history_reg[TAPS*SYM_W-1:0]),
-        .coef       (coef),
+        .ec_even    (ec_est[E_W-1:0]),
+        .ec_odd     (ec_est[2*E_W-1:E_W]),
+        .next_even  (next_est[E_W-1:0]),
+        .next_odd   (next_est[2*E_W-1:E_W]),
+        .silent     (far_silent),
         .three_level(three_level),
-        .even_dec   (even_dec),
-        .odd_dec    (odd_dec),
-        .even_z     (even_z),
-        .odd_z      (odd_z),
-        .even_sat   (even_sat),
-        .odd_sat    (odd_sat)
+        .coef       (coef),
+        .history    (history),
+        .zq_even    (zq_even),
+        .zq_odd     (zq_odd)
     );
 
-    // Shift both decisions in, the odd one newest
-    always @(posedge clk) begin
-        history_reg <= {history_reg[(HISTORY-2)*SYM_W-1:0], even_dec, odd_dec};
-        z_reg       <= {odd_z, even_z};
-    end
+    assign dec_sym = {history[0+:SYM_W], history[SYM_W+:SYM_W]};
 
-    assign dec_sym = {history_reg[0+:SYM_W], history_reg[SYM_W+:SYM_W]};
-
-    // Form soft values and errors
+    // Form soft values, slicer errors and canceller errors
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_output
-            wire [   Y_W-1:0] z;
-            wire [ SYM_W-1:0] decision;
-            wire [SOFT_W-1:0] soft_value;
-            wire              soft_saturated;
+            wire        [  ZQ_W-1:0] zq;
+            wire        [ SYM_W-1:0] decision;
+            wire        [   Z_W-1:0] z;
+            wire        [SOFT_W-1:0] soft_value;
+            wire                     soft_saturated;
+            wire signed [  ZQ_W-1:0] residual;
+            wire signed [  ZQ_W-1:0] shifted;
+            wire        [CERR_W-1:0] canc_value;
+            wire                     canc_saturated;
 
-            assign z        = z_reg[k*Y_W+:Y_W];
-            assign decision = history_reg[(1-k)*SYM_W+:SYM_W];
+            assign zq       = k ? zq_odd : zq_even;
+            assign decision = history[(1-k)*SYM_W+:SYM_W];
 
             alp_ffe_clamp #(
-                .IN_W (Y_W - SOFT_SHIFT),
+                .IN_W (ZQ_W - FRAC),
+                .OUT_W(Z_W)
+            ) u_z_clamp (
+                .value    (zq[ZQ_W-1:FRAC]),
+                .clamped  (z),
+                .saturated(z_saturated[k])
+            );
+
+            alp_ffe_clamp #(
+                .IN_W (ZQ_W - SOFT_SHIFT),
                 .OUT_W(SOFT_W)
             ) u_soft_clamp (
-                .value    (z[Y_W-1:SOFT_SHIFT]),
+                .value    (zq[ZQ_W-1:SOFT_SHIFT]),
                 .clamped  (soft_value),
                 .saturated(soft_saturated)
             );
 
-            wire unused_soft_saturated;
-
-            assign unused_soft_saturated = soft_saturated;
             assign dec_soft[k*SOFT_W+:SOFT_W] = soft_value;
 
             // Subtract the level, which changes only the bits above the level step
-            assign eq_err[k*ERR_W+`ALP_LEVEL_SHIFT+:ERR_W-`ALP_LEVEL_SHIFT] =
-                z[Y_W-1:`ALP_LEVEL_SHIFT] - {{(ERR_W - `ALP_LEVEL_SHIFT - SYM_W) {decision[SYM_W-1]}}, decision};
-            assign eq_err[k*ERR_W+:`ALP_LEVEL_SHIFT] = z[`ALP_LEVEL_SHIFT-1:0];
+            assign eq_err[k*ERR_W+LEVEL_SHIFT+:ERR_W-LEVEL_SHIFT] =
+                z[Z_W-1:LEVEL_SHIFT] - {{(ERR_W - LEVEL_SHIFT - SYM_W) {decision[SYM_W-1]}}, decision};
+            assign eq_err[k*ERR_W+:LEVEL_SHIFT] = z[LEVEL_SHIFT-1:0];
+
+            // Take the level off the exact slicer input, then shift and saturate
+            assign residual[ZQ_W-1:LEVEL_SHIFT+FRAC] =
+                zq[ZQ_W-1:LEVEL_SHIFT+FRAC] - {{(ZQ_W - LEVEL_SHIFT - FRAC - SYM_W) {decision[SYM_W-1]}}, decision};
+            assign residual[LEVEL_SHIFT+FRAC-1:0] = zq[LEVEL_SHIFT+FRAC-1:0];
+            assign shifted = residual >>> err_shift;
+
+            alp_ffe_clamp #(
+                .IN_W (ZQ_W),
+                .OUT_W(CERR_W)
+            ) u_canc_clamp (
+                .value    ($unsigned(shifted)),
+                .clamped  (canc_value),
+                .saturated(canc_saturated)
+            );
+
+            assign canc_err_next[k*CERR_W+:CERR_W] = canc_value;
+
+            wire unused_saturated;
+
+            assign unused_saturated = soft_saturated | canc_saturated;
         end
     endgenerate
+
+    always @(posedge clk) begin
+        canc_err_reg <= canc_err_next;
+    end
+
+    assign canc_err = canc_err_reg;
 
     // Coefficient bank
     alp_coef_bank #(
@@ -233,7 +285,7 @@ module alp_dfe #(
             assign read_value = group_value;
 
             // Take the decision that met tap 4l + g in the error of this slot
-            assign decision   = grp_phase[1] ? history_reg[(4*l+4)*SYM_W+:SYM_W] : history_reg[(4*l+2)*SYM_W+:SYM_W];
+            assign decision   = grp_phase[1] ? history[(4*l+4)*SYM_W+:SYM_W] : history[(4*l+2)*SYM_W+:SYM_W];
 
             always @(*) begin
                 case (decision)
@@ -283,13 +335,27 @@ module alp_dfe #(
         cap_group_reg  <= grp_phase;
     end
 
-    // Control state
+    // Mark each group once a clear or preload has written it after reset
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            group_loaded_reg <= {`ALP_GROUPS{1'b0}};
+            loaded_reg       <= 2'b00;
+        end else begin
+            group_loaded_reg <= group_loaded_reg | (group_write & {`ALP_GROUPS{preload | clear}});
+            loaded_reg       <= {loaded_reg[0], loaded};
+        end
+    end
+
+    assign loaded = &group_loaded_reg;
+
+    // Count saturation only on values formed from loaded coefficients, because the
+    // datapath registers and the bank hold no defined value after power-up.
     always @(posedge clk) begin
         if (!rst_n) begin
             sat_reg       <= 1'b0;
             cap_valid_reg <= 1'b0;
         end else begin
-            sat_reg       <= even_sat | odd_sat | (adapt_only & (|lane_saturated));
+            sat_reg       <= ((|z_saturated) & loaded_reg[1]) | (adapt_only & loaded & (|lane_saturated));
             cap_valid_reg <= capture;
         end
     end

@@ -1,213 +1,283 @@
-// Unrolled DFE step
+// Subtraction point and unrolled DFE
 
 module alp_dfe_core #(
     parameter integer TAPS        = 16,
+    parameter integer HISTORY     = 17,
     parameter integer C_W         = 12,
-    parameter integer Y_W         = 12,
-    parameter integer FRAC        = 2,
-    parameter integer LEVEL_SHIFT = 7
+    parameter integer Y_W         = 14,
+    parameter integer E_W         = 16,
+    parameter integer LEVEL_SHIFT = 7,
+    parameter integer ZQ_W        = 18
 ) (
-    input  wire [     Y_W-1:0] y_even,
-    input  wire [     Y_W-1:0] y_odd,
-    input  wire [  TAPS*3-1:0] history,
-    input  wire [TAPS*C_W-1:0] coef,
-    input  wire                three_level,
-    output reg  [         2:0] even_dec,
-    output reg  [         2:0] odd_dec,
-    output reg  [     Y_W-1:0] even_z,
-    output reg  [     Y_W-1:0] odd_z,
-    output reg                 even_sat,
-    output reg                 odd_sat
+    input  wire                 clk,
+    input  wire [      Y_W-1:0] y_even,
+    input  wire [      Y_W-1:0] y_odd,
+    input  wire [      E_W-1:0] ec_even,
+    input  wire [      E_W-1:0] ec_odd,
+    input  wire [      E_W-1:0] next_even,
+    input  wire [      E_W-1:0] next_odd,
+    input  wire                 silent,
+    input  wire [          1:0] three_level,
+    input  wire [ TAPS*C_W-1:0] coef,
+    output wire [HISTORY*3-1:0] history,
+    output wire [     ZQ_W-1:0] zq_even,
+    output wire [     ZQ_W-1:0] zq_odd
 );
 
     localparam integer SYM_W = 3;
-    localparam integer COUNT_W = $clog2(TAPS) + 1;
-    localparam integer TERM_W = C_W + 1;
-    localparam integer ACC_W = ((C_W + $clog2(TAPS) > Y_W + FRAC - 1) ? (C_W + $clog2(TAPS)) : (Y_W + FRAC - 1)) + 2;
+    localparam integer ROW_W = C_W + 1;
+    localparam integer R_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W) + 2;
+    localparam integer U_W = R_W - 2;
+    localparam integer EVEN_ROWS = TAPS - 2;
+    localparam integer ODD_ROWS = TAPS - 3;
+    localparam integer Q_SHIFT = LEVEL_SHIFT + 1;
+    localparam integer Q_W = ZQ_W - Q_SHIFT;
     localparam integer CANDIDATES = 5;
-    localparam integer SHIFTED_W = ACC_W - FRAC;
     localparam [SYM_W-1:0] SYM_PLUS2 = 3'd2;
     localparam [SYM_W-1:0] SYM_PLUS1 = 3'd1;
     localparam [SYM_W-1:0] SYM_ZERO = 3'd0;
     localparam [SYM_W-1:0] SYM_MINUS1 = 3'b111;
     localparam [SYM_W-1:0] SYM_MINUS2 = 3'b110;
-    localparam signed [Y_W-1:0] UPPER_OUTER = 3 << (LEVEL_SHIFT - 1);
-    localparam signed [Y_W-1:0] UPPER_INNER = 1 << (LEVEL_SHIFT - 1);
-    localparam signed [Y_W-1:0] LOWER_INNER = -(1 << (LEVEL_SHIFT - 1));
-    localparam signed [Y_W-1:0] LOWER_OUTER = -(3 << (LEVEL_SHIFT - 1));
 
-    reg     [           ACC_W-1:0] even_base;
-    reg     [           ACC_W-1:0] odd_base;
-    reg     [         COUNT_W-1:0] even_count;
-    reg     [         COUNT_W-1:0] odd_count;
-    reg     [           ACC_W-1:0] first_single;
-    reg     [           ACC_W-1:0] first_double;
-    reg     [CANDIDATES*ACC_W-1:0] even_cand;
-    reg     [CANDIDATES*ACC_W-1:0] odd_cand;
-    reg     [  CANDIDATES*Y_W-1:0] even_cand_z;
-    reg     [  CANDIDATES*Y_W-1:0] odd_cand_z;
-    reg     [CANDIDATES*SYM_W-1:0] even_cand_dec;
-    reg     [CANDIDATES*SYM_W-1:0] odd_cand_dec;
-    reg     [      CANDIDATES-1:0] even_cand_sat;
-    reg     [      CANDIDATES-1:0] odd_cand_sat;
+    // Sign-extension constants of the rows with their top bit inverted
+    localparam integer EVEN_BIAS_VALUE = -((1 << (U_W - 1)) + EVEN_ROWS * (1 << C_W));
+    localparam integer ODD_BIAS_VALUE = -((1 << (U_W - 1)) + ODD_ROWS * (1 << C_W));
+    localparam integer ONE_ROW_VALUE = -(1 << C_W);
+    localparam integer TWO_ROW_VALUE = -(2 << C_W);
+    localparam [ZQ_W-1:0] EVEN_BIAS = EVEN_BIAS_VALUE[ZQ_W-1:0];
+    localparam [ZQ_W-1:0] ODD_BIAS = ODD_BIAS_VALUE[ZQ_W-1:0];
+    localparam [ZQ_W-1:0] ONE_ROW_BIAS = ONE_ROW_VALUE[ZQ_W-1:0];
+    localparam [ZQ_W-1:0] TWO_ROW_BIAS = TWO_ROW_VALUE[ZQ_W-1:0];
+
+    reg     [             U_W-1:0] u_even_reg;
+    reg     [             U_W-1:0] u_odd_reg;
+    reg                            silent_a_reg;
+    reg     [                 1:0] three_a_reg;
+    reg     [            ZQ_W-1:0] s_even_reg;
+    reg     [            ZQ_W-1:0] s_odd_reg;
+    reg                            silent_b_reg;
+    reg     [                 1:0] three_b_reg;
+    reg     [   HISTORY*SYM_W-1:0] history_reg;
+    reg     [            ZQ_W-1:0] zq_even_reg;
+    reg     [            ZQ_W-1:0] zq_odd_reg;
+
+    wire    [             R_W-1:0] r_even;
+    wire    [             R_W-1:0] r_odd;
+    reg     [            ZQ_W-1:0] s_even;
+    reg     [            ZQ_W-1:0] s_odd;
+    wire    [             ROW_W:0] even_row_2;
+    wire    [             ROW_W:0] odd_row_2;
+    wire    [             ROW_W:0] odd_row_3;
+    wire    [            ZQ_W-1:0] base_even;
+    wire    [            ZQ_W-1:0] base_odd;
+    wire    [            ZQ_W-1:0] first_single;
+    wire    [            ZQ_W-1:0] first_double;
+    wire    [CANDIDATES*SYM_W-1:0] even_cand_dec;
+    wire    [CANDIDATES*SYM_W-1:0] odd_cand_dec;
+    reg     [           SYM_W-1:0] even_dec;
+    reg     [           SYM_W-1:0] odd_dec;
+    wire    [             ROW_W:0] even_row_1;
+    wire    [             ROW_W:0] odd_row_1;
+    wire    [            ZQ_W-1:0] even_zq;
+    wire    [            ZQ_W-1:0] odd_zq;
 
     integer                        k;
-    integer                        v;
+    genvar v;
 
-    // Select 0, b or 2b. A positive decision inverts the row, and the count of inverted rows adds the missing ones.
-    function automatic [ACC_W-1:0] feedback_row;
+    // Select 0, b or 2b and invert it for a positive decision; the +1 of the inversion is the flag on top
+    function automatic [ROW_W:0] feedback_row;
         input [C_W-1:0] coef_value;
         input [SYM_W-1:0] decision;
-        reg [TERM_W-1:0] magnitude;
+        input off;
+        reg [ROW_W-1:0] magnitude;
+        reg negate;
         begin
-            case (decision[1:0])
-                2'b01, 2'b11: magnitude = {coef_value[C_W-1], coef_value};
-                2'b10: magnitude = {coef_value, 1'b0};
-                default: magnitude = {TERM_W{1'b0}};
-            endcase
-            feedback_row = {{(ACC_W - TERM_W) {magnitude[TERM_W-1]}}, magnitude};
-            if (row_negated(decision)) begin
-                feedback_row = ~feedback_row;
-            end
-        end
-    endfunction
-
-    function automatic row_negated;
-        input [SYM_W-1:0] decision;
-        begin
-            row_negated = ~decision[2] & (decision[1] | decision[0]);
-        end
-    endfunction
-
-    // Clamp a candidate after the fraction shift, saturation flag on top
-    function automatic [Y_W:0] clamp_candidate;
-        input [SHIFTED_W-1:0] shifted;
-        begin
-            if (shifted[SHIFTED_W-1:Y_W-1] == {(SHIFTED_W - Y_W + 1) {shifted[SHIFTED_W-1]}}) begin
-                clamp_candidate = {1'b0, shifted[Y_W-1:0]};
+            if (off) begin
+                magnitude = {ROW_W{1'b0}};
+            end else if (decision[0]) begin
+                magnitude = {coef_value[C_W-1], coef_value};
+            end else if (decision[1]) begin
+                magnitude = {coef_value, 1'b0};
             end else begin
-                clamp_candidate = {1'b1, shifted[SHIFTED_W-1], {(Y_W - 1) {~shifted[SHIFTED_W-1]}}};
+                magnitude = {ROW_W{1'b0}};
             end
+            negate = ~off & ~decision[2] & (decision[1] | decision[0]);
+            feedback_row = {negate, magnitude ^ {ROW_W{negate}}};
         end
     endfunction
 
-    // Slice at the thresholds halfway between levels, ties upward
-    function automatic [SYM_W-1:0] slice;
-        input [Y_W-1:0] z;
-        input limit_one;
+    // Row as an unsigned term with its sign bit inverted
+    function automatic [ZQ_W-1:0] row_term;
+        input [ROW_W:0] row;
         begin
-            if ($signed(z) >= UPPER_OUTER) begin
-                slice = limit_one ? SYM_PLUS1 : SYM_PLUS2;
-            end else if ($signed(z) >= UPPER_INNER) begin
+            row_term = {{(ZQ_W - ROW_W) {1'b0}}, ~row[ROW_W-1], row[ROW_W-2:0]};
+        end
+    endfunction
+
+    function automatic [ZQ_W-1:0] row_carry;
+        input [ROW_W:0] row;
+        begin
+            row_carry = {{(ZQ_W - 1) {1'b0}}, row[ROW_W]};
+        end
+    endfunction
+
+    // Slice on the bits above the half level step, ties upward
+    function automatic [SYM_W-1:0] slice;
+        input signed [Q_W-1:0] q;
+        input three;
+        begin
+            if (three) begin
+                if (q >= 2) begin
+                    slice = SYM_PLUS2;
+                end else if (q >= -2) begin
+                    slice = SYM_ZERO;
+                end else begin
+                    slice = SYM_MINUS2;
+                end
+            end else if (q >= 3) begin
+                slice = SYM_PLUS2;
+            end else if (q >= 1) begin
                 slice = SYM_PLUS1;
-            end else if ($signed(z) >= LOWER_INNER) begin
+            end else if (q >= -1) begin
                 slice = SYM_ZERO;
-            end else if ($signed(z) >= LOWER_OUTER) begin
+            end else if (q >= -3) begin
                 slice = SYM_MINUS1;
             end else begin
-                slice = limit_one ? SYM_MINUS1 : SYM_MINUS2;
+                slice = SYM_MINUS2;
             end
         end
     endfunction
 
-    // Sum taps 1 to TAPS-1 from earlier clocks
-    always @(*) begin
-        even_base  = {{(ACC_W - Y_W - FRAC) {y_even[Y_W-1]}}, y_even, {FRAC{1'b0}}};
-        odd_base   = {{(ACC_W - Y_W - FRAC) {y_odd[Y_W-1]}}, y_odd, {FRAC{1'b0}}};
-        even_count = {COUNT_W{1'b0}};
-        odd_count  = {COUNT_W{1'b0}};
-        for (k = 1; k < TAPS; k = k + 1) begin
-            even_base  = even_base + feedback_row(coef[k*C_W+:C_W], history[k*SYM_W+:SYM_W]);
-            even_count = even_count + {{(COUNT_W - 1) {1'b0}}, row_negated(history[k*SYM_W+:SYM_W])};
-            odd_base   = odd_base + feedback_row(coef[k*C_W+:C_W], history[(k-1)*SYM_W+:SYM_W]);
-            odd_count  = odd_count + {{(COUNT_W - 1) {1'b0}}, row_negated(history[(k-1)*SYM_W+:SYM_W])};
-        end
-        even_base = even_base + {{(ACC_W - COUNT_W) {1'b0}}, even_count};
-        odd_base  = odd_base + {{(ACC_W - COUNT_W) {1'b0}}, odd_count};
+    // Subtract the estimates in sixteenth units and drop two bits
+    assign r_even = {{(R_W - Y_W - 2) {y_even[Y_W-1]}}, y_even, 2'b00} - {{(R_W - E_W) {ec_even[E_W-1]}}, ec_even} -
+        {{(R_W - E_W) {next_even[E_W-1]}}, next_even};
+    assign r_odd = {{(R_W - Y_W - 2) {y_odd[Y_W-1]}}, y_odd, 2'b00} - {{(R_W - E_W) {ec_odd[E_W-1]}}, ec_odd} -
+        {{(R_W - E_W) {next_odd[E_W-1]}}, next_odd};
+
+    wire unused_fraction;
+
+    assign unused_fraction = ^{r_even[1:0], r_odd[1:0]};
+
+    always @(posedge clk) begin
+        u_even_reg   <= r_even[R_W-1:2];
+        u_odd_reg    <= r_odd[R_W-1:2];
+        silent_a_reg <= silent;
+        three_a_reg  <= three_level;
     end
 
-    // Form five candidates per symbol, one per value of the previous decision
-    always @(*) begin
-        first_single = {{(ACC_W - C_W) {coef[C_W-1]}}, coef[C_W-1:0]};
-        first_double = {first_single[ACC_W-2:0], 1'b0};
-        even_cand = {
-            even_base + first_double,
-            even_base + first_single,
-            even_base,
-            even_base - first_single,
-            even_base - first_double
-        };
-        odd_cand = {
-            odd_base + first_double, odd_base + first_single, odd_base, odd_base - first_single, odd_base - first_double
-        };
-        for (v = 0; v < CANDIDATES; v = v + 1) begin
-            {even_cand_sat[v], even_cand_z[v*Y_W+:Y_W]} = clamp_candidate(even_cand[v*ACC_W+FRAC+:SHIFTED_W]);
-            {odd_cand_sat[v], odd_cand_z[v*Y_W+:Y_W]} = clamp_candidate(odd_cand[v*ACC_W+FRAC+:SHIFTED_W]);
-            even_cand_dec[v*SYM_W+:SYM_W] = slice(even_cand_z[v*Y_W+:Y_W], three_level);
-            odd_cand_dec[v*SYM_W+:SYM_W] = slice(odd_cand_z[v*Y_W+:Y_W], three_level);
+    // Sum the input and taps 3 and up as one tree, decisions from two clocks back
+    always @(*) begin : sum_even
+        reg [ROW_W:0] row;
+        s_even = EVEN_BIAS + {{(ZQ_W - U_W) {1'b0}}, ~u_even_reg[U_W-1], u_even_reg[U_W-2:0]};
+        for (k = 3; k <= TAPS; k = k + 1) begin
+            row    = feedback_row(coef[(k-1)*C_W+:C_W], history_reg[(k-3)*SYM_W+:SYM_W], silent_a_reg);
+            s_even = s_even + row_term(row) + row_carry(row);
         end
     end
+
+    always @(*) begin : sum_odd
+        reg [ROW_W:0] row;
+        s_odd = ODD_BIAS + {{(ZQ_W - U_W) {1'b0}}, ~u_odd_reg[U_W-1], u_odd_reg[U_W-2:0]};
+        for (k = 4; k <= TAPS; k = k + 1) begin
+            row   = feedback_row(coef[(k-1)*C_W+:C_W], history_reg[(k-4)*SYM_W+:SYM_W], silent_a_reg);
+            s_odd = s_odd + row_term(row) + row_carry(row);
+        end
+    end
+
+    always @(posedge clk) begin
+        s_even_reg   <= s_even;
+        s_odd_reg    <= s_odd;
+        silent_b_reg <= silent_a_reg;
+        three_b_reg  <= three_a_reg;
+    end
+
+    // Add the taps whose decisions came out in the previous clock
+    assign even_row_2 = feedback_row(coef[C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
+    assign odd_row_2 = feedback_row(coef[C_W+:C_W], history_reg[0+:SYM_W], silent_b_reg);
+    assign odd_row_3 = feedback_row(coef[2*C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
+    assign base_even = s_even_reg + ONE_ROW_BIAS + row_term(even_row_2) + row_carry(even_row_2);
+    assign base_odd = s_odd_reg + TWO_ROW_BIAS + row_term(
+        odd_row_2
+    ) + row_carry(
+        odd_row_2
+    ) + row_term(
+        odd_row_3
+    ) + row_carry(
+        odd_row_3
+    );
+
+    // Form the five candidates, one per value of the previous decision
+    assign first_single = {{(ZQ_W - C_W) {coef[C_W-1]}}, coef[C_W-1:0]};
+    assign first_double = {first_single[ZQ_W-2:0], 1'b0};
+
+    generate
+        for (v = 0; v < CANDIDATES; v = v + 1) begin : g_candidate
+            wire [ZQ_W-1:0] even_sum;
+            wire [ZQ_W-1:0] odd_sum;
+            wire            unused_low;
+
+            // Candidate v stands for the previous decision 2 - v
+            if (v == 0) begin : g_plus2
+                assign even_sum = base_even - first_double;
+                assign odd_sum  = base_odd - first_double;
+            end else if (v == 1) begin : g_plus1
+                assign even_sum = base_even - first_single;
+                assign odd_sum  = base_odd - first_single;
+            end else if (v == 2) begin : g_zero
+                assign even_sum = base_even;
+                assign odd_sum  = base_odd;
+            end else if (v == 3) begin : g_minus1
+                assign even_sum = base_even + first_single;
+                assign odd_sum  = base_odd + first_single;
+            end else begin : g_minus2
+                assign even_sum = base_even + first_double;
+                assign odd_sum  = base_odd + first_double;
+            end
+
+            // Slice on the bits above the half level step only
+            assign even_cand_dec[v*SYM_W+:SYM_W] = slice($signed(even_sum[ZQ_W-1:Q_SHIFT]), three_b_reg[0]);
+            assign odd_cand_dec[v*SYM_W+:SYM_W]  = slice($signed(odd_sum[ZQ_W-1:Q_SHIFT]), three_b_reg[1]);
+            assign unused_low                    = ^{even_sum[Q_SHIFT-1:0], odd_sum[Q_SHIFT-1:0]};
+        end
+    endgenerate
 
     // Select the even candidate by the last decision of the previous clock
     always @(*) begin
-        case (history[SYM_W-1:0])
-            SYM_PLUS2: begin
-                even_dec = even_cand_dec[0*SYM_W+:SYM_W];
-                even_z   = even_cand_z[0*Y_W+:Y_W];
-                even_sat = even_cand_sat[0];
-            end
-            SYM_PLUS1: begin
-                even_dec = even_cand_dec[1*SYM_W+:SYM_W];
-                even_z   = even_cand_z[1*Y_W+:Y_W];
-                even_sat = even_cand_sat[1];
-            end
-            SYM_MINUS1: begin
-                even_dec = even_cand_dec[3*SYM_W+:SYM_W];
-                even_z   = even_cand_z[3*Y_W+:Y_W];
-                even_sat = even_cand_sat[3];
-            end
-            SYM_MINUS2: begin
-                even_dec = even_cand_dec[4*SYM_W+:SYM_W];
-                even_z   = even_cand_z[4*Y_W+:Y_W];
-                even_sat = even_cand_sat[4];
-            end
-            default: begin
-                even_dec = even_cand_dec[2*SYM_W+:SYM_W];
-                even_z   = even_cand_z[2*Y_W+:Y_W];
-                even_sat = even_cand_sat[2];
-            end
+        case (silent_b_reg ? SYM_ZERO : history_reg[SYM_W-1:0])
+            SYM_PLUS2: even_dec = even_cand_dec[0*SYM_W+:SYM_W];
+            SYM_PLUS1: even_dec = even_cand_dec[1*SYM_W+:SYM_W];
+            SYM_MINUS1: even_dec = even_cand_dec[3*SYM_W+:SYM_W];
+            SYM_MINUS2: even_dec = even_cand_dec[4*SYM_W+:SYM_W];
+            default: even_dec = silent_b_reg ? SYM_ZERO : even_cand_dec[2*SYM_W+:SYM_W];
         endcase
     end
 
     // Select the odd candidate by the even decision just made
     always @(*) begin
         case (even_dec)
-            SYM_PLUS2: begin
-                odd_dec = odd_cand_dec[0*SYM_W+:SYM_W];
-                odd_z   = odd_cand_z[0*Y_W+:Y_W];
-                odd_sat = odd_cand_sat[0];
-            end
-            SYM_PLUS1: begin
-                odd_dec = odd_cand_dec[1*SYM_W+:SYM_W];
-                odd_z   = odd_cand_z[1*Y_W+:Y_W];
-                odd_sat = odd_cand_sat[1];
-            end
-            SYM_MINUS1: begin
-                odd_dec = odd_cand_dec[3*SYM_W+:SYM_W];
-                odd_z   = odd_cand_z[3*Y_W+:Y_W];
-                odd_sat = odd_cand_sat[3];
-            end
-            SYM_MINUS2: begin
-                odd_dec = odd_cand_dec[4*SYM_W+:SYM_W];
-                odd_z   = odd_cand_z[4*Y_W+:Y_W];
-                odd_sat = odd_cand_sat[4];
-            end
-            default: begin
-                odd_dec = odd_cand_dec[2*SYM_W+:SYM_W];
-                odd_z   = odd_cand_z[2*Y_W+:Y_W];
-                odd_sat = odd_cand_sat[2];
-            end
+            SYM_PLUS2: odd_dec = odd_cand_dec[0*SYM_W+:SYM_W];
+            SYM_PLUS1: odd_dec = odd_cand_dec[1*SYM_W+:SYM_W];
+            SYM_MINUS1: odd_dec = odd_cand_dec[3*SYM_W+:SYM_W];
+            SYM_MINUS2: odd_dec = odd_cand_dec[4*SYM_W+:SYM_W];
+            default: odd_dec = silent_b_reg ? SYM_ZERO : odd_cand_dec[2*SYM_W+:SYM_W];
         endcase
     end
+
+    // Add the selected first tap to the base again, which keeps the wide candidates out of the selection
+    assign even_row_1 = feedback_row(coef[0+:C_W], history_reg[0+:SYM_W], silent_b_reg);
+    assign odd_row_1 = feedback_row(coef[0+:C_W], even_dec, silent_b_reg);
+    assign even_zq = base_even + ONE_ROW_BIAS + row_term(even_row_1) + row_carry(even_row_1);
+    assign odd_zq = base_odd + ONE_ROW_BIAS + row_term(odd_row_1) + row_carry(odd_row_1);
+
+    // Shift both decisions in, the odd one newest
+    always @(posedge clk) begin
+        history_reg <= {history_reg[(HISTORY-2)*SYM_W-1:0], even_dec, odd_dec};
+        zq_even_reg <= even_zq;
+        zq_odd_reg  <= odd_zq;
+    end
+
+    assign history = history_reg;
+    assign zq_even = zq_even_reg;
+    assign zq_odd  = zq_odd_reg;
 
 endmodule

@@ -5,35 +5,61 @@
 module alp_dfe_serial_check (
     input wire                                  clk,
     input wire                                  rst_n,
-    input wire [               2*`ALP_EQ_W-1:0] y,
+    input wire                                  build_t,
+    input wire [            2*`ALP_FFE_Y_W-1:0] y,
+    input wire [             2*`ALP_CANC_W-1:0] ec_est,
+    input wire [             2*`ALP_CANC_W-1:0] next_est,
+    input wire                                  far_silent,
+    input wire [                           1:0] five_level,
+    input wire                                  cfg_mode_100tx,
+    input wire [                           3:0] err_shift,
     input wire [`ALP_DFE_TAPS*`ALP_DFE_C_W-1:0] coef,
     input wire [  `ALP_DFE_TAPS*`ALP_SYM_W-1:0] history,
-    input wire                                  three_level,
     input wire [              2*`ALP_SYM_W-1:0] dec_sym,
     input wire [             2*`ALP_SOFT_W-1:0] dec_soft,
     input wire [            2*`ALP_EQERR_W-1:0] eq_err,
+    input wire [             2*`ALP_CERR_W-1:0] canc_err,
     input wire                                  cap_valid,
     input wire [              `ALP_GROUP_W-1:0] cap_group,
     input wire [               `ALP_XFER_W-1:0] cap_data,
     input wire [                          15:0] lfsr
 );
 
-    localparam integer TAPS = `ALP_DFE_TAPS;
-    localparam integer C_W = `ALP_DFE_C_W;
-    localparam integer Y_W = `ALP_EQ_W;
-    localparam integer SYM_W = `ALP_SYM_W;
-    localparam integer LEVEL = 1 << `ALP_LEVEL_SHIFT;
+    localparam int TAPS = `ALP_DFE_TAPS;
+    localparam int C_W = `ALP_DFE_C_W;
+    localparam int Y_W = `ALP_FFE_Y_W;
+    localparam int E_W = `ALP_CANC_W;
+    localparam int Z_W = `ALP_EQ_W;
+    localparam int SYM_W = `ALP_SYM_W;
+    localparam int CERR_W = `ALP_CERR_W;
+    localparam int LEVEL = 1 << `ALP_LEVEL_SHIFT;
 
+    // Taps whose decision is older than the previous clock are summed a clock early
+    localparam int EVEN_NEAR = 2;
+    localparam int ODD_NEAR = 3;
+
+    typedef struct {
+        longint u;
+        bit     silent;
+        bit     three;
+    } symbol_in_t;
+
+    symbol_in_t stage_a_reg[2];
+    symbol_in_t stage_b_reg[2];
+    logic signed [C_W-1:0] coef_prev_reg[TAPS];
     logic signed [SYM_W-1:0] serial_history_reg[TAPS];
     logic signed [SYM_W-1:0] start_history[TAPS];
     logic signed [SYM_W-1:0] next_history[TAPS];
     logic signed [SYM_W-1:0] serial_dec[2];
-    logic signed [Y_W-1:0] serial_z[2];
+    longint serial_zq[2];
     logic [2*SYM_W-1:0] expected_sym_reg;
     logic [2*`ALP_SOFT_W-1:0] expected_soft_reg;
     logic [2*`ALP_EQERR_W-1:0] expected_err_reg;
+    longint expected_residual_reg[2];
+    logic [2*CERR_W-1:0] expected_canc_reg;
     logic armed_reg;
     logic check_reg;
+    logic check_canc_reg;
     logic start_legal;
     logic dut_legal;
 
@@ -41,27 +67,26 @@ module alp_dfe_serial_check (
         return (d >= -2) && (d <= 2);
     endfunction
 
-    // Slice one symbol at the level midpoints
-    function automatic logic signed [SYM_W-1:0] slice(input logic signed [Y_W-1:0] z, input logic three);
-        logic signed [SYM_W-1:0] d;
-        int value;
-        value = int'(z);
-        if (value >= 3 * LEVEL / 2) d = 2;
-        else if (value >= LEVEL / 2) d = 1;
-        else if (value >= -LEVEL / 2) d = 0;
-        else if (value >= -3 * LEVEL / 2) d = -1;
-        else d = -2;
-        if (three && (d > 1)) d = 1;
-        if (three && (d < -1)) d = -1;
-        return d;
-    endfunction
-
-    function automatic logic signed [Y_W-1:0] saturate(input longint value, input int width);
+    function automatic longint clamp(input longint value, input int width);
         longint top;
         top = (longint'(1) << (width - 1)) - 1;
-        if (value > top) return top[Y_W-1:0];
-        if (value < -top - 1) return Y_W'(-top - 1);
-        return value[Y_W-1:0];
+        if (value > top) return top;
+        if (value < -top - 1) return -top - 1;
+        return value;
+    endfunction
+
+    // Slice the saturated slicer input at the level midpoints, ties upward
+    function automatic logic signed [SYM_W-1:0] slice(input longint z, input bit three);
+        if (three) begin
+            if (z >= LEVEL) return 2;
+            if (z >= -LEVEL) return 0;
+            return -2;
+        end
+        if (z >= 3 * LEVEL / 2) return 2;
+        if (z >= LEVEL / 2) return 1;
+        if (z >= -LEVEL / 2) return 0;
+        if (z >= -3 * LEVEL / 2) return -1;
+        return -2;
     endfunction
 
     // Check that the DUT history holds legal symbols only
@@ -72,9 +97,24 @@ module alp_dfe_serial_check (
         end
     end
 
+    // Delay the subtraction point inputs to the clock of the feedback loop
+    always_ff @(posedge clk) begin
+        for (int s = 0; s < 2; s++) begin
+            longint residual;
+            residual = 4 * longint'($signed(y[s*Y_W+:Y_W])) - longint'($signed(ec_est[s*E_W+:E_W])) -
+                longint'($signed(next_est[s*E_W+:E_W]));
+            stage_a_reg[s].u <= residual >>> 2;
+            stage_a_reg[s].silent <= far_silent;
+            stage_a_reg[s].three <= !five_level[s] || (build_t && cfg_mode_100tx);
+        end
+        stage_b_reg <= stage_a_reg;
+        for (int k = 0; k < TAPS; k++) coef_prev_reg[k] <= $signed(coef[k*C_W+:C_W]);
+    end
+
     // Run two symbols of the serial recursion from our own history once armed
     always_comb begin
         longint acc;
+        longint coef_value;
         for (int k = 0; k < TAPS; k++) begin
             start_history[k] = armed_reg ? serial_history_reg[k] : $signed(history[k*SYM_W+:SYM_W]);
         end
@@ -82,12 +122,16 @@ module alp_dfe_serial_check (
         for (int k = 0; k < TAPS; k++) start_legal &= legal(start_history[k]);
         for (int k = 0; k < TAPS; k++) next_history[k] = start_history[k];
         for (int s = 0; s < 2; s++) begin
-            acc = longint'($signed(y[s*Y_W+:Y_W])) * 4;
-            for (int k = 0; k < TAPS; k++) begin
-                acc -= longint'($signed(coef[k*C_W+:C_W])) * longint'(next_history[k]);
+            acc = stage_b_reg[s].u;
+            if (!stage_b_reg[s].silent) begin
+                for (int k = 0; k < TAPS; k++) begin
+                    coef_value = (k < ((s == 0) ? EVEN_NEAR : ODD_NEAR)) ? longint'($signed(coef[k*C_W+:C_W])) :
+                        longint'(coef_prev_reg[k]);
+                    acc -= coef_value * longint'(next_history[k]);
+                end
             end
-            serial_z[s]   = saturate(acc >>> 2, Y_W);
-            serial_dec[s] = slice(serial_z[s], three_level);
+            serial_zq[s]  = acc;
+            serial_dec[s] = stage_b_reg[s].silent ? 0 : slice(clamp(acc >>> 2, Z_W), stage_b_reg[s].three);
             for (int k = TAPS - 1; k > 0; k--) next_history[k] = next_history[k-1];
             next_history[0] = serial_dec[s];
         end
@@ -97,26 +141,23 @@ module alp_dfe_serial_check (
         if (!rst_n) begin
             armed_reg <= 1'b0;
             check_reg <= 1'b0;
+            check_canc_reg <= 1'b0;
         end else begin
             armed_reg <= armed_reg | dut_legal;
             check_reg <= start_legal;
+            check_canc_reg <= check_reg;
         end
         for (int k = 0; k < TAPS; k++) serial_history_reg[k] <= next_history[k];
         expected_sym_reg <= {serial_dec[1], serial_dec[0]};
         for (int s = 0; s < 2; s++) begin
-            expected_soft_reg[s*`ALP_SOFT_W+:`ALP_SOFT_W] <= saturate_soft(serial_z[s]);
-            expected_err_reg[s*`ALP_EQERR_W+:`ALP_EQERR_W] <=
-                `ALP_EQERR_W'(longint'(serial_z[s]) - longint'(serial_dec[s]) * LEVEL);
+            longint z;
+            z = clamp(serial_zq[s] >>> 2, Z_W);
+            expected_soft_reg[s*`ALP_SOFT_W+:`ALP_SOFT_W] <= `ALP_SOFT_W'(clamp(z >>> 2, `ALP_SOFT_W));
+            expected_err_reg[s*`ALP_EQERR_W+:`ALP_EQERR_W] <= `ALP_EQERR_W'(z - longint'(serial_dec[s]) * LEVEL);
+            expected_residual_reg[s] <= serial_zq[s] - 4 * longint'(serial_dec[s]) * LEVEL;
+            expected_canc_reg[s*CERR_W+:CERR_W] <= CERR_W'(clamp(expected_residual_reg[s] >>> err_shift, CERR_W));
         end
     end
-
-    function automatic logic [`ALP_SOFT_W-1:0] saturate_soft(input logic signed [Y_W-1:0] z);
-        int value;
-        value = int'(z) >>> 2;
-        if (value > 127) value = 127;
-        if (value < -128) value = -128;
-        return value[`ALP_SOFT_W-1:0];
-    endfunction
 
     // Compare with the unrolled DFE
     decisions_equal :
@@ -130,6 +171,10 @@ module alp_dfe_serial_check (
     error_equal :
     assert property (@(posedge clk) disable iff (!rst_n) check_reg |-> (eq_err == expected_err_reg))
     else $error("alp_dfe_serial_check: errors %h, serial %h", eq_err, expected_err_reg);
+
+    canceller_error_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) check_canc_reg |-> (canc_err == expected_canc_reg))
+    else $error("alp_dfe_serial_check: canceller errors %h, serial %h", canc_err, expected_canc_reg);
 
     capture_idle :
     assert property (@(posedge clk) disable iff (!rst_n) !cap_valid |-> ((cap_group == 0) && (cap_data == 0)))
@@ -146,17 +191,24 @@ module alp_dfe_serial_check (
 endmodule
 
 bind alp_dfe alp_dfe_serial_check u_serial_check (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .y          (y),
-    .coef       (coef),
-    .history    (history_reg[`ALP_DFE_TAPS*`ALP_SYM_W-1:0]),
-    .three_level(three_level),
-    .dec_sym    (dec_sym),
-    .dec_soft   (dec_soft),
-    .eq_err     (eq_err),
-    .cap_valid  (cap_valid),
-    .cap_group  (cap_group),
-    .cap_data   (cap_data),
-    .lfsr       (lfsr_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .build_t       (BUILD_T != 0),
+    .y             (y),
+    .ec_est        (ec_est),
+    .next_est      (next_est),
+    .far_silent    (far_silent),
+    .five_level    (five_level),
+    .cfg_mode_100tx(cfg_mode_100tx),
+    .err_shift     (err_shift),
+    .coef          (coef),
+    .history       (history[`ALP_DFE_TAPS*`ALP_SYM_W-1:0]),
+    .dec_sym       (dec_sym),
+    .dec_soft      (dec_soft),
+    .eq_err        (eq_err),
+    .canc_err      (canc_err),
+    .cap_valid     (cap_valid),
+    .cap_group     (cap_group),
+    .cap_data      (cap_data),
+    .lfsr          (lfsr_reg)
 );

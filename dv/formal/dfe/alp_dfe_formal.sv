@@ -3,87 +3,96 @@
 module alp_dfe_formal #(
     parameter integer TAPS        = 4,
     parameter integer C_W         = 4,
-    parameter integer Y_W         = 6,
-    parameter integer LEVEL_SHIFT = 3
+    parameter integer Y_W         = 5,
+    parameter integer E_W         = 6,
+    parameter integer LEVEL_SHIFT = 2
 ) (
     input wire                clk,
     input wire [     Y_W-1:0] y_even,
     input wire [     Y_W-1:0] y_odd,
-    input wire [TAPS*C_W-1:0] coef,
-    input wire                three_level
+    input wire [     E_W-1:0] ec_even,
+    input wire [     E_W-1:0] ec_odd,
+    input wire [     E_W-1:0] next_even,
+    input wire [     E_W-1:0] next_odd,
+    input wire                silent,
+    input wire [         1:0] three_level,
+    input wire [TAPS*C_W-1:0] coef
 );
 
-    localparam integer FRAC = 2;
     localparam integer SYM_W = 3;
     localparam integer ACC_W = 16;
-    localparam integer HALF = 1 << (LEVEL_SHIFT - 1);
+    localparam integer U_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W);
+    localparam integer ZQ_W = ((U_W > C_W + $clog2(TAPS) + 1) ? U_W : (C_W + $clog2(TAPS) + 1)) + 1;
+    localparam integer HALF = 1 << (LEVEL_SHIFT + 1);
+    localparam integer EVEN_NEAR = 2;
+    localparam integer ODD_NEAR = 3;
+    localparam [1:0] ARMED = 2'd3;
 
-    reg     [TAPS*SYM_W-1:0] unrolled_history_reg;
-    reg     [TAPS*SYM_W-1:0] serial_history_reg;
+    wire       [TAPS*SYM_W-1:0] history;
+    wire       [      ZQ_W-1:0] zq_even;
+    wire       [      ZQ_W-1:0] zq_odd;
 
-    wire    [     SYM_W-1:0] even_dec;
-    wire    [     SYM_W-1:0] odd_dec;
-    wire    [       Y_W-1:0] even_z;
-    wire    [       Y_W-1:0] odd_z;
-    wire                     even_sat;
-    wire                     odd_sat;
+    reg        [           1:0] count_reg;
+    reg signed [     ACC_W-1:0] u_a_reg            [0:1];
+    reg signed [     ACC_W-1:0] u_b_reg            [0:1];
+    reg        [           1:0] silent_reg;
+    reg        [           1:0] three_a_reg;
+    reg        [           1:0] three_b_reg;
+    reg        [  TAPS*C_W-1:0] coef_prev_reg;
+    reg        [TAPS*SYM_W-1:0] serial_history_reg;
+    reg        [      ZQ_W-1:0] serial_zq_reg      [0:1];
 
-    reg     [TAPS*SYM_W-1:0] serial_history;
-    reg     [     SYM_W-1:0] serial_even_dec;
-    reg     [     SYM_W-1:0] serial_odd_dec;
-    reg     [       Y_W-1:0] serial_even_z;
-    reg     [       Y_W-1:0] serial_odd_z;
-    reg                      unrolled_legal;
+    reg        [TAPS*SYM_W-1:0] serial_history;
+    reg signed [     ACC_W-1:0] serial_zq          [0:1];
+    reg        [     SYM_W-1:0] serial_dec         [0:1];
+    reg                         legal;
 
-    integer                  k;
+    integer                     k;
+    integer                     s;
 
     alp_dfe_core #(
         .TAPS       (TAPS),
+        .HISTORY    (TAPS),
         .C_W        (C_W),
         .Y_W        (Y_W),
-        .FRAC       (FRAC),
-        .LEVEL_SHIFT(LEVEL_SHIFT)
+        .E_W        (E_W),
+        .LEVEL_SHIFT(LEVEL_SHIFT),
+        .ZQ_W       (ZQ_W)
     ) u_core (
+        .clk        (clk),
         .y_even     (y_even),
         .y_odd      (y_odd),
-        .history    (unrolled_history_reg),
-        .coef       (coef),
+        .ec_even    (ec_even),
+        .ec_odd     (ec_odd),
+        .next_even  (next_even),
+        .next_odd   (next_odd),
+        .silent     (silent),
         .three_level(three_level),
-        .even_dec   (even_dec),
-        .odd_dec    (odd_dec),
-        .even_z     (even_z),
-        .odd_z      (odd_z),
-        .even_sat   (even_sat),
-        .odd_sat    (odd_sat)
+        .coef       (coef),
+        .history    (history),
+        .zq_even    (zq_even),
+        .zq_odd     (zq_odd)
     );
 
-    function automatic [Y_W-1:0] saturate;
-        input signed [ACC_W-1:0] value;
-        begin
-            if (value > $signed((1 << (Y_W - 1)) - 1)) begin
-                saturate = (1 << (Y_W - 1)) - 1;
-            end else if (value < -$signed(1 << (Y_W - 1))) begin
-                saturate = 1 << (Y_W - 1);
-            end else begin
-                saturate = value[Y_W-1:0];
-            end
-        end
-    endfunction
-
+    // Slice the exact slicer input in quarter units, ties upward
     function automatic [SYM_W-1:0] slice;
-        input signed [Y_W-1:0] z;
-        input limit_one;
+        input signed [ACC_W-1:0] zq;
+        input three;
         begin
-            if (z >= 3 * HALF) begin
-                slice = limit_one ? 3'd1 : 3'd2;
-            end else if (z >= HALF) begin
+            if (three) begin
+                if (zq >= 2 * HALF) slice = 3'd2;
+                else if (zq >= -2 * HALF) slice = 3'd0;
+                else slice = 3'b110;
+            end else if (zq >= 3 * HALF) begin
+                slice = 3'd2;
+            end else if (zq >= HALF) begin
                 slice = 3'd1;
-            end else if (z >= -HALF) begin
+            end else if (zq >= -HALF) begin
                 slice = 3'd0;
-            end else if (z >= -3 * HALF) begin
+            end else if (zq >= -3 * HALF) begin
                 slice = 3'b111;
             end else begin
-                slice = limit_one ? 3'b111 : 3'b110;
+                slice = 3'b110;
             end
         end
     endfunction
@@ -103,62 +112,75 @@ module alp_dfe_formal #(
         end
     endfunction
 
-    function automatic serial_symbol_legal;
+    function automatic symbol_legal;
         input [SYM_W-1:0] d;
         begin
-            serial_symbol_legal = (d == 3'd0) || (d == 3'd1) || (d == 3'd2) || (d == 3'b111) || (d == 3'b110);
+            symbol_legal = (d == 3'd0) || (d == 3'd1) || (d == 3'd2) || (d == 3'b111) || (d == 3'b110);
         end
     endfunction
 
-    // Run the serial recursion one symbol at a time
-    // Sum the older taps first and the first tap last. The order changes nothing in the result, but it
-    // lets the solver finish in about a minute instead of timing out.
+    // Delay the subtraction point to the feedback clock
+    always @(posedge clk) begin
+        u_a_reg[0]    <= ($signed(y_even) * 4 - $signed(ec_even) - $signed(next_even)) >>> 2;
+        u_a_reg[1]    <= ($signed(y_odd) * 4 - $signed(ec_odd) - $signed(next_odd)) >>> 2;
+        u_b_reg[0]    <= u_a_reg[0];
+        u_b_reg[1]    <= u_a_reg[1];
+        silent_reg    <= {silent_reg[0], silent};
+        three_a_reg   <= three_level;
+        three_b_reg   <= three_a_reg;
+        coef_prev_reg <= coef;
+    end
+
+    // Run the serial recursion one symbol at a time, from the unrolled history until armed.
+    // Sum the older taps first and the first tap last. The order changes nothing in the result,
+    // but it lets the solver finish much sooner.
     always @(*) begin : serial
         reg signed [ACC_W-1:0] acc;
+        reg        [  C_W-1:0] coef_value;
 
-        serial_history = serial_history_reg;
-        acc = $signed(y_even) * 4;
-        for (k = 1; k < TAPS; k = k + 1) begin
-            acc = acc - symbol_product(coef[k*C_W+:C_W], serial_history[k*SYM_W+:SYM_W]);
+        serial_history = (count_reg == ARMED) ? serial_history_reg : history;
+        for (s = 0; s < 2; s = s + 1) begin
+            acc = u_b_reg[s];
+            for (k = TAPS - 1; k >= 0; k = k - 1) begin
+                coef_value = (k < ((s == 0) ? EVEN_NEAR : ODD_NEAR)) ? coef[k*C_W+:C_W] : coef_prev_reg[k*C_W+:C_W];
+                if (!silent_reg[1]) begin
+                    acc = acc - symbol_product(coef_value, serial_history[k*SYM_W+:SYM_W]);
+                end
+            end
+            serial_zq[s]   = acc;
+            serial_dec[s]  = silent_reg[1] ? 3'd0 : slice(acc, three_b_reg[s]);
+            serial_history = {serial_history[(TAPS-1)*SYM_W-1:0], serial_dec[s]};
         end
-        acc = acc - symbol_product(coef[0+:C_W], serial_history[0+:SYM_W]);
-        serial_even_z = saturate(acc >>> FRAC);
-        serial_even_dec = slice(serial_even_z, three_level);
-        serial_history = {serial_history[(TAPS-1)*SYM_W-1:0], serial_even_dec};
-
-        acc = $signed(y_odd) * 4;
-        for (k = 1; k < TAPS; k = k + 1) begin
-            acc = acc - symbol_product(coef[k*C_W+:C_W], serial_history[k*SYM_W+:SYM_W]);
-        end
-        acc = acc - symbol_product(coef[0+:C_W], serial_history[0+:SYM_W]);
-        serial_odd_z = saturate(acc >>> FRAC);
-        serial_odd_dec = slice(serial_odd_z, three_level);
     end
 
     always @(posedge clk) begin
-        unrolled_history_reg <= {unrolled_history_reg[(TAPS-2)*SYM_W-1:0], even_dec, odd_dec};
-        serial_history_reg   <= {serial_history_reg[(TAPS-2)*SYM_W-1:0], serial_even_dec, serial_odd_dec};
-    end
-
-    always @(*) begin
-        unrolled_legal = 1'b1;
-        for (k = 0; k < TAPS; k = k + 1) begin
-            unrolled_legal = unrolled_legal & serial_symbol_legal(unrolled_history_reg[k*SYM_W+:SYM_W]);
+        serial_history_reg <= serial_history;
+        serial_zq_reg[0]   <= serial_zq[0][ZQ_W-1:0];
+        serial_zq_reg[1]   <= serial_zq[1][ZQ_W-1:0];
+        if (count_reg != ARMED) begin
+            count_reg <= count_reg + 2'd1;
         end
     end
 
-    // Start from equal legal histories, then hold both equal forever
+    always @(*) begin
+        legal = 1'b1;
+        for (k = 0; k < TAPS; k = k + 1) begin
+            legal = legal & symbol_legal(history[k*SYM_W+:SYM_W]);
+        end
+    end
+
+    // Start from legal histories once the pipeline is full, then hold both equal forever
     always @(*) begin
         if ($initstate) begin
-            assume (unrolled_history_reg == serial_history_reg);
-            assume (unrolled_legal);
+            assume (count_reg == 2'd0);
+            assume (legal);
         end
-        assert (unrolled_history_reg == serial_history_reg);
-        assert (unrolled_legal);
-        assert (even_dec == serial_even_dec);
-        assert (odd_dec == serial_odd_dec);
-        assert (even_z == serial_even_z);
-        assert (odd_z == serial_odd_z);
+        if (count_reg == ARMED) begin
+            assert (history == serial_history_reg);
+            assert (legal);
+            assert (zq_even == serial_zq_reg[0]);
+            assert (zq_odd == serial_zq_reg[1]);
+        end
     end
 
 endmodule

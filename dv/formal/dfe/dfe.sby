@@ -1,9 +1,11 @@
-# Unrolled DFE equals the serial DFE at four taps, 4-bit coefficients and 6-bit input.
-# Unbounded proof by 1-induction: histories equal and legal is the inductive invariant.
+# Unrolled DFE with its subtraction point equals the serial DFE at four taps, 4-bit
+# coefficients, 5-bit FFE output and 6-bit estimates, both alphabets and the silent mode.
+# Unbounded proof by 4-induction: once the pipeline is full, equal legal histories and equal
+# slicer inputs hold forever.
 
 [options]
 mode prove
-depth 1
+depth 4
 
 [engines]
 smtbmc bitwuzla

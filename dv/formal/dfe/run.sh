@@ -3,9 +3,9 @@
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
-work="$root/build/eq/formal_dfe"
+work="${FORMAL_BUILD_DIR:-$root/build/eq}/formal_dfe"
 
-mkdir -p "$root/build/eq"
+mkdir -p "$(dirname "$work")"
 for tool in sby yosys bitwuzla; do
     if ! command -v "$tool" > /dev/null 2>&1; then
         echo "dfe formal: $tool not found"

@@ -7,10 +7,7 @@ module tb_eq_adapt;
 
     localparam int X_W = `ALP_FFE_X_W;
     localparam int C_W = `ALP_FFE_C_W;
-    localparam int Y_W = `ALP_EQ_W;
     localparam int FFE_Y_W = `ALP_FFE_Y_W;
-    localparam int DFE_NOW_LAT = 1;
-    localparam int ERR_DELAY = `ALP_DFE_LAT - DFE_NOW_LAT;
     localparam int ERR_W = `ALP_EQERR_W;
     localparam int SYM_W = `ALP_SYM_W;
     localparam int CHANNEL_TAPS = 5;
@@ -36,9 +33,8 @@ module tb_eq_adapt;
     logic [`ALP_GROUP_W-1:0] grp_phase = '0;
 
     wire [2*FFE_Y_W-1:0] ffe_y;
-    logic [2*Y_W-1:0] y;
     wire [2*ERR_W-1:0] eq_err;
-    logic [2*ERR_W-1:0] err_line[ERR_DELAY+1];
+    wire [2*`ALP_CERR_W-1:0] canc_err;
     wire [2*SYM_W-1:0] dec_sym;
     wire [2*`ALP_SOFT_W-1:0] dec_soft;
     wire ffe_cap_valid;
@@ -61,7 +57,7 @@ module tb_eq_adapt;
         .clk        (clk),
         .rst_n      (rst_n),
         .x          (x),
-        .eq_err     (err_line[ERR_DELAY]),
+        .eq_err     (eq_err),
         .mu         (ffe_mu),
         .adapt      (adapt),
         .clear      (clear),
@@ -84,10 +80,15 @@ module tb_eq_adapt;
     ) u_dfe (
         .clk           (clk),
         .rst_n         (rst_n),
-        .y             (y),
+        .y             (ffe_y),
+        .ec_est        ('0),
+        .next_est      ('0),
         .mu            (dfe_mu),
         .adapt         (adapt),
         .clear         (clear),
+        .far_silent    (1'b0),
+        .five_level    (2'b11),
+        .err_shift     (4'd0),
         .cfg_mode_100tx(1'b0),
         .grp_phase     (grp_phase),
         .op_sel        (1'b0),
@@ -100,27 +101,11 @@ module tb_eq_adapt;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
+        .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );
 
     always #8 clk = ~clk;
-
-    // Feed the present DFE, which takes slicer units and returns its error one clock after its
-    // input, as the FFE expects from a DFE of the revised latency
-    always_comb begin
-        int value;
-        for (int s = 0; s < 2; s++) begin
-            value = int'($signed(ffe_y[s*FFE_Y_W+:FFE_Y_W])) >>> `ALP_FFE_Y_FRAC;
-            if (value > (1 << (Y_W - 1)) - 1) value = (1 << (Y_W - 1)) - 1;
-            if (value < -(1 << (Y_W - 1))) value = -(1 << (Y_W - 1));
-            y[s*Y_W+:Y_W] = Y_W'(value);
-        end
-        err_line[0] = eq_err;
-    end
-
-    always @(posedge clk) begin
-        for (int i = 1; i <= ERR_DELAY; i++) err_line[i] <= err_line[i-1];
-    end
 
     // Stop a hung run
     always @(posedge clk) begin

@@ -25,7 +25,11 @@ module tb_eq_lanes;
     logic rst_n = 1'b0;
     logic [2*X_W-1:0] x = '0;
     logic [2*ERR_W-1:0] ffe_err = '0;
-    logic [2*Y_W-1:0] dfe_y = '0;
+    logic [2*FFE_Y_W-1:0] dfe_y = '0;
+    logic [2*`ALP_CANC_W-1:0] ec_est = '0;
+    logic [2*`ALP_CANC_W-1:0] next_est = '0;
+    logic far_silent = 1'b0;
+    logic [1:0] five_level = 2'b11;
     logic [`ALP_MU_W-1:0] ffe_mu = '0;
     logic [`ALP_MU_W-1:0] dfe_mu = '0;
     logic ffe_adapt = 1'b0;
@@ -52,6 +56,7 @@ module tb_eq_lanes;
     wire [2*SYM_W-1:0] dec_sym;
     wire [2*`ALP_SOFT_W-1:0] dec_soft;
     wire [2*ERR_W-1:0] dfe_err;
+    wire [2*`ALP_CERR_W-1:0] canc_err;
     wire dfe_sat;
 
     // Reference state
@@ -103,9 +108,14 @@ module tb_eq_lanes;
         .clk           (clk),
         .rst_n         (rst_n),
         .y             (dfe_y),
+        .ec_est        (ec_est),
+        .next_est      (next_est),
         .mu            (dfe_mu),
         .adapt         (dfe_adapt),
         .clear         (dfe_clear),
+        .far_silent    (far_silent),
+        .five_level    (five_level),
+        .err_shift     (4'd4),
         .cfg_mode_100tx(1'b0),
         .grp_phase     (grp_phase),
         .op_sel        (dfe_sel),
@@ -118,6 +128,7 @@ module tb_eq_lanes;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (dfe_err),
+        .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );
 
@@ -268,7 +279,11 @@ module tb_eq_lanes;
     always @(posedge clk) begin
         x <= {X_W'(random_range(-512, 511)), X_W'(random_range(-512, 511))};
         ffe_err <= {ERR_W'(random_range(-2048, 2047)), ERR_W'(random_range(-2048, 2047))};
-        dfe_y <= {Y_W'(random_range(-400, 400)), Y_W'(random_range(-400, 400))};
+        dfe_y <= {FFE_Y_W'(random_range(-1600, 1600)), FFE_Y_W'(random_range(-1600, 1600))};
+        ec_est <= {`ALP_CANC_W'(random_range(-2000, 2000)), `ALP_CANC_W'(random_range(-2000, 2000))};
+        next_est <= {`ALP_CANC_W'(random_range(-500, 500)), `ALP_CANC_W'(random_range(-500, 500))};
+        if ($urandom_range(99) == 0) far_silent <= ~far_silent;
+        if ($urandom_range(31) == 0) five_level <= 2'($urandom);
     end
 
     // Hold one operation for four slots from group 0
