@@ -4,7 +4,8 @@ Deskew
 alp_deskew checks the training frames on every pair, measures how far each
 pair lags the latest one, and delays every pair so that the four pairs leave it
 aligned and paired as the far-end transmitter sent them. It also passes the
-frame events and the far-end flags to the sequencer.
+frame events and the far-end flags to the sequencer, and tells each pair's
+slicer when the far end's data begins.
 
 Ports
 -----
@@ -30,41 +31,81 @@ Port                   Dir    Use
 ``far_flags_valid``    out    pulse, a valid frame ended on pair A
 ``far_ready``          out    ready flag of the last valid frame on pair A
 ``far_short``          out    short-retrain flag of that frame
+``far_eot``            out    pulse with ``far_flags_valid`` when that frame's
+                              end-of-training flag is set
+``rx_five_level``      out    per pair, two bits (even low) that tell alp_dfe to
+                              slice at five levels
 =====================  =====  ===================================================
 
 Frame checker
 -------------
 
 Each pair runs the same checker on its own decisions, symbol by symbol, even
-before ``start`` and in link. A marker event is four consecutive decisions +2,
--2, +2, -2. The checker counts the symbols since the last symbol of the last
-accepted marker event (its position). A marker event whose last symbol falls
-at position 1 or 2 overlaps the previous marker and is ignored, so flags that
-happen to continue the marker do not move the frame. Every other marker event
-is accepted and sets the position to 0.
+before ``start`` and in link. A marker event is six consecutive decisions +2,
+-2, +2, -2, -2, +2. The frame layout is the one of the transmitter page: the
+marker in symbols 0 to 5, the ready, short-retrain and end-of-training flags
+as balanced pairs in symbols 6 to 11, and the PRBS pattern in symbols 12 to
+255.
 
-An accepted marker event ends a valid frame when both of these hold:
+The checker is in one of three states.
 
-- it comes exactly 256 symbols after the previous accepted marker event,
-- the two symbols after that earlier marker were +2 or -2 and the next 250
-  were -1, 0 or +1.
+- Hunting. It counts nothing and waits for any marker event, which starts an
+  unconfirmed frame with the marker's last symbol at frame position 5.
+- Unconfirmed frame. The position counts modulo 256. A marker event whose last
+  symbol falls at position 5, where the previous frame predicts it, confirms
+  the new frame. A marker event ending at positions 6 to 16 overlaps the header
+  and is ignored. Any other marker event restarts the unconfirmed frame at
+  that marker, because the PRBS pattern contains the marker now and then (about
+  once in 17 frames) and the real marker must win.
+- Confirmed frame. Marker events away from position 5 are ignored.
 
-``pattern_ok[p]`` is set by a valid frame end and cleared by an accepted marker
-event that does not end a valid frame, by the position passing 256, and by
-``start``. ``marker_seen`` pulses for one clock when a valid frame ends on any
-pair. Random data contains the marker now and then, but a data symbol is three
-levels only 3 times in 5, so data passes for a valid frame with a probability
-near 10^-55.
+In both tracking states, a position 5 without a marker event sends the checker
+back to hunting, so a lost or moved frame costs one frame before the search
+starts again.
 
-These outputs are registered, so ``pattern_ok``, ``marker_seen`` and the far
-flags change one clock after the clock in which the last marker symbol is on
-``dec_sym``.
+A confirmed frame is valid when each flag is a balanced pair (+2 -2 or -2 +2)
+and every symbol from 12 to 255 is -2, 0 or +2. The frame ends with its
+symbol 255, so the result is known without the next marker, and that holds
+for the end-of-training frame, which data follows. A random data symbol is one
+of the three training levels only 3 times in 5, so data passes for a valid
+frame with a probability near 10^-54.
 
-On pair A, the two flag symbols of every frame are kept, and when that frame
-ends valid ``far_flags_valid`` pulses for one clock while ``far_ready`` and
-``far_short`` take the flags (+2 is 1). The two flag outputs hold until the next
-valid frame on pair A and reset to 0.
+``pattern_ok[p]`` is set at the end of a valid frame, cleared at the end of an
+invalid confirmed frame, and cleared whenever the checker leaves the confirmed
+state and by ``start``. ``marker_seen`` pulses for one clock when a valid frame
+ends on any pair. On pair A, ``far_flags_valid`` pulses with it while
+``far_ready`` and ``far_short`` take the frame's flags (+2 -2 is 1), and
+``far_eot`` pulses if the frame's end-of-training flag is set. The two flag
+outputs hold until the next valid frame on pair A and reset to 0. Each of
+these outputs changes one clock after the clock in which symbol 255 of the
+frame is on ``dec_sym``.
 
+After ``start`` or a reset, a pair takes its first marker as unconfirmed, so
+it reports its first valid frame at the end of the next frame, about 500
+symbols after that first marker.
+
+Five-level slicing
+------------------
+
+``rx_five_level`` bit 2p applies to the even and bit 2p + 1 to the odd symbol
+of pair *p* whose FFE output is on the DFE input in the same clock. alp_deskew
+raises a pair's bits from the first symbol after an end-of-training frame on
+that pair, and they stay set until ``start`` or the core reset clears them.
+
+A decision reaches ``dec_sym`` ``ALP_DFE_LAT`` (3) clocks after its FFE output
+was on the DFE input, and there is no register between alp_dfe and alp_deskew,
+so the bits are set six symbols ahead of the frame end as the checker sees it.
+When the checker has taken frame position *q* as the odd symbol of clock *t*,
+the DFE input of clock *t + 1* holds frame positions *q + 7* and *q + 8*. The
+pair is armed while it checks a confirmed frame whose end-of-training flag was
+set and whose symbols have all been legal so far. An armed pair sets its odd
+bit for clock *t + 1* once *q* reaches 248 and its even bit once *q* reaches
+249. A frame whose symbol 255 falls in an even slot at the DFE input therefore
+sets the odd bit one clock ahead of the even bit. The last seven symbols of
+the end-of-training frame are not checked before the bits rise.
+
+Every pair finds its own frame end, so the bits rise on each pair at its own
+skew, before the FIFO aligns the pairs.
 Offset measurement
 ------------------
 
@@ -75,8 +116,8 @@ low in the clock in which ``start`` is high, so a sequencer that pulses
 clock in which all four ``pattern_ok`` bits are high, or with ``fail_timeout``
 after 16 frames (2048 clocks) without that.
 
-In the clock in which the search ends, each pair's position *q_p* counts the
-symbols since its last marker. The lag of pair *p* behind pair A is
+In the clock in which the search ends, each pair's position *q_p* is the frame
+position of its last checked symbol. The lag of pair *p* behind pair A is
 *l_p = q_A - q_p* modulo 256, taken as a signed 8-bit value, and the latest pair
 has the largest lag *l_max*. Then ``offset[p]`` is *l_max - l_p*, the number of
 symbols by which pair *p* is delayed, and the skew is *l_max - l_min*. A skew
@@ -117,10 +158,15 @@ Verification
 The unit testbench ``dv/tests/unit/deskew/tb_alp_deskew.sv`` sends training
 frames and data on the four pairs with its own delay per pair, predicts the
 offsets and the common delay from those, and compares every output symbol and
-soft value with the transmitted one. The bound checker
+soft value with the transmitted one. It checks the far flags of every frame
+against the flags it sent, and the five-level bits of every clock against the
+first data symbol, the pair's delay and ``ALP_DFE_LAT``. The bound checker
 ``dv/checkers/alp_deskew_check.sv`` keeps its own copy of the inputs and
 asserts in every clock with ``done`` that each pair's output is its input at
-the delay in force, and that the delays do not move while ``done`` is held.
+the delay in force, and that the delays do not move while ``done`` is held. It
+also asserts that ``far_eot`` comes only with ``far_flags_valid``, that the
+five-level bits clear after a reset or ``start``, fall at no other time, and
+that an even bit is never set without its odd bit.
 
 ======================  ============================================================  ===========================
 Test                    What it runs                                                  Result
@@ -131,11 +177,17 @@ deskew_skew_limit       skew of 9 symbols fails, skew of 8 passes               
 deskew_timeout          no markers, one pair without markers, data with markers       ``fail_timeout`` after
                                                                                       2048 clocks, no
                                                                                       ``marker_seen``
-deskew_frames_flags     far flags of every frame, a corrupted frame, data with        as specified
+deskew_frames_flags     far flags of every frame with random ready, short and         as specified
+                        end-of-training flags, a corrupted frame, data with
                         injected markers
-deskew_long_no_loss     about 594,000 clocks of data with ``rx_enable`` toggling and  4,746,264 symbols match
+deskew_long_no_loss     about 598,000 clocks of data with ``rx_enable`` toggling and  4,781,352 symbols match
                         a reset in mid-traffic
+deskew_five_level       every skew from 0 to 8 symbols, three random arrival orders   every bit of every clock
+                        each, end-of-training frame then data, bits dropped by        matches, 108 rises
+                        ``start`` or reset
 deskew_mode100          100BASE-TX pass-through in build T                            4,800 symbols match
 deskew_formal_fifo      SymbiYosys k-induction (depth 12) of the FIFO property, the   proved
-                        offset range and stable offsets, from any decisions
+                        offset range and stable offsets, and of the five-level bits
+                        clearing on restart with no even bit before its odd bit,
+                        from any decisions
 ======================  ============================================================  ===========================

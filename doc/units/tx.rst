@@ -19,6 +19,7 @@ Port                   Dir    Use
 ``tx_mode``            in     silent, training or data (``ALP_TXM_*``)
 ``tx_ready_flag``      in     value of the receiver-ready flag in training frames
 ``tx_short_flag``      in     value of the short-retrain flag in training frames
+``tx_eot_flag``        in     value of the end-of-training flag in training frames
 ``seq_silence``        in     per pair silence from the sequencer
 ``cfg_role_master``    in     selects the master or the slave PRBS
 ``cfg_pattern_sel``    in     0 normal, 1 fixed pattern, 2 raw training, 3 as 0
@@ -42,11 +43,11 @@ Pair *p* takes its two symbols in clock *t* by the first rule that applies:
 1. zero, while ``rst_n`` is low, while ``cfg_silence[p]`` is set, or in build T
    with ``cfg_mode_100tx`` set for pairs B to D,
 2. the fixed pattern, when ``cfg_pattern_sel`` is 1,
-3. the training pattern with both flags clear, when ``cfg_pattern_sel`` is 2,
+3. the training pattern with all flags clear, when ``cfg_pattern_sel`` is 2,
 4. zero, when ``tx_mode`` is silent or the unused value 3, or when
    ``seq_silence[p]`` is set,
-5. the training pattern with the flags from ``tx_ready_flag`` and
-   ``tx_short_flag``, when ``tx_mode`` is training,
+5. the training pattern with the flags from ``tx_ready_flag``,
+   ``tx_short_flag`` and ``tx_eot_flag``, when ``tx_mode`` is training,
 6. the PCS symbols, when ``tx_mode`` is data and ``s_pcs_tx_valid`` is high,
 7. zero.
 
@@ -69,22 +70,56 @@ Training frame
 --------------
 
 Every pair sends frames of 256 symbols (128 clocks), aligned across the pairs.
-Frame symbol 0 is the even symbol of frame clock 0.
+Frame symbol 0 is the even symbol of frame clock 0. The marker and the three
+flags are balanced symbol pairs of the outer levels, and the rest of the frame
+is the three-level PRBS pattern.
 
 ============  ====================================================
 Symbols       Value
 ============  ====================================================
-0 to 3        marker +2, -2, +2, -2
-4             receiver-ready flag, +2 set, -2 clear
-5             short-retrain flag, +2 set, -2 clear
-6 to 255      three-level PRBS pattern, -1, 0 or +1
+0 to 5        marker +2, -2, +2, -2, -2, +2
+6, 7          receiver-ready flag
+8, 9          short-retrain flag
+10, 11        end-of-training flag
+12 to 255     PRBS pattern, -2, 0 or +2
 ============  ====================================================
+
+A set flag is sent as +2, -2 and a clear flag as -2, +2. Each flag is taken
+from its input in the clock in which it is sent, so ``tx_ready_flag`` is
+sampled in frame clock 3, ``tx_short_flag`` in frame clock 4 and
+``tx_eot_flag`` in frame clock 5. Raw training (rule 3) sends every flag clear.
 
 The training clock count *t* is 0 in the first clock in which rule 3 or rule 5
 applies and advances by one in every following clock in which one of them
 applies. It returns to 0 in any clock in which neither applies, so every
-training burst starts with frame symbol 0 and the PRBS seed. The flags are
-sampled in frame clock 2.
+training burst starts with frame symbol 0 and the PRBS seed. The frame clock
+is *t* modulo 128. A frame is sent whole only if training lasts through its
+frame clock 127. The sequencer must therefore change ``tx_mode`` from training
+to data in the clock after frame clock 127 of the frame that carries the
+end-of-training flag, because the far end's deskew expects the first data
+symbol right after that frame.
+
+Frame mean
+----------
+
+The header (symbols 0 to 11) sums to zero in every frame on every pair,
+whatever the flags. The PRBS part has no fixed mean. Each of its symbols is
+twice the difference of two bits of a maximal-length sequence, so its
+expectation is zero, and over spans of a frame or more its sum behaves like
+that of independent symbols of variance 2. The unit test ``tx_frame_mean``
+measures, over about 2^17 symbols per pair and role, a PRBS sum per frame
+between -88 and +82 (standard deviation 21 to 23, against 22 for independent
+symbols) and a mean over the whole run between -0.0075 and +0.0047 per symbol,
+within two standard deviations of independent symbols.
+
+A fixed mean on the lines would bias the cancellers. The DC loop of
+alp_afe_ctl would remove its echo ahead of the subtraction while the
+cancellers' lines kept it, and every EC and NEXT tap would drift to a common
+bias. The frame has no such fixed component. The DC loop averages over several
+thousand symbols, and over 8192 symbols the PRBS mean is a random value with
+zero expectation and a standard deviation of 0.016 that changes sign from one
+span to the next, so it does not accumulate in the taps. The sequencer also
+holds the DC estimate while the cancellers acquire.
 
 PRBS pattern
 ------------
@@ -105,23 +140,25 @@ training clock *t* its even and odd PRBS symbols are
 
 .. math::
 
-   e_p(t) = a[4t + d_p] - a[4t + d_p + 1], \qquad
-   o_p(t) = a[4t + d_p + 2] - a[4t + d_p + 3]
+   e_p(t) = 2\,(a[4t + d_p] - a[4t + d_p + 1]), \qquad
+   o_p(t) = 2\,(a[4t + d_p + 2] - a[4t + d_p + 3])
 
 with the bits taken as the integers 0 and 1. The mapping gives 0 with
-probability 1/2 and each of -1 and +1 with 1/4, with zero mean. The PRBS
-advances in every training clock, including the clocks of the marker and the
-flags, whose PRBS symbols are not sent.
+probability 1/2 and each of -2 and +2 with 1/4, so the PRBS symbols have the
+peak and the power (2) of PAM-5 data, and a whole frame has 0.2 dB more power
+because of the header. The PRBS advances in every training clock, including
+the clocks of the marker and the flags, whose PRBS symbols are not sent.
 
 The generator holds *a[4t]* to *a[4t + 19]*. Pair A reads its bits directly.
 Pairs B to D form each bit as the parity of the state under a constant mask,
 which the script ``dv/tests/unit/tx/gen_prbs_masks.py`` writes into the
 generated table ``rtl/alp_tx_prbs_masks.vh``.
 
-The pairs of one end are at least 2^17 symbols apart, so within a training
-window of up to 2^17 symbols no two pairs share any part of the sequence. The
-correlation between pairs and between the roles is measured by the unit test
-described under Verification.
+The pairs of one end are 2^17 symbols apart, far more than the 2^10 symbols
+that the canceller spans need, so within a training window of up to 2^17
+symbols no two pairs share any part of the sequence. The correlation between
+pairs and between the roles is measured by the unit test described under
+Verification.
 
 Shaping FIR
 -----------
@@ -156,6 +193,10 @@ symbols, and the rest of the line shifts by two symbols per clock. A change of
 ``cfg_bulk_delay`` takes effect at the head at once, so the line holds a mix of
 both delays for the next 56 clocks.
 
+The BULK_DELAY register resets to 10. With the receive path of the datapath
+page, in which the FFE and the subtraction add six clocks, that value brings
+the hybrid echo to canceller tap 0.
+
 When ``cfg_diag_ext_en`` is set, the head symbols of pair
 ``cfg_diag_ext_pair`` pass through one shared 24-clock delay before entering
 the line, so position *i* of that line holds *s[n - b - 48 - i]*. The extension
@@ -178,20 +219,25 @@ The unit tests drive the transmitter from a module testbench, write every
 clock's inputs and outputs to a file, and compare each clock against a Python
 model written from this page (``dv/tests/unit/tx/check_tx.py``). The bound
 checker ``dv/checkers/alp_tx_check.sv`` asserts the handshake, the illegal-code
-count, the zero DAC codes in reset and of silent pairs, and the symbol range.
+count, the zero DAC codes in reset and of silent pairs, the symbol range, and
+that every header clock sends a balanced pair of outer levels.
 
 =====================  ===========================================================  =========================
 Test                   What it runs                                                 Result
 =====================  ===========================================================  =========================
-tx_frame_flags         training in both roles, flags, silence, raw training,        every clock matches
-                       fixed pattern, restarts
+tx_frame_flags         training in both roles, random flags, silence, raw           every clock matches
+                       training, fixed pattern, restarts
 tx_handshake_illegal   random ``tx_mode``, valid, illegal codes, silence and        every clock matches
                        resets under traffic
 tx_fir                 random and extreme taps with saturation                      every clock matches
 tx_lines_bulk          random bulk delays and extension, with the line positions    every clock matches
                        checked from the ports against the datapath page
 tx_mode100             100BASE-TX in build T                                        every clock matches
-tx_pattern_corr        2^17 symbols of raw training per role, pattern against the   largest value 0.0092,
+tx_frame_mean          about 2^17 symbols of training per role with the three       header sum 0 in all 1027
+                       flags changing at random; marker, PRBS and flags decoded     frames, 12,324 flags
+                       from the lines, header and PRBS sums per frame               decode, PRBS mean within
+                                                                                    two standard deviations
+tx_pattern_corr        2^17 symbols of raw training per role, pattern against the   largest value 0.0096,
                        sequence above, normalized cross-correlation of the PRBS     bound 0.02
                        symbols of all eight patterns at every offset up to 96
 =====================  ===========================================================  =========================
@@ -199,5 +245,5 @@ tx_pattern_corr        2^17 symbols of raw training per role, pattern against th
 The bound of 0.02 is about seven times the standard deviation
 (1/sqrt(2^17)) of the correlation of independent random sequences of that
 length. With the marker and flags kept in, the patterns of two pairs whose
-frames line up correlate at 0.17 at offset 0, which is why the measurement
+frames line up correlate at 0.095 at offset 0, which is why the measurement
 leaves them out.
