@@ -2,9 +2,10 @@ Equalizers
 ==========
 
 Every pair has one feed-forward equalizer (alp_ffe) and one decision-feedback
-equalizer with its slicer (alp_dfe). The FFE turns the canceller-free samples
-into slicer units, and the DFE removes the postcursor tail with past decisions,
-slices and returns the error that both filters, timing, baseline wander and the
+equalizer with its slicer (alp_dfe). The FFE scales the samples, echo and
+NEXT included, into quarter slicer units. The DFE subtracts the echo and NEXT
+estimates, removes the postcursor tail with past decisions, slices and returns
+the error that both filters, the cancellers, timing, baseline wander and the
 MSE use. Both filters keep their coefficients in latch banks and adapt a quarter
 of their taps per clock through shared update lanes.
 
@@ -31,7 +32,10 @@ Port                 Width  Use
 ===================  =====  ===========================================================
 ``x``                2x10   FFE input samples (alp_ffe)
 ``y``                2x14   FFE output in quarter slicer units, the DFE input
+``ec_est``           2x16   echo estimate in 1/16 slicer unit (alp_dfe)
+``next_est``         2x16   sum of the NEXT estimates in 1/16 slicer unit (alp_dfe)
 ``eq_err``           2x12   slicer error, an output of alp_dfe and an input of alp_ffe
+``canc_err``         2x6    canceller error (alp_dfe)
 ``dec_sym``          2x3    decisions, -2 to +2 (alp_dfe)
 ``dec_soft``         2x8    soft values (alp_dfe)
 ``mu``               4      step exponent of the update
@@ -39,7 +43,10 @@ Port                 Width  Use
 ``clear``            1      clear the coefficients
 ``cfg_cursor``       4      FFE tap loaded with ``cfg_init`` by a clear (alp_ffe)
 ``cfg_init``         14     FFE cursor value after a clear (alp_ffe)
-``cfg_mode_100tx``   1      three-level slicer, build T only (alp_dfe)
+``far_silent``       1      far end silent: decisions 0, no feedback (alp_dfe)
+``five_level``       2      five-level slicer for the even (bit 0) and odd symbol (alp_dfe)
+``err_shift``        4      right shift of the canceller error (alp_dfe)
+``cfg_mode_100tx``   1      three-level slicer for both symbols, build T only (alp_dfe)
 ``grp_phase``        2      update group of this clock
 ``op_sel``           1      this bank takes part in a snapshot or preload
 ``op_snapshot``      1      snapshot slot
@@ -126,33 +133,51 @@ coefficients frozen both lines reduce to the direct form above.
 Decision-feedback equalizer
 ---------------------------
 
-The DFE has 16 taps *b_0* to *b_15* with 12-bit coefficients. Tap *k*
-multiplies the decision *k + 1* symbols back. The coefficient has two fraction
-bits, so one unit of *b* is a quarter of a slicer unit. The slicer input of
-symbol *n* is
+The DFE holds the canceller subtraction point, 16 feedback taps *b_0* to *b_15*
+with 12-bit coefficients, and the slicer. Tap *k* multiplies the decision *k +
+1* symbols back, and one unit of *b* is a quarter of a slicer unit. For symbol
+*n* the DFE forms
 
 .. math::
 
-   z[n] = \mathrm{sat}_{12}\Big(\big(4\,y[n] - \textstyle\sum_{k=0}^{15} b_k\, d[n-1-k]\big) \ggg 2\Big)
+   r[n] &= 4\,y[n] - \mathrm{ec}[n] - \mathrm{next}[n]
 
-which is the only saturation and the only rounding in the DFE. The internal sum
-needs 18 bits (4 x 2048 + 16 x 2048 x 2 is below 2^17). With two fraction bits,
-one tap can cancel up to four level steps per unit of decision with a resolution
-of 1/512 of a level step. That covers the first postcursor of a 100 m-class
-channel after the FFE with margin, so ``ALP_DFE_C_W`` stays at 12.
+   u[n] &= r[n] \ggg 2
+
+   z_q[n] &= u[n] - \textstyle\sum_{k=0}^{15} b_k\, d[n-1-k]
+
+   z[n] &= \mathrm{sat}_{12}\big(z_q[n] \ggg 2\big)
+
+The residual *r* is in 1/16 slicer unit (18 bits), *u* and *z_q* are in quarter
+slicer units (16 and 18 bits), and *z* is the slicer input in slicer units. *r*,
+*u* and *z_q* are exact, and the saturation of *z* is the only one before the
+slicer. *z_q*
+fits 18 bits because *u* is below 2^15 and the tap sum at most 16 x 2 x 2048 =
+2^16 in magnitude.
 
 Slicer
 ~~~~~~
 
-The decision is
+The slicer has two alphabets, and a slicer input exactly on a threshold takes
+the upper level.
 
-.. math::
+=============  ==================  ==========================================
+Alphabet       Levels of *d*       Thresholds on *z*
+=============  ==================  ==========================================
+five levels    -2, -1, 0, +1, +2   -192, -64, +64, +192
+three levels   -2, 0, +2           -128, +128
+=============  ==================  ==========================================
 
-   d[n] = \mathrm{clamp}\big((z[n] + 64) \ggg 7,\ -L,\ L\big)
+Symbol *n* is sliced at five levels when its bit of ``five_level`` is high in
+the clock in which its *y* is on the input, and, in build T, ``cfg_mode_100tx``
+is low. Otherwise it is sliced at three levels. Every threshold is a multiple of
+64 within the 12-bit range, so the decision depends only on *z_q* >>> 8 and the
+saturation of *z* never changes it.
 
-with *L* = 2 (levels 0, +-128 and +-256, thresholds at +-64 and +-192). A slicer
-input exactly on a threshold takes the upper level, so 64 gives +1 and -64
-gives 0. In build T with ``cfg_mode_100tx`` high, *L* is 1 (levels 0 and +-128).
+While ``far_silent`` is high in the clock in which the symbol's *y* is on the
+input, the decision is 0 and no tap contributes, so *z_q* equals *u* and both
+errors carry the residual at the subtraction point. The decisions forced to 0
+enter the history like any other.
 
 ========================  ====================================================
 Output                    Value for symbol *n*
@@ -160,22 +185,50 @@ Output                    Value for symbol *n*
 ``dec_sym``               *d[n]*
 ``dec_soft``              sat_8(*z[n]* >>> 2)
 ``eq_err``                *z[n]* - 128 *d[n]*, which always fits 12 bits
+``canc_err``              sat_6((*z_q[n]* - 512 *d[n]*) >>> ``err_shift``)
 ========================  ====================================================
 
-Unrolled first tap and latency
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Pipeline and unrolled first tap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For each symbol of a clock the DFE forms five candidate slicer inputs, one for
-each value of *d[n - 1]*, and slices all of them. The even symbol's candidate is
-selected by the odd decision of the previous clock and the odd symbol's by the
-even decision just made. Taps 1 to 15 read decisions of earlier clocks only. The
-result is the serial recursion above exactly, as long as the decision history
-holds legal symbols, which it does from the ninth clock after the DFE starts.
+The DFE works on the two symbols of a clock together in three stages. For
+``y``, ``ec_est`` and ``next_est`` on the inputs in clock *t* (symbols *2t*
+and *2t + 1*):
 
-The value on ``y`` in clock *t* produces ``dec_sym``, ``dec_soft`` and
-``eq_err`` in clock *t + 1*. The decision feedback loop closes in that one
-clock, and every candidate of clock *t* uses the coefficients *b_k(t)*. From
-``x`` to ``dec_sym`` the two units take 4 clocks.
+1. In clock *t*, *u* is formed and registered.
+2. In clock *t + 1*, one compressor tree per symbol adds *u* and the taps whose
+   decisions came out in clock *t - 1* or before, and the partial sum is
+   registered.
+3. In clock *t + 2*, the taps whose decisions came out in clock *t + 1* are
+   added, and for each symbol five candidates are formed, one for each value
+   *v* of the previous decision, by subtracting *v b_0*. Every candidate is
+   sliced. The even symbol's candidate is selected by the odd decision of the
+   previous clock, and the odd symbol's by the even decision just selected. The
+   decisions and the selected *z_q* are registered. This stage closes the
+   decision feedback in one clock.
+
+Each term reads its coefficient in the clock in which it is added.
+
+========  ===============================  ===============================
+Symbol    Coefficients of clock *t + 1*    Coefficients of clock *t + 2*
+========  ===============================  ===============================
+*2t*      *b_2* to *b_15*                  *b_0*, *b_1*
+*2t + 1*  *b_3* to *b_15*                  *b_0*, *b_1*, *b_2*
+========  ===============================  ===============================
+
+``dec_sym``, ``dec_soft`` and ``eq_err`` of these symbols are on the ports in
+clock *t + 3* (``ALP_DFE_LAT``), and ``canc_err`` in clock *t + 4*
+(``ALP_CANC_ERR_LAT``) with the ``err_shift`` that was on the input in clock *t
++ 3*. With the coefficients frozen, the outputs are those of the serial
+recursion above, as long as the decision history holds legal symbols, which it
+does from the ninth clock after the DFE starts.
+
+A product of a coefficient and a decision is a select of 0, *b* or 2 *b*,
+inverted for a positive decision. The rows carry their sign bit inverted instead
+of a sign extension, one constant per tree takes the offset back, and the ones
+that complete the inversions enter the same tree. The value of the selected
+candidate is formed again from the base and the selected first-tap row, so the
+five candidates only produce the bits from 2^8 up that the slicer needs.
 
 Coefficient updates
 -------------------
@@ -218,8 +271,10 @@ DFE    0x1D0F  sat_12(*b_k* + *d[m - 1 - k]* *q*)
 
 The signs follow from the slicer input, which grows with the FFE output and
 falls with the DFE sum. The error on ``eq_err`` in clock *T* belongs to the DFE
-input of clock *T - 1*. For the DFE, the symbol *m* in the table is *2T - 2*
-for the even groups and *2T - 1* for the odd groups. The FFE pairs the error
+input of clock *T - 3*. For the DFE, the symbol *m* in the table is *2T - 6*
+for the even groups and *2T - 5* for the odd groups, and the decision
+*d[m - 1 - k]* is the one that was on ``dec_sym`` in clock *T -* floor((*k* +
+2 - *g* mod 2) / 2). The FFE pairs the error
 with its input of clock *T - 6*, six clocks being ``ALP_FFE_LAT`` plus
 ``ALP_DFE_LAT``. Counted in samples on ``x``, *m* is *2T - 12* for the even
 groups and *2T - 11* for the odd groups. The sample *x[m - k]* that met tap *k*
@@ -243,9 +298,9 @@ DFE.
 Pipeline and storage
 --------------------
 
-Only ``sat_event``, ``cap_valid`` and the dither registers are reset. The
-sample lines, pipeline registers, decision history and coefficients have no
-reset, so the sequencer must clear both banks before it uses the filters. No
+Only ``sat_event``, ``cap_valid``, the dither registers and the DFE's loaded
+flags are reset. The sample lines, pipeline registers, decision history and
+coefficients have no reset, so the sequencer must clear both banks before it uses the filters. No
 group is written while ``rst_n`` is low, so a clear, preload or update in reset
 has no effect.
 
@@ -258,8 +313,13 @@ FFE subfilter registers             63        A + B of the previous clock and C 
                                               (top 18 bits each), the odd borrow,
                                               B (26 bits)
 FFE output register                 28        ``y``
+DFE subtraction register            32        *u* of both symbols
+DFE partial sum register            36        stage 2 sums of both symbols
+DFE level and silence flags         6         stages 1 and 2
 DFE decision history                51        the last 17 decisions
-DFE slicer input register           24        selected slicer inputs
+DFE slicer input register           36        selected *z_q* of both symbols
+DFE canceller error register        12        ``canc_err``
+DFE loaded flags                    6         groups written, and its delay
 Write registers, FFE and DFE        42, 48    one per lane
 Capture registers, FFE and DFE      45, 51    words, group and valid
 Dither registers, FFE and DFE       16, 16    one LFSR per unit
@@ -269,25 +329,39 @@ Coefficient latches, FFE and DFE    168, 192  the banks
 Saturation events
 -----------------
 
-``sat_event`` is high for one clock when the FFE output, a selected slicer
-input or an adapted coefficient saturated. An output saturation shows in the
-clock in which the saturated value is on the port, a coefficient saturation in
-the clock after its update. A saturated preload word does not count.
+``sat_event`` is high for one clock when the FFE output, a slicer input *z* or
+an adapted coefficient saturated. An FFE output saturation shows in the clock
+in which the saturated value is on the port, a slicer input saturation one
+clock after the symbol's outputs are on the ports, and a coefficient saturation
+in the clock after its update. A saturated preload word does not count, and
+neither do the soft value and canceller error clamps.
+
+The DFE counts a saturation only once a clear or a preload has written each of
+its four groups since reset, and a slicer input only if its partial sum was
+formed after that. The datapath registers and the bank hold no defined value
+after power-up, so without this the saturation status could be set before the
+sequencer has cleared the filter.
 
 Verification
 ------------
 
 A bound checker, alp_dfe_serial_check, runs a serial 16-tap DFE beside every
-alp_dfe, from the same input and coefficients, and asserts equal decisions,
-soft values and errors every clock once the decision history is legal. It also
-asserts that the capture bus is zero while idle and that the dither register
-never reaches zero. Its source file carries the bind statement, so every test
-that compiles it checks every alp_dfe instance. The same equivalence is proved
-with SymbiYosys at four taps and reduced widths. The proof assumes equal and
-legal decision histories in the first state, and asserts that both histories
-stay equal and legal and that decisions and slicer inputs agree in every state.
-Soft values and errors are functions of the slicer input and the decision, so
-they agree as well.
+alp_dfe, from the same ports (``y``, both estimates, ``far_silent``,
+``five_level``, ``cfg_mode_100tx``) and coefficients, with the coefficient
+clocks of the table above. It asserts equal decisions, soft values and slicer
+errors every clock once the decision history is legal, and equal canceller
+errors one clock later. It also asserts that the capture bus is zero while idle
+and that the dither register never reaches zero. Its source file carries the
+bind statement, so every test that compiles it checks every alp_dfe instance.
+
+The same equivalence, from the subtraction point on, is proved with SymbiYosys
+on alp_dfe_core at four taps, 4-bit coefficients, a 5-bit FFE output, 6-bit
+estimates and a level step of 4 slicer units, with both alphabets and the
+silent mode per clock. The serial side starts from the unrolled history and
+runs on its own once the pipeline is full. From then on the proof asserts that
+both histories stay equal and legal and that the exact slicer inputs agree.
+Soft values and both errors are functions of the slicer input and the decision,
+so they agree as well.
 
 ===================  ============================================================
 Test                 What it checks
@@ -296,19 +370,22 @@ Test                 What it checks
                      convolution every clock, with random, full-scale and -512
                      samples and random, -8192 and 8191 coefficients
 ``eq_dfe_serial``    DFE of both builds against the bound serial checker over
-                     full-range inputs and coefficients, five and three levels,
-                     frozen and adapting
+                     full-range inputs, estimates and coefficients, five and
+                     three levels and the level bits changing per clock, the
+                     100BASE-TX mode, the far end silent in runs, random error
+                     shifts, frozen and adapting
 ``eq_lanes``         clear, preload saturation, slot priority and snapshots of
                      both banks against a reference of the update rules above,
                      while both filters adapt with random steps, then a reset
-                     in mid-traffic and a snapshot from the first clock after
+                     in mid-traffic and a snapshot from the first clock after,
+                     with random estimates, level bits and silent runs on the
+                     DFE
 ``eq_adapt``         FFE and DFE in a loop on a synthetic channel (precursor
                      0.05, postcursors 0.25, 0.10 and 0.04, noise of about one
                      sample LSB) converge from a cleared start: the MSE of
                      ``eq_err`` falls below 100, which is 22 dB below the level
                      step squared, with no symbol error in the last 16384
                      symbols
-``eq_dfe_formal``    unrolled and serial DFE equivalence with four taps, 4-bit
-                     coefficients and a 6-bit input, unbounded proof by
-                     1-induction
+``eq_dfe_formal``    unrolled and serial DFE equivalence with its subtraction
+                     point at reduced size, unbounded proof by 4-induction
 ===================  ============================================================
