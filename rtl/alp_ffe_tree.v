@@ -74,7 +74,7 @@ module alp_ffe_tree #(
                 assign negative        = bits[2];
                 assign one             = bits[1] ^ bits[0];
                 assign two             = (bits == 3'b100) | (bits == 3'b011);
-                assign magnitude       = ({ROW_W{one}} & single) | ({ROW_W{two}} & double);
+                assign magnitude       = two ? double : (one ? single : {ROW_W{1'b0}});
                 assign signed_row      = magnitude ^ {ROW_W{negative}};
                 assign biased          = {~signed_row[ROW_W-1], signed_row[ROW_W-2:0]};
 

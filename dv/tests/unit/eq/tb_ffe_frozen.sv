@@ -44,6 +44,7 @@ module tb_ffe_frozen;
     int checks = 0;
     int errors = 0;
     int saturated = 0;
+    int unsaturated = 0;
 
     alp_ffe dut (
         .clk        (clk),
@@ -139,7 +140,8 @@ module tb_ffe_frozen;
                     0: pair[s] = random_range(-512, 511);
                     1: pair[s] = -512;
                     2: pair[s] = ($urandom_range(1) != 0) ? 511 : -512;
-                    default: pair[s] = ((t + s) % 2 != 0) ? 511 : -512;
+                    3: pair[s] = ((t + s) % 2 != 0) ? 511 : -512;
+                    default: pair[s] = random_range(-48, 47);
                 endcase
                 samples.push_back(pair[s]);
             end
@@ -155,6 +157,7 @@ module tb_ffe_frozen;
                 int got_odd = int'($signed(y[2*Y_W-1:Y_W]));
                 local_checks++;
                 if (clip_even || clip_odd) saturated++;
+                else unsaturated++;
                 if ((got_even != want_even) || (got_odd != want_odd) || (sat_event != (clip_even | clip_odd))) begin
                     local_errors++;
                     if (local_errors <= 5) begin
@@ -174,6 +177,7 @@ module tb_ffe_frozen;
         run_samples(1, {set_name, ", all -512"});
         run_samples(2, {set_name, ", random full scale"});
         run_samples(3, {set_name, ", alternating full scale"});
+        run_samples(4, {set_name, ", small random samples"});
     endtask
 
     initial begin
@@ -212,8 +216,9 @@ module tb_ffe_frozen;
         preload(words);
         run_all_samples("small coefficients");
 
-        $display("tb_ffe_frozen: %0d clocks compared, %0d with saturation, %0d mismatches", checks, saturated, errors);
-        if ((errors == 0) && (checks > 0) && (saturated > 0)) begin
+        $display("tb_ffe_frozen: %0d clocks compared, %0d with saturation, %0d without, %0d mismatches", checks,
+                 saturated, unsaturated, errors);
+        if ((errors == 0) && (checks > 0) && (saturated > 0) && (unsaturated > 0)) begin
             $display("tb_ffe_frozen: PASS");
             $finish;
         end else begin
