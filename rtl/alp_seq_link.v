@@ -53,7 +53,7 @@ module alp_seq_link (
     reg               own_ready_reg;
     reg [4:0]         ready_count_reg;
     reg               eot_seen_reg;
-    reg [3:0]         quiet_count_reg;
+    reg [4:0]         quiet_count_reg;
     reg               armed_reg;
     reg [3:0]         mse_bad_reg;
 
@@ -90,11 +90,11 @@ module alp_seq_link (
     assign ready_done = eot_flag && frame_end;
 
     // Thresholds of the monitor
-    wire [3:0] quiet_need;
+    wire [4:0] quiet_need;
     wire [3:0] mse_need;
     wire       in_link;
 
-    assign quiet_need = (cfg_marker_quiet == 4'd0) ? 4'd1 : cfg_marker_quiet;
+    assign quiet_need = (cfg_marker_quiet == 4'd0) ? 5'd2 : {1'b0, cfg_marker_quiet} + 5'd1;
     assign mse_need   = (cfg_mse_windows == 4'd0) ? 4'd1 : cfg_mse_windows;
     assign in_link    = (state == ST_LINK) && (eot_seen_reg || cfg_mode_100tx);
 
@@ -148,7 +148,7 @@ module alp_seq_link (
         if (!rst_n) begin
             mse_ok_reg      <= 1'b0;
             mse_bad_reg     <= 4'd0;
-            quiet_count_reg <= 4'd0;
+            quiet_count_reg <= 5'd0;
             armed_reg       <= 1'b0;
         end else begin
             if (enter_quiet) begin
@@ -167,13 +167,14 @@ module alp_seq_link (
                 end
             end
 
-            // Count frame periods without a training frame once in link
+            // Count whole frame periods without a training frame once in link. The first tick
+            // only starts the count, because a later pair's last frame can end just after it.
             if (enter_link) begin
-                quiet_count_reg <= 4'd0;
+                quiet_count_reg <= 5'd0;
                 armed_reg       <= 1'b0;
             end else if (in_link && !armed_reg) begin
                 if (marker_seen) begin
-                    quiet_count_reg <= 4'd0;
+                    quiet_count_reg <= 5'd0;
                 end else if (frame_tick) begin
                     quiet_count_reg <= quiet_count_reg + 1'b1;
                 end

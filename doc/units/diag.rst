@@ -2,8 +2,8 @@ Link diagnostics
 ================
 
 alp_diag measures the mean squared slicer error and the SNR of every pair,
-detects the far end's energy on every pair, and locates a cable fault from a
-snapshot of an echo canceller.
+counts clipped ADC samples, detects energy on every pair, and locates a cable
+fault from a snapshot of an echo canceller.
 
 Ports
 -----
@@ -20,9 +20,20 @@ Ports
    * - ``ffe_x``
      - in
      - FFE inputs, two 10-bit values per pair, for energy detect
+   * - ``clip_inc``
+     - in
+     - clipped samples of the clock per pair, 2 bits each (the ``clip_inc``
+       of alp_afe_ctl)
+   * - ``cfg_clip_thresh``
+     - in
+     - clips of one pair in an MSE window that are allowed
    * - ``mse``, ``mse_valid``
      - out
      - 16-bit MSE per pair, pulse at every window end
+   * - ``clip_over``
+     - out
+     - pulse at a window end when some pair clipped more than
+       ``cfg_clip_thresh`` times in the window
    * - ``snr``, ``snr_margin``
      - out
      - SNR and margin per pair, 8 bits each in quarter dB
@@ -63,6 +74,16 @@ the clock of the window's last symbol, and ``mse_valid`` is high for one clock
 in that clock. ``mse`` reads 0 until the first window
 has ended. The sequencer compares ``mse`` with ``cfg_mse_thresh``.
 
+Clip count
+----------
+
+Per pair, the window count is the sum of ``clip_inc`` over the clocks of the MSE
+window, with the same alignment as ``eq_err``. It is exact in 17 bits, so a pair
+that clips every sample (65536 in a window) is counted in full. At the window
+end ``clip_over`` is high for one clock, in the clock of ``mse_valid``, when the
+count of some pair is greater than ``cfg_clip_thresh``. The sequencer takes it
+as a cause of link loss.
+
 SNR and margin
 --------------
 
@@ -96,9 +117,9 @@ window has ended.
 Energy detect
 -------------
 
-Energy detect works on ``ffe_x``, after the canceller subtraction, so an end
-that transmits does not see its own echo as far-end energy once its cancellers
-are trained. An energy window is 256 clocks (512 samples per pair) and lies on
+Energy detect works on ``ffe_x``, ahead of the canceller subtraction, so an end
+that transmits always sees its own echo as energy. The sequencer therefore reads
+it for the far end only while the end itself is silent. An energy window is 256 clocks (512 samples per pair) and lies on
 the same grid as the MSE windows. Per pair, the window level is
 
 .. math::
@@ -166,6 +187,11 @@ reference written from this page. You run a test with
    * - ``diag_unit_energy``
      - 40 windows of random levels per pair against the thresholds and the
        hysteresis, in the clock after each window and in the middle of the next
+   * - ``diag_unit_clip``
+     - three windows of clips on all pairs: every pair at or below the
+       threshold, one pair one above it, and one pair clipping every sample
+       against a threshold of 65535; ``clip_over`` only in the clock of
+       ``mse_valid``
    * - ``diag_unit_scan``
      - fault tap, amplitude, sign and found flag for an open, a short, no
        fault, a full-scale entry at the last tap, a tie, a single entry, an
@@ -173,6 +199,6 @@ reference written from this page. You run a test with
        length of *n* + 2 clocks
 
 The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
-``mse_valid`` and ``scan_done`` pulses, the end of every scan with
+``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``, the end of every scan with
 ``scan_done``, and an address that only counts up and stays within the 96
 entries.

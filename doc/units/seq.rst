@@ -2,16 +2,24 @@ Startup sequencer
 =================
 
 alp_seq brings a link up between two Alphard-PHY ends, one master and one
-slave (``cfg_role_master``). Each end trains its echo and NEXT cancellers while
-the far end is silent, then trains its equalizers against the far-end signal,
-and the two ends meet in a ready handshake before they switch to PCS data. The
-ends coordinate through the line only. A transmitter is either on or silent,
-and each receiver sees the far end through its energy detect and through the
-flags of the training frames. Every wait has a timer, and a timer that runs out
-restarts training with a reason.
+slave (``cfg_role_master``). Each end trains its FFE and DFE while it is silent
+and the far end transmits, then trains its echo and NEXT cancellers while the
+far end is silent, against the echo as its trained FFE shapes it. In the last
+window both ends transmit and every filter adapts on the slicer error while the
+gears step down to tracking. The two ends then meet in a ready handshake that
+ends with an end-of-training frame, and switch to PCS data. The ends coordinate
+through the line only. A transmitter is either on or silent, and each receiver
+sees the far end through its energy detect and through the flags of the
+training frames. Every wait has a timer, and a timer that runs out restarts
+training with a reason.
 
 The sequencer also selects the step-size gears, clears coefficient banks before
-they are used, watches the link and retrains, and runs the cable diagnostic.
+they are used, holds the DC estimate and the gain where the cancellers need it,
+watches the link and retrains, and runs the cable diagnostic.
+
+alp_seq is a wrapper around four parts: the window state machine
+(``alp_seq_fsm``), the timers and gears (``alp_seq_timer``), the flag handshake
+and link monitor (``alp_seq_link``) and the window outputs (``alp_seq_out``).
 
 Ports
 -----
@@ -25,35 +33,44 @@ Ports
    * - ``cfg_*``
      - in
      - registers, described where they are used below
-   * - ``energy_det``, ``mse``, ``mse_valid``
+   * - ``energy_det``, ``mse``, ``mse_valid``, ``clip_over``
      - in
-     - energy detect and MSE windows from alp_diag
+     - energy detect, MSE windows and the clip-count overflow from alp_diag
    * - ``agc_settled``, ``tim_search_done``
      - in
      - levels from alp_afe_ctl and alp_timing
    * - ``dsk_done``, ``dsk_fail_skew``, ``dsk_fail_timeout``, ``marker_seen``,
-       ``far_flags_valid``, ``far_ready``, ``far_short``
+       ``far_flags_valid``, ``far_ready``, ``far_short``, ``far_eot``
      - in
      - deskew results and the far end's frames and flags from alp_deskew
    * - ``bank_valid``, ``diag_done``
      - in
      - coefficient bank state and diagnostic completion from alp_coef_ctl
-   * - ``tx_mode``, ``tx_ready_flag``, ``tx_short_flag``, ``tx_silence``
+   * - ``tx_mode``, ``tx_ready_flag``, ``tx_short_flag``, ``tx_eot_flag``,
+       ``tx_silence``
      - out
      - transmitter mode and frame flags to alp_tx
    * - ``ec_adapt``, ``next_adapt``, ``ffe_adapt``, ``dfe_adapt``, ``canc_off``
      - out
      - adaptation enables per pair
+   * - ``rx_far_silent``
+     - out
+     - per pair, the far end is known to be silent, to alp_dfe (decisions
+       forced to zero, DFE feedback off)
+   * - ``dc_hold``, ``gain_hold``
+     - out
+     - hold the DC estimate, and freeze the PGA code and fine gain, in
+       alp_afe_ctl
    * - ``coef_clear``, ``bank_cleared``
      - out
      - bank clears and their completion, one bit per bank
-   * - ``ec_mu`` to ``tim_ki``
+   * - ``ec_mu`` to ``tim_ki``, ``err_shift``
      - out
-     - step exponents of the gear in use
+     - step exponents and canceller error shift of the gear in use
    * - ``agc_clear``, ``agc_meas_echo``, ``agc_meas_far``, ``agc_set``,
-       ``fine_run``, ``blw_run``, ``held_load``
+       ``blw_run``, ``held_load``
      - out
-     - AGC, fine gain and baseline-wander commands and the held-state load
+     - AGC and baseline-wander commands and the held-state load
    * - ``tim_search_start``, ``tim_loop_run``, ``tim_loop_hold``
      - out
      - timing commands
@@ -136,27 +153,28 @@ own echo is present otherwise.
      - transmits training, measures its own echo power
      - silent, measures far-end power for ``cfg_t_w2sub``, sets a provisional
        PGA, then starts the phase search of codes B to D and runs the timing
-       loop, FFE and DFE
+       loop and trains the FFE and DFE
      - master timer ``cfg_t_w1``, and the slave follows when no used pair has energy
    * - W2
      - silent, and once the far energy has gone away and come back on every pair,
        measures far-end power for ``cfg_t_w2sub``, sets its PGA for the sum,
-       then runs the phase search
+       runs the phase search, then trains the FFE and DFE
      - stays silent for the guard, then transmits with the loop frequency
-       held, measures its own echo for ``cfg_t_w2sub`` with canceller updates
-       held, sets its PGA for the sum, then trains EC and NEXT for ``cfg_t_w2``
+       held, measures its own echo for ``cfg_t_w2sub`` with every update
+       held, sets its PGA for the sum, then trains EC and NEXT with the far end
+       silent for ``cfg_t_w2``, FFE and DFE held
      - slave timer, and the master follows when no pair has energy
    * - W3
-     - transmits, trains EC and NEXT
-     - silent, timing loop and equalizers tracking
+     - transmits, trains EC and NEXT with the far end silent, FFE and DFE held
+     - silent, timing loop, FFE and DFE tracking
      - master timer ``cfg_t_w3``, slave timer ``cfg_t_w3`` plus the guard
    * - W4
-     - transmits, trains FFE and DFE, cancellers tracking
-     - transmits, everything tracking
+     - transmits, every filter adapts while the gears step down
+     - transmits, the same
      - timer ``cfg_t_w4``
    * - ready
-     - as W4, deskew, ready flag
-     - as W4, deskew, ready flag
+     - as W4 in the tracking gear, deskew, ready flag, end-of-training flag
+     - the same
      - ready handshake
    * - link
      - PCS data, every filter in the tracking gear
@@ -171,10 +189,21 @@ event.
 
 The PGA is set for the sum of the own echo and the far-end signal before the
 first canceller training at each end. The master has measured its echo in W1 and
-measures the far end in W2. The slave sets a provisional PGA from the far end in
-W1, so that its timing loop and equalizers see a sensible level, and sets the
-final one in the W2 sub-window. The AGC in alp_afe_ctl scales the fine gain by
-the step ratio, so the slave's equalizers keep their scale across the move.
+measures the far end in W2, before it trains its equalizers. The slave sets a
+provisional PGA from the far end in W1, with the fine gain started at
+``cfg_fine_init`` by ``agc_clear``, and sets the final one in the W2
+sub-window. The AGC in alp_afe_ctl scales the fine gain by the step ratio, so
+the slave's equalizers keep their scale across the move.
+
+``gain_hold`` is high from the first clock of the first canceller training of an
+attempt until the next entry to the quiet state or to idle, so the PGA code and
+the fine gain never move under trained cancellers. ``dc_hold`` is high while the
+cancellers acquire (master W3, slave W2 after its PGA setting, and the cable
+diagnostic), because the DC loop would otherwise take part of the own echo out
+ahead of the subtraction. ``rx_far_silent`` is high on every pair for the whole
+of master W3, slave W2 and the cable diagnostic, because the far end is silent
+there. The decisions are then zero and the slicer error is the residual at the
+subtraction point, which is what the cancellers acquire on.
 
 Two patterns of the same generator would let a canceller learn the far-end
 signal as if it were echo. alp_tx therefore uses a different PRBS polynomial for
@@ -212,57 +241,62 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
    * - master W2
      - SILENT
      - off
-     - off
-     - ``agc_meas_far``, ``agc_set`` pulse, ``tim_search_start`` pulse
+     - acquire after the phase search
+     - ``agc_meas_far``, ``agc_set`` pulse, ``tim_search_start`` pulse,
+       ``dsk_start`` pulse, ``blw_run`` after the phase search
    * - master W3
      - TRAIN
      - acquire
      - off
-     - ``tx_short_flag`` when acknowledging
+     - ``rx_far_silent``, ``dc_hold``, ``gain_hold``, ``tx_short_flag`` when
+       acknowledging
    * - master W4
      - TRAIN
-     - track
      - acquire
-     - ``fine_run``, ``blw_run``
+     - acquire
+     - ``blw_run``, ``gain_hold``
    * - slave W1
      - SILENT
      - off
      - acquire
      - ``agc_meas_far``, ``agc_set``, ``tim_search_start`` pulse,
-       ``tim_loop_run``, ``fine_run``, ``blw_run``, ``dsk_start`` pulse
+       ``tim_loop_run``, ``blw_run``, ``dsk_start`` pulse
    * - slave W2
-     - TRAIN
+     - TRAIN after the guard
      - acquire after the sub-window
      - off
-     - ``agc_meas_echo``, ``agc_set``, ``tim_loop_hold``, ``tx_short_flag``
-       in a held attempt
+     - ``rx_far_silent``, ``agc_meas_echo``, ``agc_set``, ``tim_loop_hold``,
+       ``dc_hold`` and ``gain_hold`` in the training, ``tx_short_flag`` in a
+       held attempt
    * - slave W3
      - SILENT
      - off
      - track
-     - ``tim_loop_run``, ``fine_run``, ``blw_run``, ``dsk_start`` pulse
+     - ``tim_loop_run``, ``blw_run``, ``gain_hold``, ``dsk_start`` pulse
    * - slave W4
      - TRAIN
-     - track
-     - track
-     - ``tim_loop_run``, ``fine_run``, ``blw_run``
+     - acquire
+     - acquire
+     - ``tim_loop_run``, ``blw_run``, ``gain_hold``
    * - ready
      - TRAIN
-     - as W4
-     - as W4
-     - ``dsk_start`` pulse, ``tx_ready_flag``
+     - track
+     - track
+     - ``dsk_start`` pulse, ``tx_ready_flag``, ``tx_eot_flag`` in the last
+       frame, ``gain_hold``
    * - link
      - DATA
      - track
      - track
-     - ``rx_enable``, ``link_up``
+     - ``rx_enable``, ``link_up``, ``gain_hold``
 
 The AGC measurement, the PGA setting and the phase search run in this order in a
 window. ``agc_set`` is one clock long and follows the measurement sub-window.
 The sequencer then waits for every used pair's ``agc_settled`` before it goes
 on. ``tim_search_start`` is one clock long. The master waits for
 ``tim_search_done`` before W2 can end, and the slave before W1 can end. The
-adaptive classes of the slave W1 start when the provisional PGA has settled.
+adaptive classes of the slave W1 start when the provisional PGA has settled, and
+the master's equalizers in W2 when its phase search has ended.
 ``agc_settled`` and ``tim_search_done`` are levels, and the sequencer reads them
 only from the second timer unit after its command, so a level left over from
 the previous command is not taken for the new one.
@@ -270,9 +304,10 @@ the previous command is not taken for the new one.
 The gear counter restarts at gear 0 at every window entry and again when the
 window's adaptation starts after its AGC steps. It moves to the next gear when
 the current gear's timer expires and stays in gear 3. The ready state and the
-link set it to gear 3. With
-``cfg_gear_manual`` set, the gear is ``cfg_gear_force``. The step outputs are
-fields of the ``cfg_gear`` word of the gear in use for each class:
+link set it to gear 3. In W4 every class follows the same counter, so the
+cancellers and the equalizers step down together. With ``cfg_gear_manual`` set,
+the gear is ``cfg_gear_force``. The step outputs are fields of the ``cfg_gear``
+word of the gear in use for each class:
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +326,8 @@ fields of the ``cfg_gear`` word of the gear in use for each class:
 The cancellers use the current gear while they acquire and gear 3 otherwise. The
 FFE, DFE, AGC, baseline-wander and timing steps follow the same rule for the
 receiver. Gear word *g* sits in bits 32 *g* + 31 : 32 *g* of ``cfg_gear``.
+``err_shift`` is field *g* (bits 4 *g* + 3 : 4 *g*) of ``cfg_err_shift_gear``,
+where *g* is the cancellers' gear, so it changes together with ``ec_mu``.
 
 Coefficient clearing
 --------------------
@@ -314,18 +351,22 @@ The far end's ready flag counts as seen after ``cfg_flag_filter`` consecutive
 valid frames (``far_flags_valid``) with ``far_ready`` set. A valid frame without
 the flag starts the count again. A filter of 0 acts as 1.
 
-When the own flag is up and the far flag has been seen, the end counts
-``cfg_ready_k`` + 2 frame periods of 128 clocks and then switches to PCS data.
-Every frame that starts in that time carries the flag, so at least
-``cfg_ready_k`` complete frames with the flag leave the end after it has seen
-the far flag. ``cfg_ready_k`` must be larger than ``cfg_flag_filter``.
+The sequencer follows its own frames as alp_tx counts them: a frame starts in
+the first clock of a training burst and every 128 clocks after it. When the own
+flag is up and the far flag has been seen, the end counts ``cfg_ready_k`` + 1
+frame ends. The next frame is the end-of-training frame. ``tx_eot_flag`` is high
+for all of it, and the end switches to PCS data in the clock after it ends, so
+the frame is always sent whole. At least ``cfg_ready_k`` + 1 complete frames
+with the ready flag leave the end after it has seen the far flag, the last of
+them with the end-of-training flag. ``cfg_ready_k`` must be larger than
+``cfg_flag_filter``.
 
 This rule holds whichever end converges last. The end that converges first
 keeps its flag on the line until it has seen the other's flag and then for
-``cfg_ready_k`` more frames. The end that converges last therefore sees at least
-``cfg_ready_k`` flagged frames after its own receiver is ready, which is enough
-for its filter, and it sends ``cfg_ready_k`` flagged frames of its own before it
-switches. Neither end can switch before the other has seen its flag.
+``cfg_ready_k`` + 1 more frames. The end that converges last has seen the other's
+flag long before, so it switches first, and it still receives the other end's
+last training frames in link. Neither end can switch before the other has seen
+its flag.
 
 ``cfg_t_ready`` bounds the whole ready state. A deskew skew failure restarts with
 ``ALP_RSN_SKEW`` and a deskew marker timeout with ``ALP_RSN_MARKER``.
@@ -333,21 +374,35 @@ switches. Neither end can switch before the other has seen its flag.
 Link monitor
 ------------
 
-The first end to switch sees the other end's remaining training frames. It arms
-the training-frame check only after ``cfg_marker_quiet`` frame periods without
-``marker_seen``. If the frames have not stopped within ``cfg_t_ready`` of the
-link entry, it restarts with ``ALP_RSN_MARKER_STUCK``.
+An end counts as in link from the clock after ``far_eot``, which alp_deskew
+pulses for the far end's end-of-training frame. A ``far_eot`` that arrives while
+the end is still in the ready state is kept for the link. Until then the end
+ignores training frames and MSE windows, so the end that switches first does not
+take the other's last training frames for a restart. In link, the
+training-frame check arms after ``cfg_marker_quiet`` whole frame periods of the
+free-running 128-clock grid (0 acts as 1) without ``marker_seen``. This covers
+the last frames of the other pairs, which alp_deskew reports up to the skew
+after ``far_eot``. If the check has not armed within ``cfg_t_ready`` of the
+link entry, the end restarts with ``ALP_RSN_MARKER_STUCK``.
 
-Once the check is armed, the link is lost when any of these happens:
+The link is lost when any of these happens:
 
-* a valid training frame arrives (``marker_seen``), reason ``ALP_RSN_LINK_MARKER``,
-* any used pair loses energy, reason ``ALP_RSN_ENERGY``,
+* any used pair loses energy, from the link entry on, reason ``ALP_RSN_ENERGY``,
 * the MSE of any used pair is above ``cfg_mse_thresh`` in ``cfg_mse_windows``
-  consecutive windows (0 acts as 1), reason ``ALP_RSN_MSE``.
+  consecutive windows in link (0 acts as 1), reason ``ALP_RSN_MSE``,
+* ``clip_over`` pulses in link, reason ``ALP_RSN_CLIP``,
+* a valid training frame arrives (``marker_seen``) once the check is armed,
+  reason ``ALP_RSN_LINK_MARKER``.
 
-Energy and MSE are watched from the link entry on. A lost link pulses
-``ev_link_down`` and ``ev_restart`` and goes through the quiet state, which makes
-the far end lose the link too.
+A lost link pulses ``ev_link_down`` and ``ev_restart`` and goes through the quiet
+state, which makes the far end lose the link too. In 100BASE-TX mode the end is
+in link from the link entry and the training-frame check is off.
+
+Energy detect works ahead of the canceller subtraction, so an end in link always
+sees its own echo and cannot see a silent far end by its energy. A master
+restart is still found by the slave's training-frame check, because the master
+transmits training in its W1. A slave that restarts, or is disabled, while the
+master is in link is not detected by the master (see the known issues).
 
 Restarts
 --------
@@ -365,6 +420,8 @@ quiet state. ``reason`` keeps its value until the next restart and reads
      - the slave hears no far end for ``cfg_t_w1`` after the quiet time, the
        far energy in slave W3 goes away after it appeared or never appears, or
        energy is lost in link
+   * - ``ALP_RSN_CLIP``
+     - ``clip_over`` in link
    * - ``ALP_RSN_W1_TIMEOUT``
      - in slave W1, the far end is still on after ``cfg_t_w1`` plus the guard, or it
        went silent before the PGA was set, the phase search was done and a valid
@@ -377,10 +434,11 @@ quiet state. ``reason`` keeps its value until the next restart and reads
      - the ready state ran for ``cfg_t_ready``
    * - ``ALP_RSN_SKEW``, ``ALP_RSN_MARKER``
      - deskew failure in the ready state
-   * - ``ALP_RSN_MSE``, ``ALP_RSN_LINK_MARKER``
+   * - ``ALP_RSN_MSE``, ``ALP_RSN_LINK_MARKER``, ``ALP_RSN_CLIP``
      - link lost by the monitor
    * - ``ALP_RSN_MARKER_STUCK``
-     - training frames did not stop after the link entry
+     - no end-of-training frame, or training frames that did not stop, within
+       ``cfg_t_ready`` of the link entry
    * - ``ALP_RSN_SOFTWARE``
      - a rising edge of ``cfg_restart``, or a change of ``cfg_force_en``
 
@@ -462,7 +520,8 @@ Cable diagnostic
 A rising edge of ``cfg_diag_start`` while the sequencer is idle starts the
 cable diagnostic. The sequencer clears every bank, transmits training on pair
 ``cfg_diag_pair`` alone and trains that pair's echo canceller through the gears
-for ``cfg_t_w3``. It then pulses ``diag_snap_req``. alp_coef_ctl snapshots the
+for ``cfg_t_w3``, with ``rx_far_silent``, ``dc_hold`` and ``gain_hold`` high. It
+then pulses ``diag_snap_req``. alp_coef_ctl snapshots the
 echo canceller and alp_diag scans it. The sequencer returns to idle on
 ``diag_done`` or after ``cfg_t_ready``, whichever comes first. ``diag_busy`` is
 high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
@@ -512,15 +571,21 @@ Verification
 ------------
 
 The unit testbench in ``dv/tests/unit/seq/`` runs two sequencers, a master and a
-slave, through a scripted line. The line model delays each transmitter,
-raises energy detect per 256-clock window with hysteresis, shows the own echo
-until the echo canceller has adapted, and delivers the far end's flags after
-every complete training frame that the receiver can decode. It also answers
-``agc_set``, ``tim_search_start``, ``dsk_start`` and ``diag_snap_req`` and
-produces MSE windows. Each end checks its outputs every clock against the
-window table above, that the cancellers acquire only while the far end is
-silent, and that every W1 entry follows the full quiet time. You run a test
-with ``dv/tests/unit/seq/run.sh NAME``.
+slave, through a scripted line. The line model delays each transmitter and its
+frame flags, raises energy detect per 256-clock window with hysteresis, and shows
+the own echo in energy detect whenever the end transmits. It delivers the far
+end's flags, ``marker_seen`` and ``far_eot`` at the end of every complete
+training frame that the receiver can decode, counting frames from the start of
+the far end's training burst. Its MSE is low once the receiver has trained and
+the far end transmits, or when the far end is silent and the own echo is
+cancelled. It also answers ``agc_set``, ``tim_search_start``, ``dsk_start`` and
+``diag_snap_req``. Each end checks its outputs every clock against the window
+table above, including ``rx_far_silent``, ``dc_hold``, ``gain_hold`` and
+``err_shift``, that ``rx_far_silent`` is never high while the far end's signal is
+on the line, that the cancellers acquire with the far end on only in W4, that
+every switch to data follows one whole end-of-training frame on the own frame
+grid, and that every W1 entry follows the full quiet time. You run a test with
+``dv/tests/unit/seq/run.sh NAME``, and ``TB_BUILD_DIR`` moves the build.
 
 .. list-table::
    :header-rows: 1
@@ -529,17 +594,34 @@ with ``dv/tests/unit/seq/run.sh NAME``.
      - What it checks
    * - ``seq_link``
      - both ends through W1 to W4 to the link in the window order, window
-       lengths, one PGA setting and search per end, every bank cleared
+       lengths, one PGA setting and search per end, every bank cleared, master
+       equalizers trained in W2 and held in W3, the tracking gear reached in
+       W4, one end-of-training frame sent and received per end
    * - ``seq_ready_master_last``, ``seq_ready_slave_last``
      - the handshake with either end converging last, no restart
+   * - ``seq_eot_master_last``, ``seq_eot_slave_last``
+     - the same with the ready flags about 20 frames apart: the end that
+       converged last switches first, receives the other's training frames and
+       its end-of-training frame in link, and the other end receives it in the
+       ready state
+   * - ``seq_eot_missing``
+     - without the far end's end-of-training frame a bad MSE and a training
+       frame leave the link up, and the end restarts with
+       ``ALP_RSN_MARKER_STUCK`` after ``cfg_t_ready``
    * - ``seq_timeout_energy``, ``seq_timeout_w1``, ``seq_timeout_search``,
        ``seq_timeout_w2``, ``seq_timeout_ready``, ``seq_timeout_skew``,
        ``seq_timeout_marker``, ``seq_w3_energy``
      - every wait's timeout and its reason
-   * - ``seq_monitor_mse``, ``seq_monitor_marker``, ``seq_monitor_stuck``,
-       ``seq_software``
-     - link loss by MSE and by a training frame, frames that never stop,
-       software restart on an edge only
+   * - ``seq_monitor_mse``, ``seq_monitor_marker``, ``seq_monitor_clip``,
+       ``seq_monitor_stuck``, ``seq_software``
+     - link loss by MSE, by a training frame and by ``clip_over`` (ignored
+       before the link), frames that never stop, software restart on an edge
+       only
+   * - ``seq_holds``, ``seq_far_silent``
+     - ``dc_hold`` and ``gain_hold`` per state for both roles (dc_hold over
+       master W3 and the slave W2 training, gain_hold from there through the
+       link and low after a restart), and ``rx_far_silent`` over exactly
+       master W3 and slave W2
    * - ``seq_quiet``
      - quiet time at W1 entries after reset, link enable and restart
    * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
@@ -557,13 +639,26 @@ with ``dv/tests/unit/seq/run.sh NAME``.
    * - ``seq_stale_retrain``
      - a held retrain after link loss clears only the invalid bank
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
-     - force mode, the cable diagnostic and its timeout, 100BASE-TX mode
+     - force mode (with the holds of a forced W3), the cable diagnostic and its
+       timeout, 100BASE-TX mode
+
+``seq_monitor_mse``, ``seq_reset_slave_in_link`` and ``seq_case_held_fail`` fail,
+because a master in link cannot see a silent slave (see the known issues).
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a
-clear, PCS data only in the link, no adaptation before the first quiet state,
-and a reason that changes only with ``ev_restart``.
+clear, PCS data only in the link and only after a clock with ``tx_eot_flag``,
+``tx_eot_flag`` only with the ready flag, no adaptation before the first quiet
+state, ``dc_hold`` only with canceller adaptation and ``rx_far_silent``, no
+equalizer adaptation while ``rx_far_silent`` is high, ``gain_hold`` whenever
+``dc_hold`` is high and falling only into the quiet or idle state, and a reason
+that changes only with ``ev_restart``. It also bounds every state except idle by
+its timer: a state may last at most 16 *n* + 2 clocks, where *n* is the window
+limit above (the quiet time plus one unit, the diagnostic ``cfg_t_w3`` +
+``cfg_t_ready`` + 1), and the link only until its training-frame check has
+armed. Force mode is exempt.
 
 The review case of the training pattern (different PRBS polynomials for master
 and slave) belongs to alp_tx and is tested there. This testbench checks the
-sequencer's side of it, that no canceller acquires while the far end transmits.
+sequencer's side of it, that no canceller acquires while the far end transmits
+outside W4.

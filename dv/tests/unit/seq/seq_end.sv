@@ -75,6 +75,7 @@ module seq_end #(
     reg                       mse_force_bad = 1'b0;
     integer                   mse_good_delay = 0;
     integer                   search_clks = 500;
+    integer                   late_marker_clks = 0;
 
     // Model state
     reg  [NP-1:0]             energy_det;
@@ -330,10 +331,21 @@ module seq_end #(
     integer eot_frames = 0;
     integer eot_cycle = -1;
 
+    // A later pair's last frame ends up to the skew after pair A's. With late_marker_tick the
+    // frame is reported two clocks after the next tick of the sequencer's 128-clock grid.
+    integer late_count = 0;
+    reg     late_marker_tick = 1'b0;
+    integer grid = 0;
+
+    always @(posedge clk) begin
+        grid <= !rst_n ? 0 : (grid + 1) % `ALP_FRAME_CLKS;
+    end
+
     always @(posedge clk) begin
         far_flags_valid <= 1'b0;
         far_eot         <= 1'b0;
-        marker_seen     <= inject_marker;
+        marker_seen     <= inject_marker || late_count == 1;
+        late_count      <= (late_count > 0) ? late_count - 1 : 0;
         far_pos         <= far_train ? (far_pos + 1) % `ALP_FRAME_CLKS : 0;
         if (far_train && far_pos == 3) begin
             frame_ready <= far_ready_line[LINE_DELAY-1];
@@ -347,6 +359,11 @@ module seq_end #(
                 far_ready       <= frame_ready;
                 far_short       <= frame_short;
                 far_eot         <= frame_eot && !block_eot;
+                if (frame_eot && late_marker_tick) begin
+                    late_count <= `ALP_FRAME_CLKS - 1 - grid + 2;
+                end else if (frame_eot && late_marker_clks > 0) begin
+                    late_count <= late_marker_clks;
+                end
             end
         end
     end

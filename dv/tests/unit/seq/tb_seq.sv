@@ -252,6 +252,14 @@ module tb_seq;
     // Both ends converge apart, and each enters the link around the far end's end-of-training frame
     task automatic test_eot(input bit master_last);
         begin
+            // Report a later pair's last frame four clocks after the end-of-training frame, or
+            // just after the next grid tick, which must not arm the training-frame check yet
+            u_m.late_marker_clks = 4;
+            u_s.late_marker_clks = 4;
+            u_m.late_marker_tick = master_last;
+            u_s.late_marker_tick = !master_last;
+            u_m.cfg_marker_quiet = 4'd0;
+            u_s.cfg_marker_quiet = 4'd0;
             test_ready(master_last);
             $display("[%0d] link entries: master %0d, slave %0d; far end-of-training: master %0d, slave %0d",
                      u_m.cycle, u_m.link_cycle, u_s.link_cycle, u_m.eot_cycle, u_s.eot_cycle);
