@@ -77,9 +77,9 @@ module alp_dfe_core #(
     reg     [           SYM_W-1:0] even_dec;
     reg     [           SYM_W-1:0] odd_dec;
     wire    [             ROW_W:0] even_row_1;
-    wire    [             ROW_W:0] odd_row_1;
+    wire    [ CANDIDATES*ZQ_W-1:0] odd_cand;
+    reg     [            ZQ_W-1:0] odd_zq;
     wire    [            ZQ_W-1:0] even_zq;
-    wire    [            ZQ_W-1:0] odd_zq;
 
     integer                        k;
     genvar v;
@@ -237,7 +237,8 @@ module alp_dfe_core #(
             // Slice on the bits above the half level step only
             assign even_cand_dec[v*SYM_W+:SYM_W] = slice($signed(even_sum[ZQ_W-1:Q_SHIFT]), three_b_reg[0]);
             assign odd_cand_dec[v*SYM_W+:SYM_W]  = slice($signed(odd_sum[ZQ_W-1:Q_SHIFT]), three_b_reg[1]);
-            assign unused_low                    = ^{even_sum[Q_SHIFT-1:0], odd_sum[Q_SHIFT-1:0]};
+            assign odd_cand[v*ZQ_W+:ZQ_W]        = odd_sum;
+            assign unused_low                    = ^even_sum[Q_SHIFT-1:0];
         end
     endgenerate
 
@@ -255,19 +256,33 @@ module alp_dfe_core #(
     // Select the odd candidate by the even decision just made
     always @(*) begin
         case (even_dec)
-            SYM_PLUS2: odd_dec = odd_cand_dec[0*SYM_W+:SYM_W];
-            SYM_PLUS1: odd_dec = odd_cand_dec[1*SYM_W+:SYM_W];
-            SYM_MINUS1: odd_dec = odd_cand_dec[3*SYM_W+:SYM_W];
-            SYM_MINUS2: odd_dec = odd_cand_dec[4*SYM_W+:SYM_W];
-            default: odd_dec = silent_b_reg ? SYM_ZERO : odd_cand_dec[2*SYM_W+:SYM_W];
+            SYM_PLUS2: begin
+                odd_dec = odd_cand_dec[0*SYM_W+:SYM_W];
+                odd_zq  = odd_cand[0*ZQ_W+:ZQ_W];
+            end
+            SYM_PLUS1: begin
+                odd_dec = odd_cand_dec[1*SYM_W+:SYM_W];
+                odd_zq  = odd_cand[1*ZQ_W+:ZQ_W];
+            end
+            SYM_MINUS1: begin
+                odd_dec = odd_cand_dec[3*SYM_W+:SYM_W];
+                odd_zq  = odd_cand[3*ZQ_W+:ZQ_W];
+            end
+            SYM_MINUS2: begin
+                odd_dec = odd_cand_dec[4*SYM_W+:SYM_W];
+                odd_zq  = odd_cand[4*ZQ_W+:ZQ_W];
+            end
+            default: begin
+                odd_dec = silent_b_reg ? SYM_ZERO : odd_cand_dec[2*SYM_W+:SYM_W];
+                odd_zq  = odd_cand[2*ZQ_W+:ZQ_W];
+            end
         endcase
     end
 
-    // Add the selected first tap to the base again, which keeps the wide candidates out of the selection
+    // Add the selected first tap to the even base again, which keeps the wide candidates out of the
+    // selection. The odd selection comes late, so its slicer input is the selected candidate itself.
     assign even_row_1 = feedback_row(coef[0+:C_W], history_reg[0+:SYM_W], silent_b_reg);
-    assign odd_row_1 = feedback_row(coef[0+:C_W], even_dec, silent_b_reg);
     assign even_zq = base_even + ONE_ROW_BIAS + row_term(even_row_1) + row_carry(even_row_1);
-    assign odd_zq = base_odd + ONE_ROW_BIAS + row_term(odd_row_1) + row_carry(odd_row_1);
 
     // Shift both decisions in, the odd one newest
     always @(posedge clk) begin
