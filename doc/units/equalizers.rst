@@ -226,9 +226,11 @@ does from the ninth clock after the DFE starts.
 A product of a coefficient and a decision is a select of 0, *b* or 2 *b*,
 inverted for a positive decision. The rows carry their sign bit inverted instead
 of a sign extension, one constant per tree takes the offset back, and the ones
-that complete the inversions enter the same tree. The value of the selected
-candidate is formed again from the base and the selected first-tap row, so the
-five candidates only produce the bits from 2^8 up that the slicer needs.
+that complete the inversions enter the same tree. The even symbol's selection
+is known at the start of the clock, so its slicer input is formed again from the
+base and the selected first-tap row, and its five candidates only produce the
+bits from 2^8 up that the slicer needs. The odd symbol's selection comes late,
+so its slicer input is the selected candidate.
 
 Coefficient updates
 -------------------
@@ -369,7 +371,9 @@ Test                 What it checks
 ``eq_ffe_frozen``    FFE output and ``sat_event`` against the direct-form
                      convolution every clock, with random, full-scale and -512
                      samples and random, -8192 and 8191 coefficients
-``eq_dfe_serial``    DFE of both builds against the bound serial checker over
+``eq_dfe_serial``    no saturation event before the first preload with full-scale
+                     inputs and random bank contents, then the
+                     DFE of both builds against the bound serial checker over
                      full-range inputs, estimates and coefficients, five and
                      three levels and the level bits changing per clock, the
                      100BASE-TX mode, the far end silent in runs, random error

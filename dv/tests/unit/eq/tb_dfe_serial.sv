@@ -47,6 +47,7 @@ module tb_dfe_serial;
     int silent_checks = 0;
     int saturations = 0;
     int canc_limits = 0;
+    int early_saturations = 0;
     int levels_seen[5];
 
     // Build T instance, three-level mode available
@@ -234,6 +235,16 @@ module tb_dfe_serial;
         repeat (8) @(posedge clk);
         rst_n <= 1'b1;
 
+        // The banks and datapath registers start from random values here
+        $display("tb_dfe_serial: full-scale inputs before the first preload, no saturation may show");
+        fork
+            drive(200, 2, 1'b0, 1'b0);
+            repeat (200) begin
+                @(posedge clk);
+                if (sat_event != 2'b00) early_saturations++;
+            end
+        join
+
         $display("tb_dfe_serial: random coefficients, five levels, random inputs");
         for (int k = 0; k < TAPS; k++) words[k] = random_range(-2048, 2047);
         preload(words);
@@ -287,8 +298,9 @@ module tb_dfe_serial;
             checks_t, three_level_checks, checks_g, silent_checks);
         $display("tb_dfe_serial: build G decisions -2..+2 seen %0d %0d %0d %0d %0d, %0d saturation events",
                  levels_seen[0], levels_seen[1], levels_seen[2], levels_seen[3], levels_seen[4], saturations);
-        $display("tb_dfe_serial: %0d canceller errors at their limits", canc_limits);
-        if ((checks_t > 60000) && (checks_g > 60000) && (three_level_checks > 10000) && (silent_checks > 4000) &&
+        $display("tb_dfe_serial: %0d canceller errors at their limits, %0d saturation events before the first preload",
+                 canc_limits, early_saturations);
+        if ((early_saturations == 0) && (checks_t > 60000) && (checks_g > 60000) && (three_level_checks > 10000) && (silent_checks > 4000) &&
             (saturations > 0) && (canc_limits > 1000) && (levels_seen[0] > 0) && (levels_seen[1] > 0) &&
             (levels_seen[3] > 0) && (levels_seen[4] > 0)) begin
             $display("tb_dfe_serial: PASS");
