@@ -1,4 +1,4 @@
-// Decision-feedback equalizer and slicer
+// Subtraction point, DFE and slicer
 
 `include "alp_defines.vh"
 

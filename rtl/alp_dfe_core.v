@@ -65,18 +65,19 @@ module alp_dfe_core #(
     wire    [             R_W-1:0] r_odd;
     reg     [            ZQ_W-1:0] s_even;
     reg     [            ZQ_W-1:0] s_odd;
-    wire    [             ROW_W:0] even_row_2;
-    wire    [             ROW_W:0] odd_row_2;
-    wire    [             ROW_W:0] odd_row_3;
+    wire    [             ROW_W:0] even_b1_row;
+    wire    [             ROW_W:0] odd_b1_row;
+    wire    [             ROW_W:0] odd_b2_row;
     wire    [            ZQ_W-1:0] base_even;
     wire    [            ZQ_W-1:0] base_odd;
+    wire    [            ZQ_W-1:0] odd_near;
     wire    [            ZQ_W-1:0] first_single;
     wire    [            ZQ_W-1:0] first_double;
     wire    [CANDIDATES*SYM_W-1:0] even_cand_dec;
     wire    [CANDIDATES*SYM_W-1:0] odd_cand_dec;
     reg     [           SYM_W-1:0] even_dec;
     reg     [           SYM_W-1:0] odd_dec;
-    wire    [             ROW_W:0] even_row_1;
+    wire    [             ROW_W:0] even_b0_row;
     wire    [ CANDIDATES*ZQ_W-1:0] odd_cand;
     reg     [            ZQ_W-1:0] odd_zq;
     wire    [            ZQ_W-1:0] even_zq;
@@ -84,7 +85,7 @@ module alp_dfe_core #(
     integer                        k;
     genvar v;
 
-    // Select 0, b or 2b and invert it for a positive decision; the +1 of the inversion is the flag on top
+    // Select 0, b or 2b and invert it for a positive decision. The top bit flags the missing +1.
     function automatic [ROW_W:0] feedback_row;
         input [C_W-1:0] coef_value;
         input [SYM_W-1:0] decision;
@@ -165,12 +166,12 @@ module alp_dfe_core #(
         three_a_reg  <= three_level;
     end
 
-    // Sum the input and taps 3 and up as one tree, decisions from two clocks back
+    // Sum u and the taps whose decisions are two clocks old as one tree
     always @(*) begin : sum_even
         reg [ROW_W:0] row;
         s_even = EVEN_BIAS + {{(ZQ_W - U_W) {1'b0}}, ~u_even_reg[U_W-1], u_even_reg[U_W-2:0]};
-        for (k = 3; k <= TAPS; k = k + 1) begin
-            row    = feedback_row(coef[(k-1)*C_W+:C_W], history_reg[(k-3)*SYM_W+:SYM_W], silent_a_reg);
+        for (k = 2; k < TAPS; k = k + 1) begin
+            row    = feedback_row(coef[k*C_W+:C_W], history_reg[(k-2)*SYM_W+:SYM_W], silent_a_reg);
             s_even = s_even + row_term(row) + row_carry(row);
         end
     end
@@ -178,8 +179,8 @@ module alp_dfe_core #(
     always @(*) begin : sum_odd
         reg [ROW_W:0] row;
         s_odd = ODD_BIAS + {{(ZQ_W - U_W) {1'b0}}, ~u_odd_reg[U_W-1], u_odd_reg[U_W-2:0]};
-        for (k = 4; k <= TAPS; k = k + 1) begin
-            row   = feedback_row(coef[(k-1)*C_W+:C_W], history_reg[(k-4)*SYM_W+:SYM_W], silent_a_reg);
+        for (k = 3; k < TAPS; k = k + 1) begin
+            row   = feedback_row(coef[k*C_W+:C_W], history_reg[(k-3)*SYM_W+:SYM_W], silent_a_reg);
             s_odd = s_odd + row_term(row) + row_carry(row);
         end
     end
@@ -192,19 +193,12 @@ module alp_dfe_core #(
     end
 
     // Add the taps whose decisions came out in the previous clock
-    assign even_row_2 = feedback_row(coef[C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
-    assign odd_row_2 = feedback_row(coef[C_W+:C_W], history_reg[0+:SYM_W], silent_b_reg);
-    assign odd_row_3 = feedback_row(coef[2*C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
-    assign base_even = s_even_reg + ONE_ROW_BIAS + row_term(even_row_2) + row_carry(even_row_2);
-    assign base_odd = s_odd_reg + TWO_ROW_BIAS + row_term(
-        odd_row_2
-    ) + row_carry(
-        odd_row_2
-    ) + row_term(
-        odd_row_3
-    ) + row_carry(
-        odd_row_3
-    );
+    assign even_b1_row = feedback_row(coef[C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
+    assign odd_b1_row = feedback_row(coef[C_W+:C_W], history_reg[0+:SYM_W], silent_b_reg);
+    assign odd_b2_row = feedback_row(coef[2*C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
+    assign base_even = s_even_reg + ONE_ROW_BIAS + row_term(even_b1_row) + row_carry(even_b1_row);
+    assign odd_near = row_term(odd_b1_row) + row_carry(odd_b1_row) + row_term(odd_b2_row) + row_carry(odd_b2_row);
+    assign base_odd = s_odd_reg + TWO_ROW_BIAS + odd_near;
 
     // Form the five candidates, one per value of the previous decision
     assign first_single = {{(ZQ_W - C_W) {coef[C_W-1]}}, coef[C_W-1:0]};
@@ -281,8 +275,8 @@ module alp_dfe_core #(
 
     // Add the selected first tap to the even base again, which keeps the wide candidates out of the
     // selection. The odd selection comes late, so its slicer input is the selected candidate itself.
-    assign even_row_1 = feedback_row(coef[0+:C_W], history_reg[0+:SYM_W], silent_b_reg);
-    assign even_zq = base_even + ONE_ROW_BIAS + row_term(even_row_1) + row_carry(even_row_1);
+    assign even_b0_row = feedback_row(coef[0+:C_W], history_reg[0+:SYM_W], silent_b_reg);
+    assign even_zq = base_even + ONE_ROW_BIAS + row_term(even_b0_row) + row_carry(even_b0_row);
 
     // Shift both decisions in, the odd one newest
     always @(posedge clk) begin
