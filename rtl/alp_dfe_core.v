@@ -69,8 +69,7 @@ module alp_dfe_core #(
     wire    [             ROW_W:0] odd_b1_row;
     wire    [             ROW_W:0] odd_b2_row;
     wire    [            ZQ_W-1:0] base_even;
-    wire    [            ZQ_W-1:0] base_odd;
-    wire    [            ZQ_W-1:0] odd_near;
+    reg     [            ZQ_W-1:0] base_odd;
     wire    [            ZQ_W-1:0] first_single;
     wire    [            ZQ_W-1:0] first_double;
     wire    [CANDIDATES*SYM_W-1:0] even_cand_dec;
@@ -194,11 +193,14 @@ module alp_dfe_core #(
 
     // Add the taps whose decisions came out in the previous clock
     assign even_b1_row = feedback_row(coef[C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
-    assign odd_b1_row = feedback_row(coef[C_W+:C_W], history_reg[0+:SYM_W], silent_b_reg);
-    assign odd_b2_row = feedback_row(coef[2*C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
-    assign base_even = s_even_reg + ONE_ROW_BIAS + row_term(even_b1_row) + row_carry(even_b1_row);
-    assign odd_near = row_term(odd_b1_row) + row_carry(odd_b1_row) + row_term(odd_b2_row) + row_carry(odd_b2_row);
-    assign base_odd = s_odd_reg + TWO_ROW_BIAS + odd_near;
+    assign odd_b1_row  = feedback_row(coef[C_W+:C_W], history_reg[0+:SYM_W], silent_b_reg);
+    assign odd_b2_row  = feedback_row(coef[2*C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
+    assign base_even   = s_even_reg + ONE_ROW_BIAS + row_term(even_b1_row) + row_carry(even_b1_row);
+
+    always @(*) begin
+        base_odd = s_odd_reg + TWO_ROW_BIAS + row_term(odd_b1_row) + row_carry(odd_b1_row);
+        base_odd = base_odd + row_term(odd_b2_row) + row_carry(odd_b2_row);
+    end
 
     // Form the five candidates, one per value of the previous decision
     assign first_single = {{(ZQ_W - C_W) {coef[C_W-1]}}, coef[C_W-1:0]};
