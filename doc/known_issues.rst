@@ -125,3 +125,14 @@ Weaknesses
   below the 1 dB the study aims at.
 * Snapshot and preload words of echo-canceller taps 0 to 7 are in units 16
   times coarser than those of the other taps.
+* One alp_dfe with its subtraction point synthesizes to 0.082 mm^2, so the
+  four take 0.33 mm^2 against their budget of 0.20 mm^2 (``syn/synth.tcl``
+  with ``ALP_TOP=alp_dfe``, typical library). The two compressor trees of the
+  taps summed a clock early take about 0.029 mm^2, the feedback stage with its
+  ten candidates about 0.010 mm^2, the subtraction 0.0035 mm^2, the 295
+  flip-flops 0.014 mm^2 and the bank 0.005 mm^2. Each product is already one
+  select and one inversion inside a single tree per symbol, so the trees cost
+  about one full adder per row bit. Closing the gap needs fewer row bits, for
+  example taps 4 to 15 fed to the filter from fewer bits of their state like
+  the canceller taper, or fewer taps, which the specification would have to
+  decide.
