@@ -710,6 +710,10 @@ module seq_end #(
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR dc_hold %0d in state %0d", cycle, NAME, dc_hold, state);
             end
+            if (master && state == S_W2 && ffe_adapt != 0 && (!tim_search_done || search_count != 0)) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR master equalizers adapt before the phase search ended", cycle, NAME);
+            end
             if (canc_window && ec_adapt != 0 && ffe_adapt != 0) begin
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR equalizers adapt while the cancellers acquire", cycle, NAME);
