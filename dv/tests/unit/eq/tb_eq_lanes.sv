@@ -10,7 +10,6 @@ module tb_eq_lanes;
     localparam int FFE_C_W = `ALP_FFE_C_W;
     localparam int DFE_C_W = `ALP_DFE_C_W;
     localparam int X_W = `ALP_FFE_X_W;
-    localparam int Y_W = `ALP_EQ_W;
     localparam int FFE_Y_W = `ALP_FFE_Y_W;
     localparam int FFE_ERR_LAT = `ALP_FFE_LAT + `ALP_DFE_LAT;
     localparam int ERR_W = `ALP_EQERR_W;
