@@ -39,8 +39,8 @@ module alp_deskew #(
     localparam integer LAG_W = 8;
     localparam integer OFS_W = 4;
     localparam integer TIMEOUT_W = 11;
-
     localparam integer POS_W = 8;
+    localparam integer RECENT_SYMS = `ALP_MARKER_SYMS + 1;
 
     localparam signed [LAG_W:0] SKEW_MAX = 9'sd8;
 
@@ -78,9 +78,8 @@ module alp_deskew #(
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_check
             wire [HIST_SYMS*XW-1:0] history;
-            wire [7*SW-1:0]         recent;
+            wire [RECENT_SYMS*SW-1:0] recent;
             wire [2:0]              flags;
-            wire [2:0]              unused_flags;
             genvar k;
 
             assign current_even[p*XW+:XW] = {dec_soft[p*2*FW+:FW], dec_sym[p*2*SW+:SW]};
@@ -93,7 +92,7 @@ module alp_deskew #(
                 history_reg[p*OLD_SYMS*XW+:OLD_SYMS*XW] <= history[OLD_SYMS*XW-1:0];
             end
 
-            for (k = 0; k < 7; k = k + 1) begin : g_recent
+            for (k = 0; k < RECENT_SYMS; k = k + 1) begin : g_recent
                 assign recent[k*SW+:SW] = history[k*XW+:SW];
             end
 
@@ -112,8 +111,9 @@ module alp_deskew #(
             // Take the far flags from pair A alone
             if (p == 0) begin : g_flags_a
                 assign flags_a = flags;
-                assign unused_flags = 3'd0;
             end else begin : g_flags_other
+                wire [2:0] unused_flags;
+
                 assign unused_flags = flags;
             end
         end

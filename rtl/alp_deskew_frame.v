@@ -3,18 +3,19 @@
 `include "alp_defines.vh"
 
 module alp_deskew_frame (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       start,
-    input  wire [7*`ALP_SYM_W-1:0]    symbols,
-    output wire                       frame_end,
-    output wire [2:0]                 frame_flags,
-    output wire [7:0]                 position,
-    output wire                       pattern_ok,
-    output wire [1:0]                 five_level
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire                                       start,
+    input  wire [(`ALP_MARKER_SYMS+1)*`ALP_SYM_W-1:0] symbols,
+    output wire                                       frame_end,
+    output wire [2:0]                                 frame_flags,
+    output wire [7:0]                                 position,
+    output wire                                       pattern_ok,
+    output wire [1:0]                                 five_level
 );
 
     localparam integer SW = `ALP_SYM_W;
+    localparam integer RECENT_SYMS = `ALP_MARKER_SYMS + 1;
     localparam integer POS_W = 8;
     localparam integer FLAGS_W = 3;
     localparam integer STATE_W = 3 + FLAGS_W + POS_W;
@@ -119,7 +120,7 @@ module alp_deskew_frame (
     reg                pattern_ok_reg;
     reg  [1:0]         five_level_reg;
 
-    wire [SW-1:0]      sym [0:6];
+    wire [SW-1:0]      sym [0:RECENT_SYMS-1];
     wire               marker_even;
     wire               marker_odd;
     wire [STATE_W+1:0] even_step;
@@ -132,7 +133,7 @@ module alp_deskew_frame (
 
     genvar k;
     generate
-        for (k = 0; k < 7; k = k + 1) begin : g_sym
+        for (k = 0; k < RECENT_SYMS; k = k + 1) begin : g_sym
             assign sym[k] = symbols[k*SW+:SW];
         end
     endgenerate
