@@ -105,7 +105,9 @@ sets the odd bit one clock ahead of the even bit. The last seven symbols of
 the end-of-training frame are not checked before the bits rise.
 
 Every pair finds its own frame end, so the bits rise on each pair at its own
-skew, before the FIFO aligns the pairs.
+skew, before the FIFO aligns the pairs. Note that ``start`` clears the bits,
+so a ``start`` after the far end's end-of-training frame returns every slicer
+to three levels until the next training.
 Offset measurement
 ------------------
 
