@@ -187,6 +187,9 @@ deskew_long_no_loss     about 598,000 clocks of data with ``rx_enable`` toggling
 deskew_five_level       every skew from 0 to 8 symbols, three random arrival orders   every bit of every clock
                         each, end-of-training frame then data, bits dropped by        matches, 108 rises
                         ``start`` or reset
+deskew_tx_chain         alp_tx into alp_deskew through per-pair delays, 18 link       far flags, 18 ``far_eot``
+                        starts in both roles at skews 0 to 8, end-of-training frame   pulses, every five-level
+                        then PCS data                                                 bit matches
 deskew_mode100          100BASE-TX pass-through in build T                            4,800 symbols match
 deskew_formal_fifo      SymbiYosys k-induction (depth 12) of the FIFO property, the   proved
                         offset range and stable offsets, and of the five-level bits
