@@ -162,7 +162,10 @@ frames and data on the four pairs with its own delay per pair, predicts the
 offsets and the common delay from those, and compares every output symbol and
 soft value with the transmitted one. It checks the far flags of every frame
 against the flags it sent, and the five-level bits of every clock against the
-first data symbol, the pair's delay and ``ALP_DFE_LAT``. The bound checker
+first data symbol, the pair's delay and ``ALP_DFE_LAT``. The chain testbench
+``dv/tests/unit/deskew/tb_txdsk_chain.sv`` feeds the symbols of alp_tx into
+alp_deskew through a delay per pair and checks the same bits against the clock
+in which the transmitter switches to data. The bound checker
 ``dv/checkers/alp_deskew_check.sv`` keeps its own copy of the inputs and
 asserts in every clock with ``done`` that each pair's output is its input at
 the delay in force, and that the delays do not move while ``done`` is held. It
