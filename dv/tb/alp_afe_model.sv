@@ -28,6 +28,7 @@ module alp_afe_model
   longint length_fs;
   longint ppb_remainder;
   int phase_previous;
+  bit fixed_phase;
 
   // Sample pipeline: index 0 is the newest clock
   longint instant_grid[ADC_LATENCY][`ALP_PAIRS][2];
@@ -84,6 +85,9 @@ module alp_afe_model
     afe_adc_sample = '0;
     ppb_remainder = 0;
     phase_previous = 0;
+
+    // A slave with a fixed phase ignores its phase codes
+    fixed_phase = $test$plusargs("fixed_slave_phase");
     for (int stage = 0; stage < ADC_LATENCY; stage++) begin
       for (int p = 0; p < `ALP_PAIRS; p++) begin
         instant_grid[stage][p][0] = -1;
@@ -110,7 +114,7 @@ module alp_afe_model
       // Steer the slave clock by the pair A code
       length_fs = period_fs;
       code = int'(afe_phase_code[0+:`ALP_PHASE_W]);
-      if (!master_mode) begin
+      if (!master_mode && !fixed_phase) begin
         length_fs = period_fs + phase_step(code, phase_previous) * (period_fs / 256);
       end
       phase_previous = code;
@@ -138,7 +142,7 @@ module alp_afe_model
       end
       for (int p = 0; p < `ALP_PAIRS; p++) begin
         offset_code = int'(afe_phase_code[p*`ALP_PHASE_W+:`ALP_PHASE_W]);
-        if (!master_mode && p == 0) begin
+        if (!master_mode && (p == 0 || fixed_phase)) begin
           offset_code = 0;
         end
         offset_fs = offset_code * period_fs / 256;

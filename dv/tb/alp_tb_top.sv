@@ -245,11 +245,29 @@ module alp_tb_top;
       .afe_phase_code (afe_phase_code)
   );
 
+`ifdef ALP_PROBE
+  // Probe log of the replay
+  alp_probe_log #(
+      .ENDS(ENDS)
+  ) u_probe_log (
+      .clk           (clk),
+      .core_rst_n    (core_rst_n),
+      .afe_phase_code(afe_phase_code),
+      .m_pcs_rx_valid(m_pcs_rx_valid),
+      .s_apb_paddr   (s_apb_paddr),
+      .s_apb_psel    (s_apb_psel),
+      .s_apb_penable (s_apb_penable),
+      .s_apb_pwrite  (s_apb_pwrite),
+      .s_apb_pwdata  (s_apb_pwdata)
+  );
+`endif
+
   `include "alp_tb_tasks.svh"
   `include "tb_regs.svh"
   `include "tb_resets.svh"
   `include "tb_echo.svh"
   `include "tb_b2b.svh"
+  `include "tb_replay.svh"
 
   // Select and run one test
   initial begin
@@ -309,6 +327,7 @@ module alp_tb_top;
       "top_b2b_master_last": test_b2b_ready_order(MASTER);
       "top_b2b_slave_last": test_b2b_ready_order(SLAVE);
       "top_b2b_short_reset": test_b2b_link(1'b1);
+      "replay_frozen": test_frozen();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;

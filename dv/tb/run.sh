@@ -10,11 +10,13 @@ case "$target" in
   afe)
     top=alp_afe_model_test
     sources="dv/tb/alp_channel_pkg.sv dv/tb/alp_afe_model.sv dv/tests/top/alp_afe_model_test.sv"
+    c_sources="dv/tb/alp_channel_dpi.c"
     ;;
-  top)
+  top | probe)
     top=alp_tb_top
-    sources="$(sed -e '/^+/d' rtl/alp_build_g.f | tr '\n' ' ') dv/tb/alp_channel_pkg.sv"
-    sources="$sources $(ls dv/checkers/*.sv | tr '\n' ' ') $(ls dv/tb/alp_*.sv | grep -v alp_channel_pkg | tr '\n' ' ')"
+    sources="$(sed -e '/^+/d' rtl/alp_build_g.f | tr '\n' ' ') dv/tb/alp_channel_pkg.sv dv/tb/alp_probe_pkg.sv"
+    sources="$sources $(ls dv/checkers/*.sv | tr '\n' ' ') $(ls dv/tb/alp_*.sv | grep -v '_pkg.sv' | tr '\n' ' ')"
+    c_sources="dv/tb/alp_channel_dpi.c dv/tb/alp_probe_dpi.c"
     ;;
   *)
     echo "run: unknown testbench $target"
@@ -24,16 +26,20 @@ esac
 
 build="${TB_BUILD_DIR:-build/tb}/$target"
 mkdir -p "$build"
-flags="--binary --timing --assert --x-initial unique --x-assign unique --timescale-override 1fs/1fs -Wno-fatal -Wno-lint -Wno-style -O3 -CFLAGS -O2 --top-module $top +incdir+rtl +incdir+dv/tb +incdir+dv/tests/top -j 4"
+defines=""
+if [ "$target" = probe ]; then
+  defines="+define+ALP_PROBE"
+fi
+flags="$defines --binary --timing --assert --x-initial unique --x-assign unique --timescale-override 1fs/1fs -Wno-fatal -Wno-lint -Wno-style -O3 -CFLAGS -O2 --top-module $top +incdir+rtl +incdir+dv/tb +incdir+dv/tests/top -j ${TB_JOBS:-2}"
 shopt -s nullglob
 headers="$(echo dv/tests/top/*.svh dv/tb/*.svh rtl/*.vh)"
-stamp="$( (cat $sources $headers dv/tb/alp_channel_dpi.c; echo "$flags") | sha1sum | cut -d' ' -f1)"
+stamp="$( (cat $sources $headers $c_sources; echo "$flags") | sha1sum | cut -d' ' -f1)"
 
 # Rebuild only when a source or a flag changed
 if [ ! -x "$build/V$top" ] || [ "$(cat "$build/stamp" 2>/dev/null)" != "$stamp" ]; then
   echo "run: building $target in $build"
   rm -f "$build/stamp"
-  verilator $flags --Mdir "$build" -o "V$top" $sources dv/tb/alp_channel_dpi.c -LDFLAGS -lm > "$build/build.log" 2>&1 || {
+  verilator $flags --Mdir "$build" -o "V$top" $sources $c_sources -LDFLAGS -lm > "$build/build.log" 2>&1 || {
     tail -40 "$build/build.log"
     echo "FAIL: testbench $target does not build"
     exit 1

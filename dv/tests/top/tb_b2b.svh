@@ -1,6 +1,13 @@
 // Back-to-back link tests
 
 localparam longint LINK_BUDGET_CLOCKS = (longint'(1) << 19) + 32768;
+localparam longint LINK_TARGET_SYMBOLS = longint'(1) << 20;
+localparam int DATA_CLOCKS = 34000;
+
+// Require the probe points, which these tests read
+task automatic require_probe();
+  check(alp_probe_pkg::bound, "probe points are not bound, build with dv/tb/run.sh probe");
+endtask
 
 // Configure both ends for a link and enable them
 task automatic start_link();
@@ -10,6 +17,8 @@ task automatic start_link();
     reg_write(MASTER, REG_ENERGY_THRESH, energy_thresh);
     reg_write(SLAVE, REG_ENERGY_THRESH, energy_thresh);
   end
+  alp_probe_pkg::clear_stats(MASTER);
+  alp_probe_pkg::clear_stats(SLAVE);
   reg_write(MASTER, REG_CTRL, 32'h43);
   reg_write(SLAVE, REG_CTRL, 32'h41);
 endtask
@@ -38,7 +47,22 @@ task automatic wait_link(input longint budget, output bit reached, output longin
   clocks = cycles[MASTER] - start;
 endtask
 
-// Send PCS data both ways and count symbol errors
+// Report the link-up time from the master's last W1 entry against the target
+task automatic report_link_time();
+  longint training;
+  longint link_clock;
+  link_clock = alp_probe_pkg::state_entry[MASTER][STATE_LINK];
+  if (alp_probe_pkg::state_entry[SLAVE][STATE_LINK] > link_clock) begin
+    link_clock = alp_probe_pkg::state_entry[SLAVE][STATE_LINK];
+  end
+  training = link_clock - alp_probe_pkg::state_entry[MASTER][STATE_W1];
+  $display("%s: link up %0d symbols after the master entered W1, target %0d symbols (%.2f of it)",
+           test_name, 2 * training, LINK_TARGET_SYMBOLS, real'(2 * training) / real'(LINK_TARGET_SYMBOLS));
+  check(2 * training <= LINK_TARGET_SYMBOLS,
+        $sformatf("link-up took %0d symbols, above the target of 2^20", 2 * training));
+endtask
+
+// Send PCS data both ways, count symbol errors and measure the slicer SNR of every pair
 task automatic run_data(input int clocks, input string phase);
   longint compared[ENDS];
   longint symbol_errors[ENDS];
@@ -52,6 +76,15 @@ task automatic run_data(input int clocks, input string phase);
   g_end[SLAVE].u_pcs_source.stall_permille = 100;
   g_end[MASTER].u_pcs_source.enable = 1'b1;
   g_end[SLAVE].u_pcs_source.enable = 1'b1;
+
+  // Let the checkers align before the measured window
+  wait_clocks(MASTER, 512);
+  for (int e = 0; e < ENDS; e++) begin
+    for (int p = 0; p < `ALP_PAIRS; p++) begin
+      alp_probe_pkg::stat_err_square[e][p] = 0;
+      alp_probe_pkg::stat_err_count[e][p] = 0;
+    end
+  end
   wait_clocks(MASTER, clocks);
   compared[MASTER] = g_end[MASTER].u_pcs_checker.compared - compared[MASTER];
   compared[SLAVE] = g_end[SLAVE].u_pcs_checker.compared - compared[SLAVE];
@@ -60,10 +93,30 @@ task automatic run_data(input int clocks, input string phase);
   $display("%s: %s, slave to master %0d symbols %0d errors, master to slave %0d symbols %0d errors",
            test_name, phase, compared[MASTER], symbol_errors[MASTER], compared[SLAVE],
            symbol_errors[SLAVE]);
-  check(compared[MASTER] > clocks && compared[SLAVE] > clocks,
-        $sformatf("%s: too few symbols compared", phase));
+  for (int e = 0; e < ENDS; e++) begin
+    $display("%s: %s, %s slicer SNR over the last %0d symbols: A %.1f dB, B %.1f dB, C %.1f dB, D %.1f dB",
+             test_name, phase, e == MASTER ? "master" : "slave", 2 * clocks,
+             alp_probe_pkg::snr_db(e, 0), alp_probe_pkg::snr_db(e, 1), alp_probe_pkg::snr_db(e, 2),
+             alp_probe_pkg::snr_db(e, 3));
+  end
+  check(compared[MASTER] >= 65536 && compared[SLAVE] >= 65536,
+        $sformatf("%s: fewer than 2^16 symbols compared", phase));
   check(symbol_errors[MASTER] == 0 && symbol_errors[SLAVE] == 0,
         $sformatf("%s: symbol errors after link", phase));
+endtask
+
+// No ADC clipping after W2, no FFE input at full scale in link
+task automatic check_levels();
+  for (int e = 0; e < ENDS; e++) begin
+    for (int p = 0; p < `ALP_PAIRS; p++) begin
+      check(alp_probe_pkg::stat_adc_clip_late[e][p] == 0,
+            $sformatf("%s pair %0d: %0d clipped ADC samples after W2",
+                      e == MASTER ? "master" : "slave", p, alp_probe_pkg::stat_adc_clip_late[e][p]));
+      check(alp_probe_pkg::stat_ffe_x_full_link[e][p] == 0,
+            $sformatf("%s pair %0d: %0d FFE input samples at full scale in link",
+                      e == MASTER ? "master" : "slave", p, alp_probe_pkg::stat_ffe_x_full_link[e][p]));
+    end
+  end
 endtask
 
 task automatic test_b2b_link(input bit short_reset);
@@ -72,15 +125,16 @@ task automatic test_b2b_link(input bit short_reset);
   int reset_end;
 
   power_up();
+  require_probe();
   start_link();
   wait_link(LINK_BUDGET_CLOCKS, reached, clocks);
   check(reached, $sformatf("no link within %0d clocks", LINK_BUDGET_CLOCKS));
   if (!reached) begin
     return;
   end
-  $display("%s: link up after %0d clocks (%0d symbols), target 2^20 symbols", test_name, clocks,
-           2 * clocks);
-  run_data(20000, "first link");
+  report_link_time();
+  run_data(DATA_CLOCKS, "first link");
+  check_levels();
   if (!short_reset) begin
     return;
   end
@@ -103,7 +157,9 @@ task automatic test_b2b_link(input bit short_reset);
   wait_link(LINK_BUDGET_CLOCKS, reached, clocks);
   check(reached, "no link again after the reset");
   if (reached) begin
-    run_data(20000, "after retrain");
+    report_link_time();
+    run_data(DATA_CLOCKS, "after retrain");
+    check_levels();
   end
 endtask
 
@@ -113,6 +169,7 @@ task automatic test_b2b_ready_order(input int last);
   int state;
 
   power_up();
+  require_probe();
   reg_write(last, REG_MSE_THRESH, 32'h0);
   start_link();
 
@@ -126,12 +183,16 @@ task automatic test_b2b_ready_order(input int last);
   end
   check(state == 7, "the first end never reached the ready state");
   wait_clocks(MASTER, 2048);
-  $display("%s: %s released at clock %0d", test_name, last == MASTER ? "master" : "slave",
-           cycles[MASTER]);
+  $display("%s: %s ready at clock %0d, %s released at clock %0d, %0d marker periods later", test_name,
+           last == MASTER ? "slave" : "master", alp_probe_pkg::state_entry[1-last][7],
+           last == MASTER ? "master" : "slave", cycles[MASTER],
+           (cycles[MASTER] - alp_probe_pkg::state_entry[1-last][7]) / `ALP_FRAME_CLKS);
   reg_write(last, REG_MSE_THRESH, 32'h0400);
   wait_link(32768, reached, clocks);
   check(reached, "no link after the last end converged");
   if (reached) begin
-    run_data(10000, "link");
+    report_link_time();
+    run_data(DATA_CLOCKS, "link");
+    check_levels();
   end
 endtask

@@ -1,0 +1,173 @@
+Probe log and replay
+====================
+
+The top-level testbench can record, clock by clock, what passes between the
+units of both ends. The record is a probe log, and the reference model replays
+it end by end from its converter samples, transmit symbols and control values.
+The probe points below are the observable internal interfaces of the design.
+They are the ports of ``alp_pair_slice``, of the filters inside it and of
+``alp_seq``, so every name in the log is a port name of the specification.
+
+You build the testbench with the probe points by ``dv/tb/run.sh probe``. The
+build binds one probe module into every pair slice, filter and sequencer
+instance and adds the log writer to ``alp_tb_top``. The other build,
+``dv/tb/run.sh top``, has no probe points and runs faster.
+
+Probe points
+------------
+
+Every value is taken at the rising edge that ends its clock, so a record of
+clock *t* holds what the port carried in clock *t*. Clock numbers count the
+rising edges of each end's own clock from the start of the simulation, the
+same count as the port log of *Verification*.
+
+==========================  ======================  ==============================================
+Field                       Port                    Meaning
+==========================  ======================  ==============================================
+``adc``                     ``alp_pair_slice``      ``adc_sample`` of the pair, even and odd
+                            ``adc_sample``
+``line``                    ``alp_pair_slice``      line positions 1 (even) and 0 (odd) of the
+                            ``tx_lines``            pair's own symbol line, the newest symbols
+``ffe_x``                   ``alp_pair_slice``      FFE input
+                            ``ffe_x``
+``y``                       ``alp_ffe`` ``y``       FFE output
+``ec_est``                  ``alp_ec`` ``est``      echo estimate
+``next_est``                ``alp_next`` ``est``    NEXT estimate, sum of the three cancellers
+``dec_sym``, ``dec_soft``,  ``alp_dfe``             decisions, soft values and slicer error
+``eq_err``
+``canc_err``                ``alp_ec`` ``canc_err`` canceller error as the cancellers receive it
+``pga``                     ``alp_pair_slice``      PGA code of the pair
+                            ``pga_code``
+``fine``                    ``alp_pair_slice``      fine gain of the pair
+                            ``fine_gain``
+``phase``                   ``afe_phase_code``      phase code of the pair at the top level
+``state``, ``gear``,        ``alp_seq``             sequencer state (the window), gear, restart
+``reason``, ``link_up``,                            reason, link and transmit mode
+``tx_mode``
+``core_rst_n``,             ``alp_top``             core reset and receive valid of the end
+``rx_valid``
+==========================  ======================  ==============================================
+
+The control inputs of every pair slice are recorded whenever one of them
+changes: ``grp_phase``, the adapt, clear and hold inputs, the step exponents,
+the AGC commands, ``far_silent``, ``five_level``, ``err_shift``, the held values,
+the ``cfg_*`` inputs and the coefficient transfer selects. The log header names
+them in the order of the record.
+
+The coefficient writes are not visible at any unit port, because the lanes
+write their banks from internal write registers. The log therefore takes the
+coefficients from the snapshot capture bus instead: in every clock in which a
+pair slice raises ``cap_valid``, it records ``cap_group`` and the 24 words of
+``cap_data``. A test that snapshots a bank at intervals thus logs the full
+coefficient set of that bank at those intervals, as consistent as *Datapath
+timing and coefficient transfer*, Snapshot, defines.
+
+Log format
+----------
+
+A log is a sequence of records of 32-bit little-endian words, written through
+``gzip`` when the file name ends in ``.gz``. Every record starts with a header
+word that holds the kind in bits 31:24, the end (0 master, 1 slave, 255 both)
+in bits 23:16 and the number of payload words in bits 15:0.
+
+=======  ==========  ================================================================
+Kind     Name        Payload words
+=======  ==========  ================================================================
+1        text        a header line, NUL-padded
+2        clock       clock number, the end fields, then the fields of pairs A to D
+3        control     clock number, pair, then the control values in header order
+4        capture     clock number, pair, ``cap_group``, the 24 capture words
+5        apb         clock number, address and data of an APB write at its setup phase
+6        words       clock number, tag, and up to 96 words that a test logs
+7        preload     clock number, pair, ``op_sel``, ``grp_phase``, the 24 ``pre_data``
+                     words, in every clock with ``op_preload`` and a bank selected
+=======  ==========  ================================================================
+
+The text records come first. They give the version (``alphard probe log 1``),
+the names of the end and pair fields of a clock record, the shared definitions
+of the build (``defines``), the control names of every pair (``controls``) and
+the bit width of every unit output (``widths``). A clock record has one word
+per field, sign-extended for signed ports.
+
+A clock of both ends takes about 850 bytes before compression and about a
+tenth of that after it, so a run of 2^20 symbols fits in some 40 MB.
+``dv/model/replay_probe.py`` reads a log into one array of clock records per
+end, with the other records in lists.
+
+The tags of the words record are those of the tests: 0 to 23 for the words
+preloaded into a bank, 100 to 123 for a bank read back by snapshot, and 200 and
+201 for the first and last clock that a test wants checked.
+
+Frozen filters
+--------------
+
+The test ``replay_frozen`` checks the first invariant of the requirements: with
+adaptation frozen, every filter output equals the integer convolution of its
+logged inputs. Both ends stay idle, so no bank adapts, and every one of the 24
+banks of each end is preloaded through the shadow buffer with random words:
+full-range, small, or only the extremes -32768 and +32767. Both ends then send
+the raw training pattern, the same at the PGA and shaping FIR that clip the
+ADC, a fixed full-scale pattern, and training at a low gain, for 3,000 clocks
+each. Every bank is then read back by snapshot.
+
+``dv/model/replay_frozen.py`` computes every output from the log with NumPy,
+from the unit pages and *Number formats* alone:
+
+* ``y`` as the saturated direct-form FFE sum over ``ffe_x``, three clocks later,
+* ``ec_est`` and ``next_est`` as the saturated sums of the used coefficients
+  over the line as it stood two clocks earlier,
+* ``dec_sym``, ``dec_soft`` and ``eq_err`` from the subtraction point and one
+  step of the serial DFE over the logged past decisions, with the three- or
+  five-level slicer that ``five_level`` selects and the feedback off under
+  ``far_silent``,
+* ``canc_err`` four clocks after the subtraction, with the ``err_shift`` of
+  that clock,
+* every snapshot word as the preloaded word saturated to the bank's state
+  width.
+
+It compares every symbol of the check window and prints the first mismatch of
+every unit with its clock, sequencer state, end, pair, expected and seen value
+and the inputs that produced it.
+
+Replay through the model
+------------------------
+
+``dv/model/replay_top.py`` replays a probe log through the pair-slice classes
+of the reference model, one batch row per pair, each end on its own clocks.
+Each unit takes its inputs from the log (``ffe_x`` and ``eq_err`` for the FFE,
+``y`` and both estimates for the DFE, ``canc_err`` for the cancellers), so the
+first mismatch names the unit that differs. With ``--chained`` the units feed
+each other as in the design, and only the ADC samples, the symbol lines rebuilt
+from the logged line heads, the fine gain and the controls come from the log.
+The preload records load the model's banks in the same clocks as the design's.
+The replay compares every logged unit output every clock from the end of the
+first bank clear (or the test's preload) plus 64 clocks. At every capture record it compares the captured words with the
+model's bank. It stops at the first mismatch and prints it as a case: clock,
+sequencer state (the window), end, pair, unit, expected and seen value, and
+the inputs of the last clocks.
+
+Statistics for the tests
+------------------------
+
+The log writer also counts, per end and pair, the squared slicer error, the
+clipped ADC samples from W3 to the link and the FFE inputs at full scale in
+the link, and notes the clock of every sequencer state entry. The
+back-to-back tests read these to report the link-up time and the slicer SNR
+of every pair, 10 log10(32768 / MSE) with 32768 the mean square of the PAM-5
+levels, and to check the converter levels. They need the probe build but no
+log file.
+
+Tests
+-----
+
+``dv/tests/replay.tests`` holds the short replay tests and
+``dv/tests/long.list`` the long ones.
+
+==========================  ========================================================
+Test                        What it runs
+==========================  ========================================================
+``replay_frozen``           the frozen filter check above
+``replay_frozen_model``     the same run replayed through the model's units
+``replay_b2b_long_100m``    a back-to-back link on ``long_100m`` with its probe log,
+                            replayed through the model's units (long list)
+==========================  ========================================================
