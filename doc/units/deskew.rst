@@ -68,7 +68,10 @@ and every symbol from 12 to 255 is -2, 0 or +2. The frame ends with its
 symbol 255, so the result is known without the next marker, and that holds
 for the end-of-training frame, which data follows. A random data symbol is one
 of the three training levels only 3 times in 5, so data passes for a valid
-frame with a probability near 10^-54.
+frame with a probability near 10^-54. A frame that the far end cuts short by
+silence, or by data in its last few symbols, still ends valid when the symbols
+after the cut are training levels. The transmitter switches to data only at a
+frame end, so this happens only on a restart of the far end.
 
 ``pattern_ok[p]`` is set at the end of a valid frame, cleared at the end of an
 invalid confirmed frame, and cleared whenever the checker leaves the confirmed

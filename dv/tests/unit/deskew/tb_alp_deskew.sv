@@ -100,6 +100,7 @@ module tb_alp_deskew;
     integer flag_checks;
     integer seen_in_data;
     integer data_only;
+    integer data_grace;
     integer cycle;
     integer limit;
     string  scenario;
@@ -226,7 +227,8 @@ module tb_alp_deskew;
             if (m_pcs_rx_valid !== (rx_enable && (done || cfg_mode_100tx))) begin
                 fail("m_pcs_rx_valid is not rx_enable and done");
             end
-            if (marker_seen && data_only != 0) begin
+            // A frame that was in flight when data began may still end valid
+            if (marker_seen && data_only != 0 && clock_index >= data_grace) begin
                 seen_in_data = seen_in_data + 1;
             end
         end
@@ -357,6 +359,7 @@ module tb_alp_deskew;
             for (p = 0; p < NP; p = p + 1) begin
                 kind[p] = KIND_DATA;
             end
+            data_grace = clock_index + FRAME_SYMS / 2 + 8;
         end
     endtask
 
@@ -778,6 +781,7 @@ module tb_alp_deskew;
         flag_checks = 0;
         seen_in_data = 0;
         data_only = 0;
+        data_grace = 0;
         checking = 0;
         clock_index = 0;
         next_tx = 0;
