@@ -93,8 +93,9 @@ module alp_seq_out (
     assign canc_window  = !cfg_mode_100tx && ((master_path && state == ST_W3) || (!master_path && state == ST_W2));
     assign canc_acquire = in_run && canc_window;
     assign canc_track   = !cfg_mode_100tx && (state == ST_READY || state == ST_LINK);
-    assign rx_acquire   = in_run && ((master_path && state == ST_W2) || (!master_path && state == ST_W1));
-    assign rx_track     = (state == ST_READY || state == ST_LINK) || (!master_path && !cfg_mode_100tx && state == ST_W3);
+    assign rx_acquire   = in_run && ((master_path && state == ST_W2) || (!master_path && state == ST_W1) ||
+                                     (!master_path && !cfg_mode_100tx && state == ST_W3));
+    assign rx_track     = (state == ST_READY || state == ST_LINK);
     assign joint        = in_run && !cfg_mode_100tx && state == ST_W4;
     assign diag_train   = (state == ST_DIAG) && in_run;
     assign gears_run    = canc_acquire || rx_acquire || joint || diag_train;

@@ -43,6 +43,8 @@ module alp_seq_timer (
     localparam [TW-1:0] SETTLE_MIN = `ALP_SEQ_SETTLE_MIN;
     localparam [3:0] CLEAR_DONE = `ALP_SEQ_CLEAR_DONE;
     localparam [GW-1:0] GEAR_TRACK = 2'd3;
+    localparam [GW-1:0] GEAR_W4 = `ALP_SEQ_W4_GEAR;
+    localparam [GW-1:0] GEAR_W3 = `ALP_SEQ_W3_GEAR;
 
     // States and steps decoded here
     localparam [4:0] ST_QUIET = `ALP_SEQ_QUIET;
@@ -134,6 +136,21 @@ module alp_seq_timer (
         endcase
     end
 
+    // First gear of the window or step that starts
+    reg [GW-1:0] gear_start;
+
+    always @(*) begin
+        if (state_next == ST_READY || state_next == ST_LINK) begin
+            gear_start = GEAR_TRACK;
+        end else if (state_next == ST_W4) begin
+            gear_start = GEAR_W4;
+        end else if (state_next == ST_W3 && !master_path && !cfg_mode_100tx) begin
+            gear_start = GEAR_W3;
+        end else begin
+            gear_start = {GW{1'b0}};
+        end
+    end
+
     assign win_expired  = (win_count_reg >= win_limit);
     assign win_started  = (win_count_reg != {WIN_W{1'b0}});
     assign step_expired = (step_count_reg >= step_limit);
@@ -161,7 +178,7 @@ module alp_seq_timer (
             // Restart the step count and the gear at every step, and step the gears
             if (window_enter || step_enter) begin
                 step_count_reg <= {TW{1'b0}};
-                gear_reg       <= {GW{1'b0}};
+                gear_reg       <= gear_start;
             end else if (gears_run && step_expired && gear_reg != GEAR_TRACK) begin
                 step_count_reg <= {TW{1'b0}};
                 gear_reg       <= gear_reg + 1'b1;
@@ -174,11 +191,6 @@ module alp_seq_timer (
                 clear_count_reg <= 4'd0;
             end else if (clear_count_reg != CLEAR_DONE) begin
                 clear_count_reg <= clear_count_reg + 1'b1;
-            end
-
-            // Track from the ready state on
-            if (window_enter && (state_next == ST_READY || state_next == ST_LINK)) begin
-                gear_reg <= GEAR_TRACK;
             end
         end
     end

@@ -629,6 +629,20 @@ module seq_end #(
         if (state == S_W4 && gear == 2'd3 && ec_adapt != 0 && ffe_adapt != 0) gear3_w4_clks <= gear3_w4_clks + 1;
     end
 
+    // Master W2 of a full attempt: far power measured, then the phase search
+    reg w2_measured = 1'b0;
+    reg w2_searched = 1'b0;
+
+    always @(posedge clk) begin
+        if (!rst_n || state != S_W2) begin
+            w2_measured <= 1'b0;
+            w2_searched <= 1'b0;
+        end else begin
+            if (agc_meas_far) w2_measured <= 1'b1;
+            if (tim_search_start) w2_searched <= 1'b1;
+        end
+    end
+
     // Canceller training of this attempt, as gain_hold must follow it
     always @(posedge clk) begin
         if (!rst_n || state == S_QUIET || state == S_IDLE) begin
@@ -710,7 +724,8 @@ module seq_end #(
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR dc_hold %0d in state %0d", cycle, NAME, dc_hold, state);
             end
-            if (master && state == S_W2 && ffe_adapt != 0 && (!tim_search_done || search_count != 0)) begin
+            if (master && state == S_W2 && ffe_adapt != 0 &&
+                (w2_measured && (!w2_searched || !tim_search_done || search_count != 0))) begin
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR master equalizers adapt before the phase search ended", cycle, NAME);
             end
