@@ -24,6 +24,10 @@ FILT_NEXT = 4
 FILT_FFE = 16
 FILT_DFE = 20
 SETTLE = 16
+# Used widths of the 8-tap segments, from the taper table of the canceller page
+SEGMENT_TAPS = 8
+EC_TAPER = (12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3)
+NEXT_TAPER = (6, 5, 5, 4, 4)
 
 
 def sat(value, bits):
@@ -83,14 +87,16 @@ class Formats:
     def ec_used(self, state):
         state = np.asarray(state, dtype=np.int64)
         if self.revised:
-            return state >> 3
+            return state >> (16 - np.repeat(EC_TAPER, SEGMENT_TAPS))
         used = state >> 6
         used[:8] = state[:8] >> 2
         return used
 
     def next_used(self, state):
         state = np.asarray(state, dtype=np.int64)
-        return state >> 3 if self.revised else state >> 6
+        if self.revised:
+            return state >> (16 - np.repeat(NEXT_TAPER, SEGMENT_TAPS))
+        return state >> 6
 
     def state(self, filter_index, words):
         """Bank state after a preload of 16-bit words, as the snapshot reads it back."""
@@ -242,7 +248,8 @@ class FrozenCheck:
         self.compare(end, pair, "dec_soft", sat(z >> 2, 8), soft, ok, stimulus)
         self.compare(end, pair, "eq_err", z - 128 * d, err, ok, stimulus)
         if fm.revised:
-            shift = delayed(np.repeat(log.control_timeline(end, pair, "err_shift"), 2), lat)
+            # err_shift is taken in the clock in which the decision leaves, one clock before canc_err
+            shift = np.repeat(log.control_timeline(end, pair, "err_shift"), 2)
             expected = delayed(sat((z_q - 512 * d) >> shift, fm.cerr_w), 2 * (fm.cerr_lat - fm.dfe_lat))
             ok = valid.copy()
             ok[: 2 * fm.cerr_lat + 2 * fm.dfe_taps + 4] = False

@@ -137,3 +137,42 @@ class ProbeLog:
 
     def words_by_tag(self, end, tag):
         return [(clock, words) for clock, record_tag, words in self.words[end] if record_tag == tag]
+
+
+class ProbeWriter:
+    """Writer of the same format, used by the replay self-test."""
+
+    def __init__(self, path, end_fields, pair_fields, control_names):
+        opener = gzip.open if path.endswith(".gz") else open
+        self.handle = opener(path, "wb")
+        self.end_fields = end_fields
+        self.pair_fields = pair_fields
+        self.text(255, "alphard probe log 1")
+        self.text(255, "end_fields " + " ".join(end_fields))
+        self.text(255, "pair_fields " + " ".join(pair_fields))
+        for end in range(ENDS):
+            for pair in range(PAIRS):
+                self.text(end, f"controls {pair} " + " ".join(control_names))
+
+    def record(self, kind, end, words):
+        words = np.asarray(words, dtype="<i4")
+        header = np.array([(kind << 24) | ((end & 0xFF) << 16) | len(words)], dtype="<u4")
+        self.handle.write(header.tobytes() + words.tobytes())
+
+    def text(self, end, line):
+        data = line.encode() + b"\0"
+        data += b"\0" * (-len(data) % 4)
+        self.record(REC_TEXT, end, np.frombuffer(data, dtype="<i4"))
+
+    def clock(self, end, clock, end_values, pair_values):
+        """end_values: dict by field; pair_values: list of four dicts by field."""
+        words = [clock] + [end_values.get(name, 0) for name in self.end_fields]
+        for values in pair_values:
+            words += [values.get(name, 0) for name in self.pair_fields]
+        self.record(REC_CLOCK, end, words)
+
+    def control(self, end, clock, pair, values):
+        self.record(REC_CONTROL, end, [clock, pair] + list(values))
+
+    def close(self):
+        self.handle.close()
