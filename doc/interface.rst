@@ -570,7 +570,9 @@ Coefficient window
 The shadow buffer holds 96 words of 16 bits, the size of the largest filter.
 A snapshot copies one filter's coefficients into it and a preload copies it
 into one filter. You read and write it one word at a time through COEF_ADDR
-and COEF_DATA. Word *k* is tap *k* of the filter. The filter index is that of
+and COEF_DATA. Word *k* is tap *k* of the filter. A canceller word is the
+16-bit state as the bank stores it, so its LSB is that of the tap's taper
+segment in *Echo and NEXT cancellers*. The filter index is that of
 *Datapath timing and coefficient transfer*, Filter index. Filters 0 to 3 are
 the echo cancellers of pairs A to D, 4 to 15 the NEXT cancellers (4 + 3p + k),
 16 to 19 the FFEs and 20 to 23 the DFEs.
@@ -616,9 +618,9 @@ Preload
 You fill the shadow buffer through COEF_DATA and write COEF_CMD with FILTER,
 OP = 2 and START = 1. The words of the filter's taps replace its coefficients
 over four consecutive clocks, and the filter's own updates are suspended in
-those clocks only. Each word is saturated to the state range of the bank,
-which is 13 bits for the NEXT cancellers, 14 bits for the FFE and 12 bits for
-the DFE, as *Echo and NEXT cancellers* and *Equalizers* give. A completed preload sets the bank's valid bit. A status read whose setup
+those clocks only. The echo and NEXT canceller states are 16 bits
+and take each word as it is. The FFE and DFE saturate each word to their state
+range of 14 and 12 bits, as *Equalizers* gives. A completed preload sets the bank's valid bit. A status read whose setup
 phase is in the sixth clock after the command's access phase, or later, finds
 DONE set.
 

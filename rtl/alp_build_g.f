@@ -11,6 +11,7 @@ rtl/alp_afe_agc.v
 rtl/alp_afe_ctl.v
 rtl/alp_timing_product.v
 rtl/alp_sum_tree.v
+rtl/alp_canc_select.v
 rtl/alp_canc_step.v
 rtl/alp_canc_lane.v
 rtl/alp_canc_core.v

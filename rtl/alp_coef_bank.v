@@ -17,6 +17,9 @@ module alp_coef_bank #(
 
     genvar g;
     genvar l;
+`ifdef ALP_SYNTH
+    genvar b;
+`endif
     generate
         for (g = 0; g < `ALP_GROUPS; g = g + 1) begin : g_group
             wire group_clk;
@@ -30,6 +33,17 @@ module alp_coef_bank #(
             );
 
             for (l = 0; l < LANES; l = l + 1) begin : g_lane
+`ifdef ALP_SYNTH
+                // Use the reset latch with its reset tied off, the smallest latch of the library
+                for (b = 0; b < WIDTH; b = b + 1) begin : g_bit
+                    sg13g2_dlhrq_1 u_latch (
+                        .Q      (coef[(l*`ALP_GROUPS+g)*WIDTH+b]),
+                        .D      (write_data[l*WIDTH+b]),
+                        .GATE   (group_clk),
+                        .RESET_B(1'b1)
+                    );
+                end
+`else
                 reg [WIDTH-1:0] state;
 
                 // Transparent in the high phase of the gated clock
@@ -40,6 +54,7 @@ module alp_coef_bank #(
                 end
 
                 assign coef[(l*`ALP_GROUPS + g)*WIDTH +: WIDTH] = state;
+`endif
             end
         end
     endgenerate

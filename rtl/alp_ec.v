@@ -1,6 +1,7 @@
 // Echo canceller
 
 `include "alp_defines.vh"
+`include "alp_canc_taper.vh"
 
 module alp_ec (
     input  wire                     clk,
@@ -25,84 +26,112 @@ module alp_ec (
 
     localparam integer TAPS = `ALP_EC_TAPS;
     localparam integer LANES = `ALP_EC_LANES;
-    localparam integer USE_W = `ALP_EC_USE_W;
-    localparam integer HEAD_TAPS = `ALP_EC_HEAD_TAPS;
-    localparam integer HEAD_USE_W = `ALP_EC_HEAD_USE_W;
     localparam integer STATE_W = `ALP_COEF_W;
-    localparam integer CHUNKS = 4;
+    localparam integer SEG_TAPS = `ALP_CANC_SEG_TAPS;
+    localparam [8*(TAPS/SEG_TAPS)-1:0] SEG_WIDTHS = `ALP_EC_SEG_WIDTHS;
+    localparam integer CHUNK_SEGS = 4;
     localparam integer STEP_W = `ALP_CERR_W + (1 << `ALP_MU_W) - 1;
-    localparam integer FRAC_W = 10;
     localparam integer LFSR_W = 17;
-    localparam integer PART_W = USE_W + 1 + $clog2((TAPS - HEAD_TAPS) / CHUNKS);
-    localparam integer HEAD_PART_W = HEAD_USE_W + 1 + $clog2(HEAD_TAPS);
-    localparam integer COUNT_W = $clog2(TAPS);
-    localparam integer SUM_W = PART_W + $clog2(CHUNKS);
-    localparam integer CORR_W = COUNT_W + 2;
-    localparam integer ADD_W = ((HEAD_PART_W > CORR_W) ? HEAD_PART_W : CORR_W) + 1;
+    localparam integer HIGH_BITS = high_bits(TAPS / SEG_TAPS);
+    localparam integer SUM_W = widest(TAPS / SEG_TAPS) + 2 + $clog2(TAPS);
 
-    wire        [       STEP_W-1:0] step;
-    wire        [       LFSR_W-1:0] lfsr;
-    wire        [LANES*STATE_W-1:0] write_data;
-    wire                            bank_hold;
-    wire        [CHUNKS*PART_W-1:0] partial_even;
-    wire        [CHUNKS*PART_W-1:0] partial_odd;
-    wire        [  HEAD_PART_W-1:0] head_even;
-    wire        [  HEAD_PART_W-1:0] head_odd;
-    wire        [        ADD_W-1:0] addend_even;
-    wire        [        ADD_W-1:0] addend_odd;
-    wire        [      COUNT_W-1:0] neg_count;
-    wire                            neg_first;
-    wire                            neg_last;
-    wire                            coef_saturated;
-    wire        [        SUM_W-1:0] sum_even;
-    wire        [        SUM_W-1:0] sum_odd;
-    wire        [       CORR_W-1:0] correction_even;
-    wire        [       CORR_W-1:0] correction_odd;
-    wire signed [  `ALP_CANC_W-1:0] clamp_even;
-    wire signed [  `ALP_CANC_W-1:0] clamp_odd;
-    wire                            over_even;
-    wire                            over_odd;
-    wire                            capture;
+    // Bits of the whole parts of the step over all segments, each at most twice the state range
+    function integer high_bits;
+        input integer segments;
+        integer s;
+        integer width;
+        begin
+            high_bits = 0;
+            for (s = 0; s < segments; s = s + 1) begin
+                width = STEP_W + 1 + STATE_W - `ALP_CANC_STEP_SHIFT - $signed({24'd0, SEG_WIDTHS[8*s+:8]});
+                high_bits = high_bits + ((width > STATE_W + 1) ? STATE_W + 1 : width);
+            end
+        end
+    endfunction
 
-    reg         [2*`ALP_CANC_W-1:0] est_reg;
-    reg                             sat_reg;
-    reg                             cap_valid_reg;
-    reg         [ `ALP_GROUP_W-1:0] cap_group_reg;
+    // Widest used value of the taper
+    function integer widest;
+        input integer segments;
+        integer s;
+        begin
+            widest = 0;
+            for (s = 0; s < segments; s = s + 1) begin
+                if ($signed({24'd0, SEG_WIDTHS[8*s+:8]}) > widest) begin
+                    widest = $signed({24'd0, SEG_WIDTHS[8*s+:8]});
+                end
+            end
+        end
+    endfunction
+
+    wire [       HIGH_BITS-1:0] high_one;
+    wire [       HIGH_BITS-1:0] high_two;
+    wire [TAPS/SEG_TAPS-1:0] round_one;
+    wire [TAPS/SEG_TAPS-1:0] round_two;
+    wire [LANES*STATE_W-1:0] write_data;
+    wire                     bank_hold;
+    wire                     adapt_on;
+    wire [        SUM_W-1:0] total_even;
+    wire [        SUM_W-1:0] total_odd;
+    wire [        SUM_W-1:0] sum_even;
+    wire [        SUM_W-1:0] sum_odd;
+    wire                     coef_saturated;
+    wire [  `ALP_CANC_W-1:0] clamp_even;
+    wire [  `ALP_CANC_W-1:0] clamp_odd;
+    wire                     over_even;
+    wire                     over_odd;
+    wire                     capture;
+
+    reg  [        SUM_W-1:0] sum_even_reg;
+    reg  [        SUM_W-1:0] sum_odd_reg;
+    reg  [2*`ALP_CANC_W-1:0] est_reg;
+    reg                      sat_reg;
+    reg                      cap_valid_reg;
+    reg  [ `ALP_GROUP_W-1:0] cap_group_reg;
 
     assign bank_hold = canc_off || !rst_n;
 
+    // Adapt only in slots without a preload or clear. In alp_next a preload or clear of one
+    // canceller also holds the other two, so that the lanes need no gate of their own.
+    assign adapt_on = adapt && !bank_hold && !(op_sel && op_preload) && !clear;
+
     // Step scaling and dither, shared by all lanes
     alp_canc_step #(
-        .STEP_W(STEP_W),
-        .LFSR_W(LFSR_W)
+        .STEP_W    (STEP_W),
+        .LFSR_W    (LFSR_W),
+        .SEGS      (TAPS / SEG_TAPS),
+        .SEG_WIDTHS(SEG_WIDTHS),
+        .STATE_W   (STATE_W),
+        .STEP_SHIFT(`ALP_CANC_STEP_SHIFT)
     ) u_step (
         .clk     (clk),
         .rst_n   (rst_n),
         .canc_err(canc_err),
         .mu      (mu),
-        .adapt   (adapt && !bank_hold),
+        .adapt   (adapt_on),
         .slot_odd(grp_phase[0]),
-        .step    (step),
-        .lfsr    (lfsr)
+        .high_one (high_one),
+        .high_two (high_two),
+        .round_one(round_one),
+        .round_two(round_two)
     );
 
-    // Bank, lanes and first adder stage
+    // Bank, lanes and the tapered filter
     alp_canc_core #(
         .TAPS      (TAPS),
-        .USE_W     (USE_W),
-        .HEAD_TAPS (HEAD_TAPS),
-        .HEAD_USE_W(HEAD_USE_W),
+        .SEG_TAPS  (SEG_TAPS),
+        .SEG_WIDTHS(SEG_WIDTHS),
+        .CHUNK_SEGS(CHUNK_SEGS),
         .STATE_W   (STATE_W),
-        .CHUNKS    (CHUNKS),
-        .LANE_BASE (0),
         .STEP_W    (STEP_W),
-        .FRAC_W    (FRAC_W),
-        .LFSR_W    (LFSR_W)
+        .STEP_SHIFT(`ALP_CANC_STEP_SHIFT),
+        .SUM_W     (SUM_W)
     ) u_core (
         .clk           (clk),
         .line          (tx_line),
-        .step          (step),
-        .lfsr          (lfsr),
+        .high_one      (high_one),
+        .high_two      (high_two),
+        .round_one     (round_one),
+        .round_two     (round_two),
         .grp_phase     (grp_phase),
         .adapt         (adapt),
         .clear         (clear),
@@ -110,67 +139,27 @@ module alp_ec (
         .bank_hold     (bank_hold),
         .pre_data      (pre_data[LANES*`ALP_COEF_W-1:0]),
         .write_data    (write_data),
-        .partial_even  (partial_even),
-        .partial_odd   (partial_odd),
-        .head_even     (head_even),
-        .head_odd      (head_odd),
-        .neg_count     (neg_count),
-        .neg_first     (neg_first),
-        .neg_last      (neg_last),
+        .sum_even      (total_even),
+        .sum_odd       (total_odd),
         .coef_saturated(coef_saturated)
     );
 
-    // Add the chunks
-    alp_sum_tree #(
-        .TERMS(CHUNKS),
-        .IN_W (PART_W),
-        .OUT_W(SUM_W)
-    ) u_sum_even (
-        .terms(partial_even),
-        .sum  (sum_even)
-    );
+    // Register the exact sums
+    always @(posedge clk) begin
+        sum_even_reg <= total_even;
+        sum_odd_reg  <= total_odd;
+    end
 
-    alp_sum_tree #(
-        .TERMS(CHUNKS),
-        .IN_W (PART_W),
-        .OUT_W(SUM_W)
-    ) u_sum_odd (
-        .terms(partial_odd),
-        .sum  (sum_odd)
-    );
+    assign sum_even = sum_even_reg;
+    assign sum_odd  = sum_odd_reg;
 
-    // Collect the +1 of every inverted row into one correction per output
-    assign correction_even = {2'b00, neg_count} + {{(COUNT_W + 1) {1'b0}}, neg_last};
-    assign correction_odd = {2'b00, neg_count} + {{(COUNT_W + 1) {1'b0}}, neg_first};
-
-    // Add the head taps to the correction
-    assign addend_even = {{(ADD_W - HEAD_PART_W) {head_even[HEAD_PART_W-1]}}, head_even} +
-                         {{(ADD_W - CORR_W) {1'b0}}, correction_even};
-    assign addend_odd  = {{(ADD_W - HEAD_PART_W) {head_odd[HEAD_PART_W-1]}}, head_odd} +
-                         {{(ADD_W - CORR_W) {1'b0}}, correction_odd};
-
-    // Add the correction and saturate
-    alp_sat_add #(
-        .A_W  (SUM_W),
-        .B_W  (ADD_W),
-        .OUT_W(`ALP_CANC_W)
-    ) u_clamp_even (
-        .a        ($signed(sum_even)),
-        .b        ($signed(addend_even)),
-        .sum      (clamp_even),
-        .saturated(over_even)
-    );
-
-    alp_sat_add #(
-        .A_W  (SUM_W),
-        .B_W  (ADD_W),
-        .OUT_W(`ALP_CANC_W)
-    ) u_clamp_odd (
-        .a        ($signed(sum_odd)),
-        .b        ($signed(addend_odd)),
-        .sum      (clamp_odd),
-        .saturated(over_odd)
-    );
+    // Saturate once to the estimate width
+    assign over_even = (sum_even[SUM_W-1:`ALP_CANC_W-1] != {(SUM_W - `ALP_CANC_W + 1) {sum_even[SUM_W-1]}});
+    assign over_odd = (sum_odd[SUM_W-1:`ALP_CANC_W-1] != {(SUM_W - `ALP_CANC_W + 1) {sum_odd[SUM_W-1]}});
+    assign clamp_even = over_even ? {sum_even[SUM_W-1], {(`ALP_CANC_W - 1) {!sum_even[SUM_W-1]}}} :
+                                    sum_even[`ALP_CANC_W-1:0];
+    assign clamp_odd = over_odd ? {sum_odd[SUM_W-1], {(`ALP_CANC_W - 1) {!sum_odd[SUM_W-1]}}} :
+                                  sum_odd[`ALP_CANC_W-1:0];
 
     // Register the estimates; canc_off forces zero
     always @(posedge clk) begin

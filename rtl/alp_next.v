@@ -1,6 +1,7 @@
 // NEXT cancellers of one pair
 
 `include "alp_defines.vh"
+`include "alp_canc_taper.vh"
 
 module alp_next (
     input  wire                     clk,
@@ -26,90 +27,120 @@ module alp_next (
     localparam integer CANCELLERS = `ALP_NEXT_PER_PAIR;
     localparam integer TAPS = `ALP_NEXT_TAPS;
     localparam integer LANES = `ALP_NEXT_LANES;
-    localparam integer USE_W = `ALP_NEXT_USE_W;
-
-    // Keep the used bits and six bits below them, as the echo canceller does from tap 8 on
-    localparam integer STATE_W = USE_W + `ALP_COEF_W - `ALP_EC_USE_W;
-    localparam integer CHUNKS = 2;
+    localparam integer STATE_W = `ALP_COEF_W;
+    localparam integer SEG_TAPS = `ALP_CANC_SEG_TAPS;
+    localparam [8*(TAPS/SEG_TAPS)-1:0] SEG_WIDTHS = `ALP_NEXT_SEG_WIDTHS;
+    localparam integer CHUNK_SEGS = TAPS / SEG_TAPS;
     localparam integer STEP_W = `ALP_CERR_W + (1 << `ALP_MU_W) - 1;
-    localparam integer FRAC_W = 10;
     localparam integer LFSR_W = 17;
-    localparam integer PART_W = USE_W + 1 + $clog2(TAPS / CHUNKS);
-    localparam integer HEAD_PART_W = 1;
-    localparam integer PARTS = CANCELLERS * CHUNKS;
-    localparam integer SUM_W = PART_W + $clog2(PARTS);
-    localparam integer COUNT_W = $clog2(TAPS);
-    localparam integer CORR_TERM_W = COUNT_W + 2;
-    localparam integer CORR_W = CORR_TERM_W + $clog2(2 * CANCELLERS);
+    localparam integer HIGH_BITS = high_bits(TAPS / SEG_TAPS);
+    localparam integer CORE_W = widest(TAPS / SEG_TAPS) + 2 + $clog2(TAPS);
+    localparam integer SUM_W = CORE_W + $clog2(CANCELLERS);
     localparam integer CAP_W = LANES * STATE_W;
 
-    wire        [                  STEP_W-1:0] step;
-    wire        [                  LFSR_W-1:0] lfsr;
-    wire        [CANCELLERS*LANES*STATE_W-1:0] write_data;
-    wire                                       bank_hold;
-    wire        [            PARTS*PART_W-1:0] partial_even;
-    wire        [            PARTS*PART_W-1:0] partial_odd;
-    wire        [2*CANCELLERS*CORR_TERM_W-1:0] corr_terms_even;
-    wire        [2*CANCELLERS*CORR_TERM_W-1:0] corr_terms_odd;
-    wire        [              CANCELLERS-1:0] coef_saturated;
-    wire        [                   SUM_W-1:0] sum_even;
-    wire        [                   SUM_W-1:0] sum_odd;
-    wire        [                  CORR_W-1:0] correction_even;
-    wire        [                  CORR_W-1:0] correction_odd;
-    wire signed [             `ALP_CANC_W-1:0] clamp_even;
-    wire signed [             `ALP_CANC_W-1:0] clamp_odd;
-    wire                                       over_even;
-    wire                                       over_odd;
-    wire        [                   CAP_W-1:0] cap_words;
+    // Bits of the whole parts of the step over all segments, each at most twice the state range
+    function integer high_bits;
+        input integer segments;
+        integer s;
+        integer width;
+        begin
+            high_bits = 0;
+            for (s = 0; s < segments; s = s + 1) begin
+                width = STEP_W + 1 + STATE_W - `ALP_CANC_STEP_SHIFT - $signed({24'd0, SEG_WIDTHS[8*s+:8]});
+                high_bits = high_bits + ((width > STATE_W + 1) ? STATE_W + 1 : width);
+            end
+        end
+    endfunction
 
-    reg         [           2*`ALP_CANC_W-1:0] est_reg;
-    reg                                        sat_reg;
-    reg         [              CANCELLERS-1:0] cap_sel_reg;
-    reg         [            `ALP_GROUP_W-1:0] cap_group_reg;
+    // Widest used value of the taper
+    function integer widest;
+        input integer segments;
+        integer s;
+        begin
+            widest = 0;
+            for (s = 0; s < segments; s = s + 1) begin
+                if ($signed({24'd0, SEG_WIDTHS[8*s+:8]}) > widest) begin
+                    widest = $signed({24'd0, SEG_WIDTHS[8*s+:8]});
+                end
+            end
+        end
+    endfunction
+
+    wire [                  HIGH_BITS-1:0] high_one;
+    wire [                  HIGH_BITS-1:0] high_two;
+    wire [           TAPS/SEG_TAPS-1:0] round_one;
+    wire [           TAPS/SEG_TAPS-1:0] round_two;
+    wire [CANCELLERS*LANES*STATE_W-1:0] write_data;
+    wire                                bank_hold;
+    wire                                adapt_on;
+    wire [       CANCELLERS*CORE_W-1:0] core_even;
+    wire [       CANCELLERS*CORE_W-1:0] core_odd;
+    wire [              CANCELLERS-1:0] coef_saturated;
+    wire [                   SUM_W-1:0] total_even;
+    wire [                   SUM_W-1:0] total_odd;
+    wire [                   SUM_W-1:0] sum_even;
+    wire [                   SUM_W-1:0] sum_odd;
+    wire [             `ALP_CANC_W-1:0] clamp_even;
+    wire [             `ALP_CANC_W-1:0] clamp_odd;
+    wire                                over_even;
+    wire                                over_odd;
+    wire [                   CAP_W-1:0] cap_words;
+
+    reg  [                   SUM_W-1:0] sum_even_reg;
+    reg  [                   SUM_W-1:0] sum_odd_reg;
+    reg  [           2*`ALP_CANC_W-1:0] est_reg;
+    reg                                 sat_reg;
+    reg  [              CANCELLERS-1:0] cap_sel_reg;
+    reg  [            `ALP_GROUP_W-1:0] cap_group_reg;
 
     genvar k;
-    genvar l;
 
     assign bank_hold = canc_off || !rst_n;
 
+    // Adapt only in slots without a preload or clear. In alp_next a preload or clear of one
+    // canceller also holds the other two, so that the lanes need no gate of their own.
+    assign adapt_on = adapt && !bank_hold && !((|op_sel) && op_preload) && !(|clear);
+
     // Step scaling and dither, shared by the three cancellers
     alp_canc_step #(
-        .STEP_W(STEP_W),
-        .LFSR_W(LFSR_W)
+        .STEP_W    (STEP_W),
+        .LFSR_W    (LFSR_W),
+        .SEGS      (TAPS / SEG_TAPS),
+        .SEG_WIDTHS(SEG_WIDTHS),
+        .STATE_W   (STATE_W),
+        .STEP_SHIFT(`ALP_CANC_STEP_SHIFT)
     ) u_step (
         .clk     (clk),
         .rst_n   (rst_n),
         .canc_err(canc_err),
         .mu      (mu),
-        .adapt   (adapt && !bank_hold),
+        .adapt   (adapt_on),
         .slot_odd(grp_phase[0]),
-        .step    (step),
-        .lfsr    (lfsr)
+        .high_one (high_one),
+        .high_two (high_two),
+        .round_one(round_one),
+        .round_two(round_two)
     );
 
     // Cancellers over the other pairs' lines in ascending pair order
     generate
         for (k = 0; k < CANCELLERS; k = k + 1) begin : g_canc
-            wire [    COUNT_W-1:0] neg_count;
-            wire                   neg_first;
-            wire                   neg_last;
-            wire [HEAD_PART_W-1:0] unused_head_even;
-            wire [HEAD_PART_W-1:0] unused_head_odd;
-
             alp_canc_core #(
-                .TAPS     (TAPS),
-                .USE_W    (USE_W),
-                .STATE_W  (STATE_W),
-                .CHUNKS   (CHUNKS),
-                .LANE_BASE(k * LANES),
-                .STEP_W   (STEP_W),
-                .FRAC_W   (FRAC_W),
-                .LFSR_W   (LFSR_W)
+                .TAPS      (TAPS),
+                .SEG_TAPS  (SEG_TAPS),
+                .SEG_WIDTHS(SEG_WIDTHS),
+                .CHUNK_SEGS(CHUNK_SEGS),
+                .STATE_W   (STATE_W),
+                .STEP_W    (STEP_W),
+                .STEP_SHIFT(`ALP_CANC_STEP_SHIFT),
+                .SUM_W     (CORE_W)
             ) u_core (
                 .clk           (clk),
                 .line          (tx_lines[k*`ALP_LINE_W+:`ALP_LINE_W]),
-                .step          (step),
-                .lfsr          (lfsr),
+                .high_one      (high_one),
+        .high_two      (high_two),
+                .round_one     (round_one),
+        .round_two     (round_two),
                 .grp_phase     (grp_phase),
                 .adapt         (adapt),
                 .clear         (clear[k]),
@@ -117,85 +148,48 @@ module alp_next (
                 .bank_hold     (bank_hold),
                 .pre_data      (pre_data[LANES*`ALP_COEF_W-1:0]),
                 .write_data    (write_data[k*LANES*STATE_W+:LANES*STATE_W]),
-                .partial_even  (partial_even[k*CHUNKS*PART_W+:CHUNKS*PART_W]),
-                .partial_odd   (partial_odd[k*CHUNKS*PART_W+:CHUNKS*PART_W]),
-                .head_even     (unused_head_even),
-                .head_odd      (unused_head_odd),
-                .neg_count     (neg_count),
-                .neg_first     (neg_first),
-                .neg_last      (neg_last),
+                .sum_even      (core_even[k*CORE_W+:CORE_W]),
+                .sum_odd       (core_odd[k*CORE_W+:CORE_W]),
                 .coef_saturated(coef_saturated[k])
             );
-
-            assign corr_terms_even[2*k*CORR_TERM_W+:2*CORR_TERM_W] = {
-                {(CORR_TERM_W - 1) {1'b0}}, neg_last, 2'b00, neg_count
-            };
-            assign corr_terms_odd[2*k*CORR_TERM_W+:2*CORR_TERM_W] = {
-                {(CORR_TERM_W - 1) {1'b0}}, neg_first, 2'b00, neg_count
-            };
         end
     endgenerate
 
-    // Add the chunks of all three cancellers
+    // Add the three cancellers
     alp_sum_tree #(
-        .TERMS(PARTS),
-        .IN_W (PART_W),
+        .TERMS(CANCELLERS),
+        .IN_W (CORE_W),
         .OUT_W(SUM_W)
     ) u_sum_even (
-        .terms(partial_even),
-        .sum  (sum_even)
+        .terms(core_even),
+        .sum  (total_even)
     );
 
     alp_sum_tree #(
-        .TERMS(PARTS),
-        .IN_W (PART_W),
+        .TERMS(CANCELLERS),
+        .IN_W (CORE_W),
         .OUT_W(SUM_W)
     ) u_sum_odd (
-        .terms(partial_odd),
-        .sum  (sum_odd)
+        .terms(core_odd),
+        .sum  (total_odd)
     );
 
-    // Collect the +1 of every inverted row into one correction per output
-    alp_sum_tree #(
-        .TERMS(2 * CANCELLERS),
-        .IN_W (CORR_TERM_W),
-        .OUT_W(CORR_W)
-    ) u_corr_even (
-        .terms(corr_terms_even),
-        .sum  (correction_even)
-    );
+    // Register the exact sums
+    always @(posedge clk) begin
+        sum_even_reg <= total_even;
+        sum_odd_reg  <= total_odd;
+    end
 
-    alp_sum_tree #(
-        .TERMS(2 * CANCELLERS),
-        .IN_W (CORR_TERM_W),
-        .OUT_W(CORR_W)
-    ) u_corr_odd (
-        .terms(corr_terms_odd),
-        .sum  (correction_odd)
-    );
+    assign sum_even = sum_even_reg;
+    assign sum_odd  = sum_odd_reg;
 
-    // Add the correction and saturate once for the three cancellers
-    alp_sat_add #(
-        .A_W  (SUM_W),
-        .B_W  (SUM_W),
-        .OUT_W(`ALP_CANC_W)
-    ) u_clamp_even (
-        .a        ($signed(sum_even)),
-        .b        ($signed({{(SUM_W - CORR_W) {1'b0}}, correction_even})),
-        .sum      (clamp_even),
-        .saturated(over_even)
-    );
-
-    alp_sat_add #(
-        .A_W  (SUM_W),
-        .B_W  (SUM_W),
-        .OUT_W(`ALP_CANC_W)
-    ) u_clamp_odd (
-        .a        ($signed(sum_odd)),
-        .b        ($signed({{(SUM_W - CORR_W) {1'b0}}, correction_odd})),
-        .sum      (clamp_odd),
-        .saturated(over_odd)
-    );
+    // Saturate once for the three cancellers
+    assign over_even = (sum_even[SUM_W-1:`ALP_CANC_W-1] != {(SUM_W - `ALP_CANC_W + 1) {sum_even[SUM_W-1]}});
+    assign over_odd = (sum_odd[SUM_W-1:`ALP_CANC_W-1] != {(SUM_W - `ALP_CANC_W + 1) {sum_odd[SUM_W-1]}});
+    assign clamp_even = over_even ? {sum_even[SUM_W-1], {(`ALP_CANC_W - 1) {!sum_even[SUM_W-1]}}} :
+                                    sum_even[`ALP_CANC_W-1:0];
+    assign clamp_odd = over_odd ? {sum_odd[SUM_W-1], {(`ALP_CANC_W - 1) {!sum_odd[SUM_W-1]}}} :
+                                  sum_odd[`ALP_CANC_W-1:0];
 
     // Register the estimates; canc_off forces zero
     always @(posedge clk) begin
@@ -236,18 +230,6 @@ module alp_next (
     assign sat_event = sat_reg;
     assign cap_valid = |cap_sel_reg;
     assign cap_group = cap_group_reg & {`ALP_GROUP_W{cap_valid}};
-    // Sign-extend each word to the transfer width
-    generate
-        for (l = 0; l < `ALP_XFER_LANES; l = l + 1) begin : g_cap
-            if (l < LANES) begin : g_used
-                wire [STATE_W-1:0] word;
-
-                assign word = cap_words[l*STATE_W+:STATE_W];
-                assign cap_data[l*`ALP_COEF_W+:`ALP_COEF_W] = {{(`ALP_COEF_W - STATE_W) {word[STATE_W-1]}}, word};
-            end else begin : g_unused
-                assign cap_data[l*`ALP_COEF_W+:`ALP_COEF_W] = {`ALP_COEF_W{1'b0}};
-            end
-        end
-    endgenerate
+    assign cap_data = {{(`ALP_XFER_W - CAP_W) {1'b0}}, cap_words};
 
 endmodule

@@ -6,7 +6,7 @@ unit="$1"
 mode="$2"
 seed="$3"
 root="$(cd "$(dirname "$0")/../../../.." && pwd)"
-build="$root/build/canc/$unit"
+build="${TB_BUILD_DIR:-$root/build/canc}/$unit"
 binary="$build/Vtb_canc"
 
 sources=(
@@ -14,12 +14,14 @@ sources=(
     rtl/alp_sat_add.v
     rtl/alp_coef_bank.v
     rtl/alp_sum_tree.v
+    rtl/alp_canc_select.v
     rtl/alp_canc_step.v
     rtl/alp_canc_lane.v
     rtl/alp_canc_core.v
     rtl/alp_ec.v
     rtl/alp_next.v
     dv/checkers/alp_canc_core_check.sv
+    dv/checkers/alp_canc_lane_check.sv
     dv/checkers/alp_canc_unit_check.sv
     dv/tests/unit/canc/tb_canc.sv
 )
@@ -35,7 +37,7 @@ cd "$root"
 stale=1
 if [ -x "$binary" ]; then
     stale=0
-    for file in "${sources[@]}" rtl/alp_defines.vh "$0"; do
+    for file in "${sources[@]}" rtl/alp_defines.vh rtl/alp_canc_taper.vh "$0"; do
         if [ "$file" -nt "$binary" ]; then
             stale=1
         fi
@@ -46,7 +48,7 @@ if [ "$stale" -eq 1 ]; then
     mkdir -p "$build"
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-initial unique --x-assign unique --timescale 1ns/1ps \
-        --build-jobs 8 --output-split 4000 -CFLAGS -O0 \
+        --build-jobs 2 --output-split 4000 -CFLAGS "${CANC_CFLAGS:--O0}" \
         --top-module tb_canc -Irtl "${defines[@]}" \
         -Mdir "$build" -o Vtb_canc "${sources[@]}" > "$build/build.log" 2>&1 \
         || { tail -30 "$build/build.log"; echo "FAIL: $unit testbench did not build"; exit 1; }

@@ -1,32 +1,36 @@
 // Canceller unit testbench
 
 `include "alp_defines.vh"
+`include "alp_canc_taper.vh"
 
 module tb_canc;
 
 `ifdef CANC_NEXT
     localparam int NCANC = 3;
     localparam int TAPS = 40;
-    localparam int STATE_W = 14;
-    localparam int HEAD_TAPS = 0;
+    localparam logic [8*TAPS/8-1:0] SEG_WIDTHS = `ALP_NEXT_SEG_WIDTHS;
     localparam string UNIT = "alp_next";
 `else
     localparam int NCANC = 1;
     localparam int TAPS = 96;
-    localparam int STATE_W = 16;
-    localparam int HEAD_TAPS = 8;
+    localparam logic [8*TAPS/8-1:0] SEG_WIDTHS = `ALP_EC_SEG_WIDTHS;
     localparam string UNIT = "alp_ec";
 `endif
     localparam int LANES = TAPS / 4;
     localparam int LINE = `ALP_LINE_SYMS;
+    localparam int STATE_W = 16;
     localparam int STATE_MAX = (1 << (STATE_W - 1)) - 1;
     localparam int STATE_MIN = -(1 << (STATE_W - 1));
-    localparam int FRAC_W = 10;
-    localparam int HEAD_FRAC_W = 14;
-    localparam int USED_SHIFT = 6;
-    localparam int HEAD_USED_SHIFT = 2;
+    localparam int SEG_TAPS = `ALP_CANC_SEG_TAPS;
+    localparam int STEP_SHIFT = `ALP_CANC_STEP_SHIFT;
     localparam int LFSR_W = 17;
-    localparam int HIST = 8;
+    localparam int HIST = 16;
+    localparam int EST_LAT = `ALP_CANC_LAT;
+    localparam int ERR_LAT = `ALP_CANC_ERR_LAT;
+
+    // An error that reaches the lanes one clock after canc_err belongs to the line that fed
+    // its estimate EST_LAT + ERR_LAT + 1 clocks earlier, two symbols per clock
+    localparam int ALIGN = 2 * (EST_LAT + ERR_LAT + 1);
 
     // Stimulus and outputs
     logic                         clk;
@@ -120,17 +124,21 @@ module tb_canc;
 
     // Track-mode double-precision accumulators
     real           track_sum     [NCANC] [ TAPS];
+    bit            track_clip    [NCANC] [ TAPS];
     bit            track_on;
 
     initial clk = 1'b0;
     always #5 clk = ~clk;
 
+    // Legal codes are -2..+2; the codes that alp_tx never sends read as the unit page says
     function automatic int decode(logic [2:0] c);
         case (c)
             3'b001:  return 1;
             3'b010:  return 2;
             3'b111:  return -1;
             3'b110:  return -2;
+            3'b011:  return 1;
+            3'b101:  return -1;
             default: return 0;
         endcase
     endfunction
@@ -146,9 +154,14 @@ module tb_canc;
         return s;
     endfunction
 
-    // Head taps round further down, at the same step in ADC LSB
+    // Used bits of tap k: the state keeps 16 bits at the LSB of its segment
+    function automatic int used_w(int k);
+        return int'(SEG_WIDTHS[8*(k/SEG_TAPS)+:8]);
+    endfunction
+
+    // Fraction bits of the update of tap k, so that a step moves every used value alike
     function automatic int lane_frac(int k);
-        return (k < HEAD_TAPS) ? HEAD_FRAC_W : FRAC_W;
+        return STEP_SHIFT + used_w(k) - STATE_W;
     endfunction
 
     function automatic real step_scale(logic [3:0] exponent, int k);
@@ -158,7 +171,7 @@ module tb_canc;
     endfunction
 
     function automatic int used(int c, int k);
-        return (k < HEAD_TAPS) ? (c >>> HEAD_USED_SHIFT) : (c >>> USED_SHIFT);
+        return c >>> (STATE_W - used_w(k));
     endfunction
 
     task automatic fail(string msg);
@@ -212,6 +225,9 @@ module tb_canc;
         int     g;
         int     e;
         longint big;
+        longint magnitude;
+        bit     unit_adapt;
+        longint whole;
         bit     coef_sat;
         bit     write_any;
         int     next;
@@ -252,6 +268,11 @@ module tb_canc;
         coef_sat = 0;
         write_any = 0;
         pending_group = g;
+
+        // A preload or clear of any canceller of the unit holds the adaptation of all
+        unit_adapt = adapt;
+        for (int c = 0; c < NCANC; c++) if ((op_sel[c] && op_preload) || clear[c]) unit_adapt = 0;
+
         for (int c = 0; c < NCANC; c++) begin
             bit pre;
             bit clr;
@@ -262,20 +283,23 @@ module tb_canc;
                 k = 4 * l + g;
                 if (pre) begin
                     word = $signed(pre_data[l*16+:16]);
-                    pending_value[c][l] = sat_state(word);
-                    if (pending_canc[c] && pending_value[c][l] != word) coef_sat = 1;
+                    pending_value[c][l] = word;
                 end else if (clr) begin
                     pending_value[c][l] = 0;
                 end else begin
-                    a = (g % 2 == 0) ? sym[c][k+11] : sym[c][k+10];
-                    dither = 0;
-                    for (int j = 0; j < FRAC_W; j++) dither |= int'(lfsr[(7*(c*LANES+l)+j)%LFSR_W]) << j;
-                    dither = dither << (lane_frac(k) - FRAC_W);
-                    big = (longint'(state[c][k]) <<< lane_frac(k)) + ((longint'(e) <<< mu) * a) + dither;
-                    big = big >>> lane_frac(k);
+                    a = (g % 2 == 0) ? sym[c][k+1+ALIGN] : sym[c][k+ALIGN];
+                    dither = int'(lfsr & ((17'd1 << lane_frac(k)) - 17'd1));
+                    // Round the step times the symbol magnitude by the dither, then apply the sign
+                    magnitude = unit_adapt ? (longint'(e) <<< mu) * ((a < 0) ? -a : a) : 0;
+                    whole = magnitude >>> lane_frac(k);
+                    if (magnitude - (whole <<< lane_frac(k)) > longint'(dither)) whole++;
+                    big = longint'(state[c][k]) + ((a < 0) ? -whole : whole);
                     pending_value[c][l] = sat_state(big);
-                    if (pending_canc[c] && adapt && pending_value[c][l] != big) coef_sat = 1;
-                    if (track_on && pending_canc[c] && adapt) track_sum[c][k] += real'(e) * real'(a) * step_scale(mu, k);
+                    if (pending_canc[c] && unit_adapt && pending_value[c][l] != big) coef_sat = 1;
+                    if (track_on && pending_canc[c] && unit_adapt) begin
+                        track_sum[c][k] += real'(e) * real'(a) * step_scale(mu, k);
+                        if (track_sum[c][k] > real'(STATE_MAX) || track_sum[c][k] < real'(STATE_MIN)) track_clip[c][k] = 1;
+                    end
                 end
             end
             if (pending_canc[c]) write_any = 1;
@@ -301,9 +325,9 @@ module tb_canc;
                 sum_o += longint'(used(state[c][k2], k2)) * sym[c][k2];
             end
         end
-        exp_est[(cycle+2)%HIST][0]  = (sum_e > 32767) ? 32767 : (sum_e < -32768) ? -32768 : int'(sum_e);
-        exp_est[(cycle+2)%HIST][1]  = (sum_o > 32767) ? 32767 : (sum_o < -32768) ? -32768 : int'(sum_o);
-        exp_est_sat[(cycle+2)%HIST] = (sum_e > 32767) || (sum_e < -32768) || (sum_o > 32767) || (sum_o < -32768);
+        exp_est[(cycle+EST_LAT)%HIST][0]  = (sum_e > 32767) ? 32767 : (sum_e < -32768) ? -32768 : int'(sum_e);
+        exp_est[(cycle+EST_LAT)%HIST][1]  = (sum_o > 32767) ? 32767 : (sum_o < -32768) ? -32768 : int'(sum_o);
+        exp_est_sat[(cycle+EST_LAT)%HIST] = (sum_e > 32767) || (sum_e < -32768) || (sum_o > 32767) || (sum_o < -32768);
 
         // An estimate after canc_off is zero and is not counted as saturated
         if (canc_off) begin
@@ -572,26 +596,38 @@ module tb_canc;
 
     // Tracking gear: updates far below one state LSB follow the double-precision sum
     task automatic run_track();
-        real bias;
+        real dev_sum[int];
+        real sigma[int];
+        real move[int];
+        int  taps_of[int];
         real spread;
-        real moved;
-        real trunc;
-        real limit;
-        int  count;
+        real variance;
+        int  included;
         $display("%s track: updates below one state LSB", UNIT);
         for (int c = 0; c < NCANC; c++) preload(c, 5);
 
         // Let the last preload slot land before the double-precision sums start
         tick();
         end_clock();
-        for (int sign = 0; sign < 2; sign++) begin
-            for (int c = 0; c < NCANC; c++) for (int k = 0; k < TAPS; k++) track_sum[c][k] = real'(state[c][k]);
+        for (int pass = 0; pass < 4; pass++) begin
+            int sign;
+            int exponent;
+            sign = pass % 2;
+            exponent = (pass < 2) ? 0 : 4;
+            for (int c = 0; c < NCANC; c++) begin
+                for (int k = 0; k < TAPS; k++) begin
+                    track_sum[c][k]  = real'(state[c][k]);
+                    track_clip[c][k] = 0;
+                end
+            end
             track_on = 1;
-            for (int n = 0; n < 32768; n++) begin
+
+            // Move every tap by 2^(mu - F) state LSB per update, F the fraction bits of its segment
+            for (int n = 0; n < 16384; n++) begin
                 shift_lines(5);
                 apply_lines();
                 canc_err = (sign == 0) ? {6'd1, 6'd1} : {6'h3f, 6'h3f};
-                mu = 4'd1;
+                mu = 4'(exponent);
                 adapt = 1'b1;
                 tick();
                 end_clock();
@@ -602,30 +638,64 @@ module tb_canc;
                 tick();
                 end_clock();
             end
-            bias   = 0.0;
-            spread = 0.0;
-            moved  = 0.0;
-            count  = 0;
+
+            // Compare with the double-precision sums per rounding fraction. Each dithered rounding
+            // of an update p LSB above a whole LSB adds a variance of p(1 - p). The lanes of one
+            // clock share the dither, so the taps of one fraction can deviate together.
+            dev_sum.delete();
+            sigma.delete();
+            move.delete();
+            taps_of.delete();
+            spread   = 0.0;
+            variance = 0.0;
+            included = 0;
             for (int c = 0; c < NCANC; c++) begin
                 snapshot(c);
                 for (int k = 0; k < TAPS; k++) begin
-                    bias += real'(snap_got[k]) - track_sum[c][k];
-                    spread += (real'(snap_got[k]) - track_sum[c][k]) ** 2;
-                    count++;
+                    int  f;
+                    real p;
+                    real dev;
+                    // Leave out taps that the sum takes past the state range; they saturate
+                    if (track_clip[c][k]) continue;
+                    f = lane_frac(k);
+                    p = 2.0 ** (exponent - f);
+                    p = p - $floor(p);
+                    dev = real'(snap_got[k]) - track_sum[c][k];
+                    if (!dev_sum.exists(f)) begin
+                        dev_sum[f] = 0.0;
+                        taps_of[f] = 0;
+                    end
+                    dev_sum[f] += dev;
+                    taps_of[f] += 1;
+                    sigma[f] = $sqrt(4096.0 * p * (1.0 - p));
+                    move[f] = 4096.0 * (2.0 ** (exponent - f));
+                    spread += dev ** 2;
+                    variance += 4096.0 * p * (1.0 - p);
+                    included++;
                 end
             end
-            bias   = bias / count;
-            spread = $sqrt(spread / count);
-            moved  = 8192.0 * (2.0 ** (1 - FRAC_W));
-            trunc  = (sign == 0) ? -moved : moved - 8192.0;
-            $display("%s track: error sign %s, double-precision move %.2f LSB, mean deviation %.3f LSB, rms %.3f LSB",
-                     UNIT, (sign == 0) ? "+" : "-", (sign == 0) ? moved : -moved, bias, spread);
-            $display("%s track: truncation without dither would deviate by %.1f LSB per tap", UNIT, trunc);
-            // Allow four standard deviations of the mean of independent dithered roundings
-            limit = 4.0 * $sqrt(8192.0 * (2.0 ** (1 - FRAC_W)) / count);
-            $display("%s track: bias limit %.3f LSB", UNIT, limit);
-            if (bias > limit || bias < -limit) fail($sformatf("tracking bias %.3f LSB", bias));
-            if (spread > 8.0) fail($sformatf("tracking spread %.3f LSB", spread));
+            foreach (dev_sum[f]) begin
+                real bias;
+                real limit;
+                real fraction;
+                real trunc;
+                bias     = dev_sum[f] / taps_of[f];
+                limit    = 4.0 * sigma[f] + 0.5;
+                fraction = move[f] / 4096.0 - $floor(move[f] / 4096.0);
+                trunc    = (sign == 0) ? -4096.0 * fraction : (fraction > 0.0) ? -4096.0 * (1.0 - fraction) : 0.0;
+                $display("%s track: mu %0d, error %s, %0d taps with %0d fraction bits: move %.2f LSB, mean deviation %.3f LSB, limit %.3f, truncation would deviate by %.1f",
+                         UNIT, exponent, (sign == 0) ? "+1" : "-1", taps_of[f], f, (sign == 0) ? move[f] : -move[f],
+                         bias, limit, trunc);
+                if (bias > limit || bias < -limit) fail($sformatf("tracking bias %.3f LSB at %0d fraction bits", bias, f));
+            end
+            $display("%s track: rms deviation over %0d taps in range %.3f LSB against %.3f expected", UNIT, included,
+                     $sqrt(spread / included), $sqrt(variance / included));
+            if (spread > 4.0 * variance + 1.0) fail($sformatf("tracking spread %.3f LSB", $sqrt(spread / included)));
+
+            // Return every state to the preload pattern, so that the next pass starts in range
+            for (int c = 0; c < NCANC; c++) preload(c, 5);
+            tick();
+            end_clock();
         end
     endtask
 
@@ -633,37 +703,41 @@ module tb_canc;
     task automatic run_echo();
         real h[TAPS];
         real d_hist[HIST][2];
-        int r_hist[HIST][2];
+        int  e_hist[HIST][2];
         real echo_power;
         real resid_power;
-        int x;
-        int shift;
-        int total;
-        int measure_from;
+        int  shift;
+        int  total;
+        int  measure_from;
         real db;
+        int  last_mu;
+        if (!$value$plusargs("last_mu=%d", last_mu)) last_mu = 4;
         $display("%s echo: closed loop with the far end silent", UNIT);
 
-        // Shape a 100 m-class echo in ADC LSB per symbol unit: hybrid leakage, cable tail,
-        // a connector reflection near tap 46 and a small return-loss ripple
+        // Shape a 100 m-class echo at the FFE output in slicer units per symbol unit, inside
+        // the taper: hybrid leakage, a connector reflection at taps 15 to 19 and a cable tail
+        // with a small return-loss ripple
         for (int k = 0; k < TAPS; k++) begin
-            h[k] = 14.0 * $exp(-real'(k) / 9.0) * ((k % 3 == 0) ? 1.0 : 0.7);
-            h[k] += 1.5 * $cos(real'(k) * 0.7) * $exp(-real'(k) / 40.0);
+            h[k] = 0.4 * $exp(-real'(k) / 30.0) * (1.0 + 0.3 * $cos(real'(k) * 0.7));
         end
-        // Keep tap 0 at 124, inside the head taps' range of 128 ADC LSB per symbol unit
-        h[0] += 110.0;
-        h[1] += 62.0;
-        h[2] -= 28.0;
-        h[3] -= 11.0;
-        h[46] += 6.0;
-        h[47] -= 3.5;
-        h[48] += 1.5;
+        h[0]  += 34.0;
+        h[1]  += 20.0;
+        h[2]  -= 6.0;
+        h[3]  += 13.0;
+        h[4]  -= 13.0;
+        h[5]  += 3.8;
+        h[15] += 5.9;
+        h[16] += 7.9;
+        h[17] -= 7.7;
+        h[18] += 6.9;
+        h[19] += 2.1;
 
         for (int c = 0; c < NCANC; c++) preload(c, 6);
         for (int i = 0; i < HIST; i++) begin
             d_hist[i][0] = 0.0;
             d_hist[i][1] = 0.0;
-            r_hist[i][0] = 0;
-            r_hist[i][1] = 0;
+            e_hist[i][0] = 0;
+            e_hist[i][1] = 0;
         end
         echo_power = 0.0;
         resid_power = 0.0;
@@ -674,20 +748,20 @@ module tb_canc;
             real de;
             real dodd;
 
-            // Choose the gear: effective steps 2^-8, 2^-8, 2^-10 and 2^-12 with an error LSB
-            // of 1 ADC LSB, then 1/8 ADC LSB
+            // Choose the gear: effective steps 2^-8, 2^-8, 2^-10 and 2^-12 with error LSBs of 8,
+            // 1, 1 and 1/4 slicer units; mu is the step exponent plus the shift plus 16
             if (n < 16384) begin
-                shift = 6;
-                mu = 4'd14;
+                shift = 5;
+                mu = 4'd13;
             end else if (n < 40960) begin
-                shift = 3;
-                mu = 4'd11;
+                shift = 2;
+                mu = 4'd10;
             end else if (n < 65536) begin
-                shift = 3;
-                mu = 4'd9;
+                shift = 2;
+                mu = 4'd8;
             end else begin
-                shift = 3;
-                mu = 4'd7;
+                shift = 0;
+                mu = 4'(last_mu);
             end
             adapt = 1'b1;
 
@@ -695,35 +769,37 @@ module tb_canc;
             apply_lines();
             now  = int'((cycle + 1) % HIST);
 
-            // Echo of this clock's line arrives with the estimate two clocks later
+            // Echo of this clock's line arrives with its estimate
             de   = 0.0;
             dodd = 0.0;
             for (int k = 0; k < TAPS; k++) begin
                 de += h[k] * sym[0][k+1];
                 dodd += h[k] * sym[0][k];
             end
-            d_hist[(cycle+2)%HIST][0] = de;
-            d_hist[(cycle+2)%HIST][1] = dodd;
+            d_hist[(cycle+EST_LAT)%HIST][0] = de;
+            d_hist[(cycle+EST_LAT)%HIST][1] = dodd;
 
-            // Error of the estimate two clocks back
-            canc_err = {6'(r_hist[(cycle+HIST-2)%HIST][1]), 6'(r_hist[(cycle+HIST-2)%HIST][0])};
+            // Return the error of the estimate that was on est ERR_LAT clocks earlier
+            canc_err = {6'(e_hist[(cycle+HIST-ERR_LAT)%HIST][1]), 6'(e_hist[(cycle+HIST-ERR_LAT)%HIST][0])};
             tick();
 
-            // Quantize the echo, subtract the estimate of the next clock and form the 6-bit error
+            // Round the echo to the quarter slicer unit of the FFE output, subtract the estimate
+            // at 1/16 slicer unit and form the 6-bit error of the DFE with decisions forced to 0
             for (int s = 0; s < 2; s++) begin
+                int y;
                 int r;
                 int q;
-                x = int'($floor(d_hist[now][s] + 0.5));
-                if (x > 511) x = 511;
-                if (x < -512) x = -512;
-                r = 64 * x - $signed(est[16*s+:16]);
-                q = r >>> shift;
+                y = int'($floor(4.0 * d_hist[now][s] + 0.5));
+                if (y > 8191) y = 8191;
+                if (y < -8192) y = -8192;
+                r = 4 * y - $signed(est[16*s+:16]);
+                q = (r >>> 2) >>> shift;
                 if (q > 31) q = 31;
                 if (q < -32) q = -32;
-                r_hist[now][s] = q;
+                e_hist[now][s] = q;
                 if (n >= measure_from) begin
                     echo_power += d_hist[now][s] ** 2;
-                    resid_power += (real'(r) / 64.0) ** 2;
+                    resid_power += (real'(r) / 16.0) ** 2;
                 end
             end
             end_clock();
@@ -733,8 +809,8 @@ module tb_canc;
             end
         end
         db = 10.0 * $log10(echo_power / resid_power);
-        $display("%s echo: echo power %.1f LSB^2, residual power %.4f LSB^2", UNIT, echo_power / 16384.0,
-                 resid_power / 16384.0);
+        $display("%s echo: echo power %.1f slicer units^2, residual power %.5f slicer units^2", UNIT,
+                 echo_power / 16384.0, resid_power / 16384.0);
         $display("%s echo: cancellation after 2^18 symbols %.2f dB (target 45 dB)", UNIT, db);
         if (db < 45.0) fail($sformatf("echo cancellation %.2f dB below the 45 dB target", db));
     endtask
