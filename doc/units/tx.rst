@@ -193,9 +193,9 @@ symbols, and the rest of the line shifts by two symbols per clock. A change of
 ``cfg_bulk_delay`` takes effect at the head at once, so the line holds a mix of
 both delays for the next 56 clocks.
 
-The BULK_DELAY register resets to 10. With the receive path of the datapath
-page, in which the FFE and the subtraction add six clocks, that value brings
-the hybrid echo to canceller tap 0.
+The BULK_DELAY register resets to 14. The subtraction point of the datapath
+page lies five clocks later behind the ADC port than it did ahead of the FFE,
+and that value brings the hybrid echo to canceller tap 0.
 
 When ``cfg_diag_ext_en`` is set, the head symbols of pair
 ``cfg_diag_ext_pair`` pass through one shared 24-clock delay before entering
