@@ -194,8 +194,8 @@ symbols, and the rest of the line shifts by two symbols per clock. A change of
 both delays for the next 56 clocks.
 
 The BULK_DELAY register resets to 14. The subtraction point of the datapath
-page lies five clocks later behind the ADC port than it did ahead of the FFE,
-and that value brings the hybrid echo to canceller tap 0.
+page is six clocks after the ADC port, and that value brings the hybrid echo
+to canceller tap 0.
 
 When ``cfg_diag_ext_en`` is set, the head symbols of pair
 ``cfg_diag_ext_pair`` pass through one shared 24-clock delay before entering
