@@ -1,44 +1,42 @@
-// Fine-gain adaptation step
+// Fine-gain step arithmetic
 
 module alp_afe_fine #(
-    parameter integer ACC_W    = 20,
-    parameter integer SQUARE_W = 19,
-    parameter integer TARGET_W = 16
+    parameter integer MULT_W = 9
 ) (
-    input  wire [   ACC_W-1:0] fine_acc,
-    input  wire [SQUARE_W-1:0] square,
-    input  wire [TARGET_W-1:0] target,
-    input  wire [         3:0] shift,
-    output wire [   ACC_W-1:0] updated,
-    output wire                saturated
+    input  wire [MULT_W+1:0] acc,
+    input  wire [MULT_W-1:0] mult,
+    input  wire              ratio_bit,
+    input  wire              last_bit,
+    input  wire              octave,
+    input  wire              shift,
+    input  wire              raise,
+    output wire [MULT_W+1:0] acc_next,
+    output wire [MULT_W-1:0] rounded,
+    output wire              saturated
 );
 
-    localparam integer ERROR_W = SQUARE_W + 1;
-    localparam integer SUM_W = ACC_W + 2;
+    localparam integer ACC_W = MULT_W + 2;
+    localparam [ACC_W-1:0] ACC_ONE = {2'b01, {MULT_W{1'b0}}};
+    localparam [ACC_W-1:0] ACC_HALF = {1'b0, 1'b1, {MULT_W{1'b0}}} >> 1;
 
-    wire [ERROR_W-1:0] error;
-    wire [ERROR_W-1:0] step;
-    wire [  SUM_W-1:0] sum;
-    wire               under;
-    wire               over;
+    wire [ACC_W-1:0] sum;
+    wire [ACC_W-1:0] product_next;
+    wire [ACC_W-1:0] octave_next;
+    wire [  ACC_W:0] rounding;
+    wire [      2:0] unused_rounding_bits;
 
-    // Form the power error
-    assign error = {{(ERROR_W - TARGET_W) {1'b0}}, target} - {1'b0, square};
+    // Add one ratio bit's multiple of the gain, least significant bit first
+    assign sum = acc + (ratio_bit ? {1'b0, mult, 1'b0} : {ACC_W{1'b0}});
+    assign product_next = last_bit ? sum : {1'b0, sum[ACC_W-1:1]};
 
-    alp_afe_round_shift #(
-        .WIDTH(ERROR_W)
-    ) u_round (
-        .value  (error),
-        .shift  (shift),
-        .rounded(step)
-    );
+    // Double with saturation at 1.0, or halve
+    assign saturated = octave & shift & raise & (acc > ACC_HALF);
+    assign octave_next = !shift ? acc : !raise ? {1'b0, acc[ACC_W-1:1]} : saturated ? ACC_ONE : {acc[ACC_W-2:0], 1'b0};
 
-    // Add and clamp to the unsigned range
-    assign sum = {2'b00, fine_acc} + {{(SUM_W - ERROR_W) {step[ERROR_W-1]}}, step};
-    assign under = sum[SUM_W-1];
-    assign over = ~under & sum[SUM_W-2];
+    assign acc_next = octave ? octave_next : product_next;
 
-    assign updated = under ? {ACC_W{1'b0}} : over ? {ACC_W{1'b1}} : sum[ACC_W-1:0];
-    assign saturated = under | over;
+    // Drop the half bit, rounding half up
+    assign rounding = {1'b0, acc} + 1'b1;
+    assign {unused_rounding_bits[2:1], rounded, unused_rounding_bits[0]} = rounding;
 
 endmodule

@@ -1,23 +1,24 @@
 // Converter control checker
 
 module alp_afe_ctl_check #(
-    parameter integer PGA_W   = 5,
-    parameter integer ACC_W   = 20,
-    parameter integer STATE_W = 3
+    parameter integer PGA_W  = 5,
+    parameter integer MULT_W = 8
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire [        1:0] clip_inc,
-    input wire               agc_set,
-    input wire               held_load,
-    input wire               agc_settled,
-    input wire [STATE_W-1:0] state,
-    input wire               applying,
-    input wire [  PGA_W-1:0] pga_reg,
-    input wire [  ACC_W-1:0] fine_acc
+    input wire              clk,
+    input wire              rst_n,
+    input wire [       1:0] clip_inc,
+    input wire              agc_set,
+    input wire              agc_clear,
+    input wire              gain_hold,
+    input wire              held_load,
+    input wire              agc_settled,
+    input wire              sat_event,
+    input wire              applying,
+    input wire [ PGA_W-1:0] pga_reg,
+    input wire [MULT_W-1:0] mult_reg
 );
 
-    localparam [STATE_W-1:0] IDLE = {STATE_W{1'b0}};
+    localparam [MULT_W-1:0] MULT_ONE = {1'b1, {(MULT_W - 1) {1'b0}}};
 
     // At most two clipped samples per clock
     assert property (@(posedge clk) disable iff (!rst_n) clip_inc != 2'd3)
@@ -31,23 +32,35 @@ module alp_afe_ctl_check #(
     ))
     else $error("afe check: PGA code moved from %0d to %0d outside a step", $past(pga_reg), pga_reg);
 
-    // The fine gain does not adapt while a step is in progress
+    // The fine gain moves only when a step applies, held state loads or a clear restarts it
+    assert property (@(posedge clk) disable iff (!rst_n) (mult_reg != $past(
+        mult_reg
+    )) |-> $past(
+        held_load || applying || agc_clear || !rst_n
+    ))
+    else $error("afe check: fine gain moved from %0d to %0d outside a step", $past(mult_reg), mult_reg);
+
+    // Nothing but a held-state load moves the gain while it is held
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
-        state
-    ) != IDLE && $past(
-        rst_n
-    ) && !$past(
-        held_load
-    ) && !$past(
-        applying
-    )) |-> (fine_acc == $past(
-        fine_acc
+        gain_hold && rst_n && !held_load
+    )) |-> (pga_reg == $past(
+        pga_reg
+    ) && mult_reg == $past(
+        mult_reg
     )))
-    else $error("afe check: fine gain moved during a PGA step");
+    else $error("afe check: gain moved while gain_hold was high");
+
+    // The fine gain never exceeds 1.0
+    assert property (@(posedge clk) disable iff (!rst_n) mult_reg <= MULT_ONE)
+    else $error("afe check: fine gain %0d above 1.0", mult_reg);
 
     // Only a step or a load clears agc_settled
     assert property (@(posedge clk) disable iff (!rst_n) $fell(agc_settled) |-> $past(agc_set || held_load))
     else $error("afe check: agc_settled fell without agc_set or held_load");
+
+    // The saturation status is known once reset has been applied
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sat_event))
+    else $error("afe check: sat_event unknown after reset");
 
 endmodule
 
@@ -56,10 +69,12 @@ bind alp_afe_ctl alp_afe_ctl_check u_afe_ctl_check (
     .rst_n      (rst_n),
     .clip_inc   (clip_inc),
     .agc_set    (agc_set),
+    .agc_clear  (agc_clear),
+    .gain_hold  (gain_hold),
     .held_load  (held_load),
     .agc_settled(agc_settled),
-    .state      (u_agc.state_reg),
-    .applying   (u_agc.state_reg == 3'd3 && u_agc.scale_last),
+    .sat_event  (sat_event),
+    .applying   (u_agc.state_reg == 3'd7),
     .pga_reg    (u_agc.pga_reg),
-    .fine_acc   (u_agc.fine_acc_reg)
+    .mult_reg   (u_agc.mult_reg)
 );

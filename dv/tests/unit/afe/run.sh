@@ -30,7 +30,7 @@ cd "$root"
 
 # Share one build between the tests of a testbench; rebuild when a source is newer
 key="$(echo "$top ${options[*]:-}" | md5sum | cut -c1-8)"
-build="$root/build/afetim/$top-$key"
+build="${AFE_BUILD_DIR:-$root/build/afetim}/$top-$key"
 stale=1
 if [ -x "$build/sim" ]; then
     stale=0
@@ -44,8 +44,8 @@ fi
 if [ "$stale" -eq 1 ]; then
     echo "run: building $test ($top)"
     rm -rf "$build"
-    mkdir -p "$root/build/afetim"
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    mkdir -p "$(dirname "$build")"
+    verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-initial unique --x-assign unique \
         +incdir+rtl --top-module "$top" -Mdir "$build" -o sim "${options[@]}" "${sources[@]}" > "$build.build.log" 2>&1 ||
         { cat "$build.build.log"; echo "FAIL: $test does not build"; exit 1; }

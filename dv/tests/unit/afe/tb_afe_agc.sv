@@ -5,12 +5,13 @@
 
 module tb_afe_agc;
 
-    localparam integer WATCHDOG = 400000;
+    localparam integer WATCHDOG = 600000;
     localparam integer PGA_LAT = 2;
     localparam integer GLITCH_CLKS = 8;
     localparam integer MEAS_CLKS = 4096;
-    localparam integer SET_TO_CODE = 18;
-    localparam integer SET_TO_IDLE = 50;
+    localparam integer SET_TO_CODE = 21;
+    localparam integer SET_TO_IDLE = 53;
+    localparam integer FINE_INIT = 683;
 
     logic        clk = 1'b0;
     logic        rst_n = 1'b0;
@@ -21,11 +22,13 @@ module tb_afe_agc;
     logic        agc_meas_echo;
     logic        agc_meas_far;
     logic        agc_set;
-    logic        fine_run;
+    logic        gain_hold;
+    logic        held_load;
+    logic [ 4:0] held_pga;
+    logic [11:0] held_fine;
     logic [15:0] cfg_agc_target;
     logic        manual_en;
 
-    wire  [11:0] canc_err;
     wire  [19:0] rx_dc;
     wire  [19:0] ffe_x;
     wire  [ 4:0] pga_code;
@@ -43,8 +46,6 @@ module tb_afe_agc;
         .rst_n            (rst_n),
         .adc_sample       (adc_sample),
         .dac_code         (16'd0),
-        .ec_est           (32'd0),
-        .next_est         (32'd0),
         .dec_sym          (6'd0),
         .eq_err           (24'd0),
         .agc_mu           (agc_mu),
@@ -53,18 +54,18 @@ module tb_afe_agc;
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
-        .fine_run         (fine_run),
         .blw_run          (1'b0),
-        .held_load        (1'b0),
-        .held_pga         (5'd0),
-        .held_fine        (12'd0),
+        .dc_hold          (1'b0),
+        .gain_hold        (gain_hold),
+        .held_load        (held_load),
+        .held_pga         (held_pga),
+        .held_fine        (held_fine),
         .cfg_loopback     (1'b0),
         .cfg_mode_100tx   (1'b0),
-        .cfg_err_shift    (4'd3),
         .cfg_agc_target   (cfg_agc_target),
+        .cfg_fine_init    (12'(FINE_INIT)),
         .cfg_pga_manual_en(manual_en),
         .cfg_pga_manual   (5'd9),
-        .canc_err         (canc_err),
         .rx_dc            (rx_dc),
         .ffe_x            (ffe_x),
         .pga_code         (pga_code),
@@ -81,28 +82,70 @@ module tb_afe_agc;
     bit     echo_on;
     bit     far_on;
     bit     glitch_on;
-    int     code_line       [PGA_LAT + 1];
+    bit     clip_burst;
+    int     code_line        [PGA_LAT + 1];
     int     glitch_left;
     int     symbol_state;
-    int     echo_hist       [          3];
-    int     far_hist        [          3];
+    int     echo_hist        [          3];
+    int     far_hist         [          3];
 
     int     cycle;
     int     errors;
     int     port_clips;
     int     counted_clips;
-    int     last_port_clips;
     int     step_clips;
+    int     sat_count;
 
-    // Reference power measurement from rx_dc
-    longint ref_echo;
-    longint ref_far;
-    bit     ref_clip;
-    bit     ref_src_echo;
-    bit     ref_src_far;
-    int     ref_code_echo;
-    int     ref_code_far;
-    longint ref_square;
+    // Reference pipeline and level measurement, written from the unit page
+    longint ref_adc          [          2];
+    bit     ref_in_valid;
+    longint ref_base;
+    bit     ref_base_valid;
+    longint ref_dc;
+    bit     ref_update;
+    bit     ref_update_echo;
+    bit     ref_fresh;
+    bit     ref_capture;
+    bit     ref_capture_echo;
+    longint ref_mean;
+    int     ref_log_echo;
+    int     ref_log_far;
+    int     ref_limit;
+    int     ref_mult;
+    bit     ref_scale_en;
+
+    // True mean magnitude at the ADC over the last window of each source
+    real    true_sum;
+    int     true_count;
+    real    true_echo;
+    real    true_far;
+    int     true_echo_code;
+    int     true_far_code;
+
+    function automatic longint floor_div(longint value, int shift);
+        longint divisor;
+        divisor = longint'(1) << shift;
+        if (value >= 0) return value / divisor;
+        return -((-value + divisor - 1) / divisor);
+    endfunction
+
+    function automatic longint clamp(longint value, int width);
+        longint top;
+        top = (longint'(1) << (width - 1)) - 1;
+        if (value > top) return top;
+        if (value < -top - 1) return -top - 1;
+        return value;
+    endfunction
+
+    // Divide by 2^shift, rounding half up
+    function automatic longint round_shift(longint value, int shift);
+        if (shift == 0) return value;
+        return floor_div(value + (longint'(1) << (shift - 1)), shift);
+    endfunction
+
+    function automatic int short_gain(int gain);
+        return (gain > 1024) ? 128 : gain / 8;
+    endfunction
 
     function automatic int next_symbol();
         symbol_state = symbol_state * 1103515245 + 12345;
@@ -144,46 +187,15 @@ module tb_afe_agc;
             if (echo_on) line_value += echo_rms * shaped(echo_hist);
             if (far_on) line_value += far_rms * shaped(far_hist);
             sample[i] = convert(gain * line_value + dc_offset);
-            if (glitch_left > 0) sample[i] = (i == 0) ? 10'h1ff : 10'h200;
+            if (i == 0 && (agc_meas_echo || agc_meas_far)) begin
+                true_sum += (gain * line_value >= 0.0) ? gain * line_value : -gain * line_value;
+                true_count++;
+            end
+            if (glitch_left > 0 || clip_burst) sample[i] = (i == 0) ? 10'h1ff : 10'h200;
             if (sample[i] == 10'h1ff || sample[i] == 10'h200) port_clips++;
         end
         if (glitch_left > 0) glitch_left--;
         adc_sample = {sample[1], sample[0]};
-    endtask
-
-    // Divide by 2^shift, rounding half up
-    function automatic longint round_shift(longint value, int shift);
-        longint divisor;
-        longint shifted;
-        if (shift == 0) return value;
-        divisor = longint'(1) << shift;
-        shifted = value + divisor / 2;
-        if (shifted >= 0) return shifted / divisor;
-        return -((-shifted + divisor - 1) / divisor);
-    endfunction
-
-    // Follow the measurement from the rx_dc port
-    task automatic reference_measure();
-        longint q;
-        if (ref_src_echo) begin
-            ref_echo += round_shift(ref_square * 64 - ref_echo, agc_mu);
-            ref_code_echo = pga_code;
-        end else if (ref_src_far) begin
-            ref_far += round_shift(ref_square * 64 - ref_far, agc_mu);
-            ref_code_far = pga_code;
-        end
-        q = signed10(rx_dc[9:0]);
-        ref_square = q * q;
-        ref_src_echo = agc_meas_echo;
-        ref_src_far = agc_meas_far;
-        if ((agc_meas_echo || agc_meas_far) && clip_inc != 0) ref_clip = 1'b1;
-        if (agc_clear) begin
-            ref_echo = 0;
-            ref_far = 0;
-            ref_clip = 1'b0;
-            ref_code_echo = pga_code;
-            ref_code_far = pga_code;
-        end
     endtask
 
     function automatic int log_sixteenths(longint value);
@@ -198,52 +210,100 @@ module tb_afe_agc;
         return 16 * e + table_value[m];
     endfunction
 
-    // Add both measurements in the log domain, each referred to the present code
-    function automatic int log_power_sum(int code);
+    // Follow the input and base registers, the DC loop and the level measurement for one edge
+    task automatic reference_step();
+        longint x_dc[2];
+        longint level;
+        longint start;
+        bit measuring;
+        bit update;
+        measuring = agc_meas_echo || agc_meas_far;
+        for (int i = 0; i < 2; i++) x_dc[i] = ref_adc[i] - floor_div(ref_dc, 13);
+
+        // Measurement, from the base sample of this clock
+        update = ref_update && ref_base_valid;
+        if (ref_capture) begin
+            if (ref_capture_echo) ref_log_echo = 2 * log_sixteenths(ref_mean) + 4 * (31 - pga_code);
+            else ref_log_far = 2 * log_sixteenths(ref_mean) + 4 * (31 - pga_code);
+        end
+        if (update) begin
+            level = (ref_base < 0) ? -ref_base - 1 : ref_base;
+            start = ref_fresh ? 0 : ref_mean;
+            ref_mean = start + round_shift(level * 32 - start, agc_mu);
+        end
+        if (clip_inc != 0 && measuring && pga_code - 1 < ref_limit) ref_limit = (pga_code > 0) ? pga_code - 1 : 0;
+        ref_capture      = update && !measuring;
+        ref_capture_echo = ref_update_echo;
+        ref_fresh        = measuring && !ref_update;
+        ref_update       = measuring;
+        ref_update_echo  = agc_meas_echo;
+        if (agc_clear) begin
+            ref_log_echo = 0;
+            ref_log_far  = 0;
+            ref_limit    = 31;
+            if (!gain_hold && !held_load) begin
+                ref_mult     = short_gain(FINE_INIT);
+                ref_scale_en = 1'b0;
+            end
+        end
+
+        // Pipeline, with the blw integrator at zero
+        ref_base = clamp(2 * x_dc[0], 12);
+        ref_base_valid = ref_in_valid;
+        if (ref_in_valid) ref_dc = clamp(ref_dc + x_dc[0] + x_dc[1], 23);
+        ref_in_valid = 1'b1;
+        ref_adc[0]   = signed10(adc_sample[9:0]);
+        ref_adc[1]   = signed10(adc_sample[19:10]);
+    endtask
+
+    // Add both measurements in the log domain
+    function automatic int log_sum();
         int add_table[23] = '{15, 13, 12, 10, 9, 8, 6, 6, 5, 4, 3, 3, 3, 2, 2, 2, 1, 1, 1, 1, 1, 1, 0};
-        int log_echo;
-        int log_far;
         int gap;
-        log_echo = log_sixteenths(ref_echo) + 4 * (code - ref_code_echo);
-        log_far = log_sixteenths(ref_far) + 4 * (code - ref_code_far);
-        gap = (log_echo > log_far) ? log_echo - log_far : log_far - log_echo;
+        gap = (ref_log_echo > ref_log_far) ? ref_log_echo - ref_log_far : ref_log_far - ref_log_echo;
         gap = (gap / 4 > 22) ? 22 : gap / 4;
-        return ((log_echo >= log_far) ? log_echo : log_far) + add_table[gap];
+        return ((ref_log_echo >= ref_log_far) ? ref_log_echo : ref_log_far) + add_table[gap];
     endfunction
 
-    function automatic int expected_code(int code, int target);
-        int move;
+    function automatic int expected_code(int target);
         int result;
-        int diff;
-        diff   = log_sixteenths(longint'(target) * 64) - log_power_sum(code) + 2;
-        move   = (diff >= 0) ? diff / 4 : -((-diff + 3) / 4);
-        result = code + move;
+        result = 31 + int'(floor_div(longint'(log_sixteenths(target) + 194 - log_sum()), 2));
         if (result < 0) result = 0;
         if (result > 31) result = 31;
-        if (ref_clip && result > ((code > 0) ? code - 1 : 0)) result = (code > 0) ? code - 1 : 0;
+        if (result > ref_limit) result = ref_limit;
         return result;
     endfunction
 
-    function automatic int expected_fine(int fine, int move);
+    // New short fine gain after a move of the given codes; flags a saturation at 1.0
+    function automatic int expected_mult(int mult, int move, output bit saturated);
         int ratio[8] = '{2048, 1878, 1722, 1579, 1448, 1328, 1218, 1117};
         int octave;
         int index;
-        longint scaled;
-        octave = (move >= 0) ? move / 8 : -((-move + 7) / 8);
-        index  = move - 8 * octave;
-        scaled = (longint'(fine) * ratio[index]) / 2048;
-        if (octave < 0) scaled = scaled << (-octave);
-        else scaled = scaled >> octave;
-        return (scaled > 4095) ? 4095 : int'(scaled);
+        longint acc;
+        saturated = 1'b0;
+        octave = int'(floor_div(move, 3));
+        index = move - 8 * octave;
+        acc = (longint'(mult) * ratio[index]) / 1024;
+        for (int k = 0; k < -octave; k++) begin
+            if (2 * acc > 256) begin
+                acc = 256;
+                saturated = 1'b1;
+            end else begin
+                acc = 2 * acc;
+            end
+        end
+        for (int k = 0; k < octave; k++) acc = acc / 2;
+        return int'((acc + 1) / 2);
     endfunction
 
     // One clock: apply inputs, take the edge, follow the outputs
     task automatic tick();
         afe_drive();
-        reference_measure();
+        reference_step();
         @(posedge clk);
         #1;
         counted_clips += clip_inc;
+        sat_count += int'(sat_event);
         cycle++;
     endtask
 
@@ -263,43 +323,49 @@ module tb_afe_agc;
         end
     endtask
 
-    // Measure both powers and take a PGA step; check its timing and result
-    task automatic gain_step(bit clear_first, bit echo_phase, bit far_phase, int target, output int move);
+    // Measure one source over a window and note its true mean magnitude
+    task automatic measure(bit echo);
+        echo_on = echo;
+        far_on = !echo;
+        true_sum = 0.0;
+        true_count = 0;
+        if (echo) agc_meas_echo = 1'b1;
+        else agc_meas_far = 1'b1;
+        run_clocks(MEAS_CLKS);
+        agc_meas_echo = 1'b0;
+        agc_meas_far  = 1'b0;
+        run_clocks(4);
+        if (echo) begin
+            true_echo = true_sum / true_count;
+            true_echo_code = pga_code;
+        end else begin
+            true_far = true_sum / true_count;
+            true_far_code = pga_code;
+        end
+        $display("cycle %0d: %s level measured at code %0d, log %0d, true mean magnitude %.1f", cycle,
+                 echo ? "echo" : "far", pga_code, echo ? ref_log_echo : ref_log_far, echo ? true_echo : true_far);
+    endtask
+
+    // Take a PGA step; check its timing, code and fine gain against the reference
+    task automatic gain_step(int target, output int move);
         int code_before;
-        int fine_before;
+        int mult_before;
         int want_code;
-        int want_fine;
+        int want_mult;
         int clips_before;
+        int sat_before;
+        bit want_sat;
         cfg_agc_target = 16'(target);
-        agc_clear = clear_first;
-        tick();
-        agc_clear = 1'b0;
-        if (echo_phase) begin
-            echo_on = 1'b1;
-            far_on = 1'b0;
-            agc_meas_echo = 1'b1;
-            run_clocks(MEAS_CLKS);
-            agc_meas_echo = 1'b0;
-            run_clocks(4);
-        end
-        if (far_phase) begin
-            echo_on = 1'b0;
-            far_on = 1'b1;
-            agc_meas_far = 1'b1;
-            run_clocks(MEAS_CLKS);
-            agc_meas_far = 1'b0;
-            run_clocks(4);
-        end
-        echo_on = echo_phase;
-        far_on = far_phase;
         code_before = pga_code;
-        fine_before = fine_gain;
-        want_code = expected_code(code_before, target);
+        mult_before = ref_mult;
+        want_code = expected_code(target);
         move = want_code - code_before;
-        want_fine = expected_fine(fine_before, move);
-        $display("cycle %0d: step from code %0d fine %0d, echo power %0d far power %0d (1/64 LSB^2), clip flag %0b",
-                 cycle, code_before, fine_before, ref_echo, ref_far, ref_clip);
+        want_mult = ref_scale_en ? expected_mult(mult_before, move, want_sat) : mult_before;
+        if (!ref_scale_en) want_sat = 1'b0;
+        $display("cycle %0d: step from code %0d fine %0d, logs echo %0d far %0d, limit %0d, scaling %0b", cycle,
+                 code_before, fine_gain, ref_log_echo, ref_log_far, ref_limit, ref_scale_en);
         clips_before = counted_clips;
+        sat_before = sat_count;
 
         agc_set = 1'b1;
         tick();
@@ -309,9 +375,9 @@ module tb_afe_agc;
                 errors++;
                 $display("cycle %0d: agc_settled high %0d clocks after agc_set", cycle, k);
             end
-            if (k < SET_TO_CODE && pga_code != code_before) begin
+            if (k < SET_TO_CODE && (pga_code != code_before || fine_gain != 12'(8 * mult_before))) begin
                 errors++;
-                $display("cycle %0d: code moved early", cycle);
+                $display("cycle %0d: code or fine gain moved early", cycle);
             end
             tick();
         end
@@ -319,11 +385,17 @@ module tb_afe_agc;
             errors++;
             $display("cycle %0d: agc_settled low %0d clocks after agc_set", cycle, SET_TO_IDLE);
         end
-        if (pga_code != want_code || fine_gain != want_fine) begin
+        if (pga_code != want_code || fine_gain != 12'(8 * want_mult)) begin
             errors++;
             $display("cycle %0d: code %0d fine %0d, expected %0d and %0d", cycle, pga_code, fine_gain, want_code,
-                     want_fine);
+                     8 * want_mult);
         end
+        if ((sat_count != sat_before) != want_sat) begin
+            errors++;
+            $display("cycle %0d: %0d saturation events, expected %0b", cycle, sat_count - sat_before, want_sat);
+        end
+        ref_mult = want_mult;
+        ref_scale_en = 1'b1;
         step_clips = counted_clips - clips_before;
         $display("cycle %0d: applied code %0d fine %0d (move %0d), %0d clipped samples counted during the step", cycle,
                  pga_code, fine_gain, move, step_clips);
@@ -342,6 +414,15 @@ module tb_afe_agc;
         end
         mean_square = total / 32768.0;
     endtask
+
+    // Ideal code for the summed level of both sources, from the true magnitudes
+    function automatic real ideal_code(int code, int target);
+        real echo;
+        real far;
+        echo = true_echo * 2.0 ** (real'(code - true_echo_code) / 8.0);
+        far  = true_far * 2.0 ** (real'(code - true_far_code) / 8.0);
+        return real'(code) + 8.0 * $ln($sqrt(real'(target)) / $sqrt(echo ** 2 + far ** 2)) / $ln(2.0);
+    endfunction
 
     // A manual code overrides the output; agc_set then only waits the settle time
     task automatic check_manual();
@@ -369,12 +450,81 @@ module tb_afe_agc;
 
     task automatic check_clip_count();
         // clip_inc reports a port sample one clock later, so allow the last clock's samples
-        if (port_clips - counted_clips < 0 || port_clips - counted_clips > 2) begin
-            errors++;
-            $display("clipped samples on the port %0d, counted %0d", port_clips, counted_clips);
-        end else begin
-            $display("clipped samples on the port %0d, counted %0d", port_clips, counted_clips);
+        $display("clipped samples on the port %0d, counted %0d", port_clips, counted_clips);
+        if (port_clips - counted_clips < 0 || port_clips - counted_clips > 2) errors++;
+    endtask
+
+    task automatic check_clean(int clocks);
+        int clean_clips;
+        echo_on = 1'b1;
+        far_on = 1'b1;
+        clean_clips = counted_clips;
+        run_clocks(clocks);
+        $display("clipped samples in %0d clocks with both sources after the step: %0d", clocks,
+                 counted_clips - clean_clips);
+        if (counted_clips != clean_clips) errors++;
+    endtask
+
+    // Nothing moves while the gain is held; a held load still applies
+    task automatic check_hold();
+        int code_before;
+        int fine_before;
+        int settled_low;
+        code_before = pga_code;
+        fine_before = fine_gain;
+        gain_hold   = 1'b1;
+        run_clocks(10);
+
+        // Measure, clear, clip and step while held
+        echo_on = 1'b1;
+        far_on = 1'b1;
+        clip_burst = 1'b1;
+        agc_meas_far = 1'b1;
+        run_clocks(500);
+        agc_meas_far = 1'b0;
+        clip_burst   = 1'b0;
+        run_clocks(4);
+        agc_clear = 1'b1;
+        tick();
+        agc_clear   = 1'b0;
+        settled_low = 0;
+        for (int n = 0; n < 5; n++) begin
+            agc_set = 1'b1;
+            tick();
+            agc_set = 1'b0;
+            for (int k = 0; k < 60; k++) begin
+                settled_low += int'(!agc_settled);
+                tick();
+            end
         end
+        $display("cycle %0d: held: code %0d fine %0d (were %0d and %0d), agc_settled low in %0d clocks", cycle,
+                 pga_code, fine_gain, code_before, fine_before, settled_low);
+        if (pga_code != code_before || fine_gain != fine_before || settled_low != 0) errors++;
+
+        // A step already running when the hold rises is abandoned
+        gain_hold = 1'b0;
+        measure(1'b0);
+        agc_set = 1'b1;
+        tick();
+        agc_set = 1'b0;
+        run_clocks(8);
+        gain_hold = 1'b1;
+        run_clocks(SET_TO_IDLE + 10);
+        $display("cycle %0d: step abandoned by the hold: code %0d fine %0d, settled %0b", cycle, pga_code, fine_gain,
+                 agc_settled);
+        if (pga_code != code_before || fine_gain != fine_before || !agc_settled) errors++;
+
+        // A held-state load is the one change allowed
+        held_pga  = 5'd11;
+        held_fine = 12'd900;
+        held_load = 1'b1;
+        tick();
+        held_load = 1'b0;
+        ref_mult  = short_gain(900);
+        run_clocks(40);
+        $display("cycle %0d: held load while held: code %0d fine %0d", cycle, pga_code, fine_gain);
+        if (pga_code != 11 || fine_gain != 12'(8 * ref_mult)) errors++;
+        gain_hold = 1'b0;
     endtask
 
     initial begin
@@ -384,7 +534,7 @@ module tb_afe_agc;
         real mean_before;
         real mean_after;
         real ratio;
-        int clean_clips;
+        int clip_code;
 
         if (!$value$plusargs("scenario=%s", scenario)) scenario = "set";
         $display("tb_afe_agc: scenario %s", scenario);
@@ -392,116 +542,191 @@ module tb_afe_agc;
         cycle = 0;
         port_clips = 0;
         counted_clips = 0;
+        sat_count = 0;
         symbol_state = 1;
         echo_hist = '{0, 0, 0};
         far_hist = '{0, 0, 0};
         code_line = '{16, 16, 16};
         glitch_left = 0;
-        glitch_on = (scenario == "clip");
-        ref_echo = 0;
-        ref_far = 0;
-        ref_clip = 1'b0;
-        ref_src_echo = 1'b0;
-        ref_src_far = 1'b0;
-        ref_square = 0;
-        ref_code_echo = 16;
-        ref_code_far = 16;
+        glitch_on = 1'b0;
+        clip_burst = 1'b0;
+        ref_in_valid = 1'b0;
+        ref_base_valid = 1'b0;
+        ref_dc = 0;
+        ref_update = 1'b0;
+        ref_update_echo = 1'b0;
+        ref_fresh = 1'b0;
+        ref_capture = 1'b0;
+        ref_capture_echo = 1'b0;
+        ref_mean = 0;
+        ref_log_echo = 0;
+        ref_log_far = 0;
+        ref_limit = 31;
+        ref_mult = 128;
+        ref_scale_en = 1'b0;
+        true_echo = 0.0;
+        true_far = 0.0;
+        true_echo_code = 16;
+        true_far_code = 16;
         agc_mu = 4'd8;
         agc_clear = 1'b0;
         agc_meas_echo = 1'b0;
         agc_meas_far = 1'b0;
         agc_set = 1'b0;
-        fine_run = 1'b0;
+        gain_hold = 1'b0;
+        held_load = 1'b0;
+        held_pga = 5'd0;
+        held_fine = 12'd0;
         manual_en = 1'b0;
-        cfg_agc_target = 16'd6000;
+        cfg_agc_target = 16'd4096;
         echo_on = 1'b0;
         far_on = 1'b0;
 
-        run_clocks(4);
+        // Start from power-up values that saturate the pipeline, then reset for one clock only
+        dut.adc_reg = {10'h200, 10'h1ff};
+        dut.dc_acc_reg = 23'h400000;
+        dut.blw_acc_reg = 24'h7fffff;
+        run_clocks(1);
         rst_n = 1'b1;
+        ref_in_valid = 1'b0;
+        ref_base_valid = 1'b0;
+        ref_dc = 0;
+        ref_update = 1'b0;
+        ref_fresh = 1'b0;
+        ref_capture = 1'b0;
         wait_settled(100);
+        if (sat_count != 0) begin
+            errors++;
+            $display("sat_event pulsed %0d times after reset", sat_count);
+        end
+
+        glitch_on = (scenario == "clip");
+        agc_clear = 1'b1;
+        tick();
+        agc_clear = 1'b0;
 
         if (scenario == "set" || scenario == "clip") begin
             // A strong echo clips at the reset code, the far end is weaker
             echo_rms  = 300.0;
             far_rms   = 80.0;
             dc_offset = 6.0;
-            run_clocks(20000);
-            gain_step(1'b1, 1'b1, 1'b1, 12000, move);
-            ideal = 4.0 * $ln(12000.0 / (echo_rms * echo_rms + far_rms * far_rms)) / $ln(2.0);
-            $display("ideal move %.2f codes, applied %0d", ideal, move);
-            if (move > ideal + 1.5 || move < ideal - 1.5) begin
+            measure(1'b1);
+            measure(1'b0);
+            ideal = ideal_code(pga_code, 6000);
+            gain_step(6000, move);
+            $display("ideal code %.2f for the summed level, applied %0d", ideal, pga_code);
+            if (real'(pga_code) > ideal + 1.5 || real'(pga_code) < ideal - 1.5) begin
                 errors++;
-                $display("move too far from the ideal");
+                $display("code too far from the ideal");
             end
-            clean_clips = counted_clips;
-            run_clocks(20000);
-            $display("clipped samples in 20000 clocks after the step: %0d", counted_clips - clean_clips);
-            if (counted_clips != clean_clips) begin
+            if (fine_gain != 12'(8 * short_gain(FINE_INIT))) begin
                 errors++;
+                $display("the first step after a clear changed the fine gain");
             end
+            check_clean(20000);
             if (scenario == "clip" && step_clips < GLITCH_CLKS * 2) begin
                 errors++;
                 $display("the PGA glitch was not counted");
             end
             check_clip_count();
             if (scenario == "set") check_manual();
-        end else if (scenario == "provisional") begin
-            // Slave order: far end alone and a provisional step, then the own echo and the final step
+        end else if (scenario == "stepclip") begin
+            // The ADC clips through a step: the step uses the levels measured before, and every clip is counted
             echo_rms  = 60.0;
             far_rms   = 40.0;
             dc_offset = 2.0;
-            run_clocks(20000);
-            gain_step(1'b1, 1'b0, 1'b1, 12000, move);
-            run_clocks(2000);
-            gain_step(1'b0, 1'b1, 1'b0, 12000, move);
-            ideal = 16.0 + 4.0 * $ln(12000.0 / (echo_rms * echo_rms + far_rms * far_rms)) / $ln(2.0);
-            $display("final code %0d, ideal %.2f for the summed power", pga_code, ideal);
-            if (real'(pga_code) > ideal + 1.5 || real'(pga_code) < ideal - 1.5) errors++;
-            echo_on = 1'b1;
-            far_on = 1'b1;
-            clean_clips = counted_clips;
-            run_clocks(20000);
-            $display("clipped samples in 20000 clocks after the final step: %0d", counted_clips - clean_clips);
-            if (counted_clips != clean_clips) errors++;
-        end else if (scenario == "track") begin
-            // Let the fine gain bring the output power to the target
-            echo_rms       = 0.0;
-            far_rms        = 60.0;
-            dc_offset      = 3.0;
-            far_on         = 1'b1;
-            cfg_agc_target = 16'd5000;
-            run_clocks(2000);
-            fine_run = 1'b1;
-            for (int n = 0; n < 6; n++) begin
-                run_clocks(10000);
-                $display("cycle %0d: tracking, fine gain %0d", cycle, fine_gain);
+            measure(1'b0);
+            gain_step(6000, move);
+            measure(1'b1);
+            cfg_agc_target = 16'd6000;
+            fork
+                gain_step(6000, move);
+                begin
+                    @(negedge clk);
+                    clip_burst = 1'b1;
+                    repeat (SET_TO_CODE + 4) @(negedge clk);
+                    clip_burst = 1'b0;
+                end
+            join
+            $display("cycle %0d: %0d clipped samples counted during the step", cycle, step_clips);
+            if (step_clips < 2 * SET_TO_CODE) begin
+                errors++;
+                $display("clipping during the step was not counted");
             end
-            measure_output(91, mean_after);
-            ratio = mean_after / 5000.0;
-            $display("output mean square %.1f, target 5000, ratio %.4f", mean_after, ratio);
-            if (ratio > 1.03 || ratio < 0.97) errors++;
-            fine_run = 1'b0;
+            if (ref_limit != 31) begin
+                errors++;
+                $display("clipping outside a measurement set the limit");
+            end
+
+            // A few clipped samples during a measurement keep the next code below the clipping one
+            echo_rms = 100.0;
+            fork
+                measure(1'b1);
+                begin
+                    repeat (MEAS_CLKS / 2) @(negedge clk);
+                    clip_burst = 1'b1;
+                    repeat (3) @(negedge clk);
+                    clip_burst = 1'b0;
+                end
+            join
+            clip_code = pga_code;
+            gain_step(65535, move);
+            $display("cycle %0d: code %0d after clipping at code %0d", cycle, pga_code, clip_code);
+            if (pga_code >= clip_code) errors++;
+            check_clip_count();
+        end else if (scenario == "provisional") begin
+            // Slave order: far end alone and a provisional step, then the own echo and the final step
+            echo_rms  = 40.0;
+            far_rms   = 40.0;
+            dc_offset = 2.0;
+            measure(1'b0);
+            gain_step(6000, move);
+            run_clocks(2000);
+            measure(1'b1);
+            ideal = ideal_code(pga_code, 6000);
+            gain_step(6000, move);
+            $display("final code %0d, ideal %.2f for the summed level", pga_code, ideal);
+            if (real'(pga_code) > ideal + 1.5 || real'(pga_code) < ideal - 1.5) errors++;
+            check_clean(20000);
+        end else if (scenario == "hold") begin
+            echo_rms  = 60.0;
+            far_rms   = 40.0;
+            dc_offset = 3.0;
+            measure(1'b0);
+            gain_step(6000, move);
+            measure(1'b1);
+            gain_step(6000, move);
+            check_hold();
+            check_clip_count();
         end else begin
             // Compensate the fine gain so the output keeps its scale
             echo_rms  = 0.0;
             far_rms   = 60.0;
             dc_offset = 0.0;
-            far_on    = 1'b1;
+            measure(1'b0);
+            gain_step(1600, move);
             run_clocks(30000);
             measure_output(77, mean_before);
-            gain_step(1'b1, 1'b0, 1'b1, 10182, move);
+            measure(1'b0);
+            gain_step(951, move);
             run_clocks(30000);
             measure_output(77, mean_after);
             ratio = $sqrt(mean_after / mean_before);
             $display("output rms before %.3f, after %.3f, ratio %.4f", $sqrt(mean_before), $sqrt(mean_after), ratio);
             if (move == 0 || ratio > 1.01 || ratio < 0.99) errors++;
-            gain_step(1'b1, 1'b0, 1'b1, 2140, move);
+            measure(1'b0);
+            gain_step(1345, move);
             run_clocks(30000);
             measure_output(77, mean_after);
             ratio = $sqrt(mean_after / mean_before);
             $display("output rms after the second step %.3f, ratio %.4f", $sqrt(mean_after), ratio);
             if (move == 0 || ratio > 1.01 || ratio < 0.99) errors++;
+
+            // A step that would raise the fine gain above 1.0 stops at 1.0 and reports it
+            measure(1'b0);
+            gain_step(100, move);
+            $display("fine gain after a large step down: %0d", fine_gain);
+            if (fine_gain != 12'd1024) errors++;
         end
 
         if (errors == 0) begin

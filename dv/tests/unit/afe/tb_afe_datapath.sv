@@ -10,7 +10,6 @@ module tb_afe_datapath;
     localparam integer CYCLES = 200000;
     localparam integer WATCHDOG = CYCLES + 1000;
     localparam integer ADC_IMPULSE = 8;
-    localparam integer EST_IMPULSE = 16;
     localparam integer IMPULSE_END = 40;
 
     logic        clk = 1'b0;
@@ -18,21 +17,21 @@ module tb_afe_datapath;
 
     logic [19:0] adc_sample;
     logic [15:0] dac_code;
-    logic [31:0] ec_est;
-    logic [31:0] next_est;
     logic [ 5:0] dec_sym;
     logic [23:0] eq_err;
     logic [ 3:0] agc_mu;
     logic [ 3:0] blw_mu;
     logic        blw_run;
     logic        held_load;
+    logic        dc_hold;
+    logic        gain_hold;
+    logic        agc_clear;
+    logic [11:0] fine_init;
     logic [ 4:0] held_pga;
     logic [11:0] held_fine;
     logic        cfg_loopback;
     logic        cfg_mode_100tx;
-    logic [ 3:0] cfg_err_shift;
 
-    wire  [11:0] canc_err;
     wire  [19:0] rx_dc;
     wire  [19:0] ffe_x;
     wire  [ 4:0] pga_code;
@@ -50,28 +49,26 @@ module tb_afe_datapath;
         .rst_n            (rst_n),
         .adc_sample       (adc_sample),
         .dac_code         (dac_code),
-        .ec_est           (ec_est),
-        .next_est         (next_est),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
         .agc_mu           (agc_mu),
         .blw_mu           (blw_mu),
-        .agc_clear        (1'b0),
+        .agc_clear        (agc_clear),
         .agc_meas_echo    (1'b0),
         .agc_meas_far     (1'b0),
         .agc_set          (1'b0),
-        .fine_run         (1'b0),
         .blw_run          (blw_run),
+        .dc_hold          (dc_hold),
+        .gain_hold        (gain_hold),
         .held_load        (held_load),
         .held_pga         (held_pga),
         .held_fine        (held_fine),
         .cfg_loopback     (cfg_loopback),
         .cfg_mode_100tx   (cfg_mode_100tx),
-        .cfg_err_shift    (cfg_err_shift),
         .cfg_agc_target   (16'd4000),
+        .cfg_fine_init    (fine_init),
         .cfg_pga_manual_en(1'b0),
         .cfg_pga_manual   (5'd0),
-        .canc_err         (canc_err),
         .rx_dc            (rx_dc),
         .ffe_x            (ffe_x),
         .pga_code         (pga_code),
@@ -82,16 +79,15 @@ module tb_afe_datapath;
     );
 
     // Reference state, written from the unit page
-    longint ref_adc       [2];
-    longint ref_res       [2];
-    longint ref_base      [2];
-    longint ref_out       [2];
-    longint ref_err       [2];
+    longint ref_adc        [2];
+    longint ref_base       [2];
+    longint ref_out        [2];
     longint ref_dc;
     longint ref_blw;
-    longint ref_gain;
+    longint ref_mult;
     int     ref_pga;
-    bit     ref_valid     [3];
+    bit     ref_in_valid;
+    bit     ref_base_valid;
     bit     ref_sat;
     int     known;
 
@@ -99,8 +95,7 @@ module tb_afe_datapath;
     int     checked;
     int     clips_seen;
     int     sat_seen;
-    int     first_err;
-    int     first_est_err;
+    int     hold_clocks;
     int     first_out;
 
     // Divide by a power of two, rounding towards minus infinity
@@ -134,6 +129,12 @@ module tb_afe_datapath;
         return value;
     endfunction
 
+    // Short fine gain from a 12-bit gain: eighths of the 1/1024 unit, at most 1.0
+    function automatic longint short_gain(longint gain);
+        if (gain > 1024) return 128;
+        return gain / 8;
+    endfunction
+
     // Advance the reference by one clock edge with the inputs now applied
     task automatic reference_step();
         longint x_dc       [2];
@@ -151,26 +152,24 @@ module tb_afe_datapath;
         // Datapath registers take no reset
         for (int i = 0; i < 2; i++) begin
             hit = 1'b0;
-            ref_out[i] = clamp(floor_div(ref_base[i] * ref_gain + 1024, 11), 10, hit);
-            if (hit && ref_valid[2]) sat_now = 1'b1;
+            ref_out[i] = clamp(floor_div(ref_base[i] * ref_mult + 128, 8), 10, hit);
+            if (hit && ref_base_valid) sat_now = 1'b1;
             hit = 1'b0;
-            ref_base[i] = clamp(floor_div(floor_div(ref_res[i], 3) - floor_div(ref_blw, 12), 2), 12, hit);
-            if (hit && ref_valid[1]) sat_now = 1'b1;
-            hit = 1'b0;
-            ref_err[i] = clamp(floor_div(ref_res[i], cfg_err_shift), 6, hit);
-            ref_res[i] = 64 * x_dc[i] - field(ec_est, i, 16) - field(next_est, i, 16);
+            ref_base[i] = clamp(floor_div(8 * x_dc[i] - floor_div(ref_blw, 12), 2), 12, hit);
+            if (hit && ref_in_valid) sat_now = 1'b1;
             next_adc[i] = cfg_loopback ? 2 * field(dac_code, i, 8) : field(adc_sample, i, 10);
         end
 
         if (!rst_n) begin
-            ref_dc    = 0;
-            ref_blw   = 0;
-            ref_gain  = 1024;
-            ref_pga   = 16;
-            ref_valid = '{1'b0, 1'b0, 1'b0};
-            sat_now   = 1'b0;
+            ref_dc         = 0;
+            ref_blw        = 0;
+            ref_mult       = 128;
+            ref_pga        = 16;
+            ref_in_valid   = 1'b0;
+            ref_base_valid = 1'b0;
+            sat_now        = 1'b0;
         end else begin
-            if (ref_valid[0]) begin
+            if (ref_in_valid && !dc_hold) begin
                 hit = 1'b0;
                 ref_dc = clamp(ref_dc + x_dc[0] + x_dc[1], 23, hit);
                 if (hit) sat_now = 1'b1;
@@ -186,12 +185,13 @@ module tb_afe_datapath;
                 if (hit) sat_now = 1'b1;
             end
             if (held_load) begin
-                ref_gain = held_fine;
+                ref_mult = short_gain(held_fine);
                 ref_pga  = held_pga;
+            end else if (agc_clear && !gain_hold) begin
+                ref_mult = short_gain(fine_init);
             end
-            ref_valid[2] = ref_valid[1];
-            ref_valid[1] = ref_valid[0];
-            ref_valid[0] = 1'b1;
+            ref_base_valid = ref_in_valid;
+            ref_in_valid   = 1'b1;
         end
         ref_sat = sat_now;
         ref_adc = next_adc;
@@ -202,7 +202,7 @@ module tb_afe_datapath;
     task automatic check_outputs(int cycle);
         longint clipped;
         bit     hit;
-        if (known < 5) return;
+        if (known < 4) return;
         clipped = 0;
         for (int i = 0; i < 2; i++) begin
             longint want_rx;
@@ -212,11 +212,6 @@ module tb_afe_datapath;
                 errors++;
                 if (errors < 10)
                     $display("cycle %0d: rx_dc[%0d] %0d, expected %0d", cycle, i, field(rx_dc, i, 10), want_rx);
-            end
-            if (field(canc_err, i, 6) != ref_err[i]) begin
-                errors++;
-                if (errors < 10)
-                    $display("cycle %0d: canc_err[%0d] %0d, expected %0d", cycle, i, field(canc_err, i, 6), ref_err[i]);
             end
             if (field(ffe_x, i, 10) != ref_out[i]) begin
                 errors++;
@@ -233,11 +228,16 @@ module tb_afe_datapath;
             errors++;
             if (errors < 10) $display("cycle %0d: sat_event %0b, expected %0b", cycle, sat_event, ref_sat);
         end
-        if (fine_gain != ref_gain[11:0] || pga_code != ref_pga[4:0]) begin
+        if (fine_gain != 12'(ref_mult * 8) || pga_code != ref_pga[4:0]) begin
             errors++;
             if (errors < 10)
                 $display(
-                    "cycle %0d: gain %0d code %0d, expected %0d and %0d", cycle, fine_gain, pga_code, ref_gain, ref_pga
+                    "cycle %0d: gain %0d code %0d, expected %0d and %0d",
+                    cycle,
+                    fine_gain,
+                    pga_code,
+                    ref_mult * 8,
+                    ref_pga
                 );
         end
         clips_seen += int'(clipped);
@@ -254,13 +254,16 @@ module tb_afe_datapath;
         return 10'($urandom);
     endfunction
 
-    function automatic logic [15:0] random_estimate(int mode);
-        if (mode == 2) return 16'($urandom);
-        return 16'($urandom_range(0, 4000)) - 16'd2000;
-    endfunction
-
     function automatic logic [2:0] random_symbol();
         return 3'($urandom_range(0, 4)) - 3'd2;
+    endfunction
+
+    function automatic logic [11:0] random_gain();
+        int pick;
+        pick = $urandom_range(0, 9);
+        if (pick == 0) return 12'($urandom);
+        if (pick == 1) return 12'd1024;
+        return 12'($urandom_range(256, 1024));
     endfunction
 
     // Drive one clock of random stimulus
@@ -269,56 +272,56 @@ module tb_afe_datapath;
         mode = (cycle / 5000) % 3;
         adc_sample = {random_adc(mode), random_adc(mode)};
         dac_code = 16'($urandom);
-        ec_est = {random_estimate(mode), random_estimate(mode)};
-        next_est = {random_estimate(mode), random_estimate(mode)};
         dec_sym = {random_symbol(), random_symbol()};
         eq_err = (mode == 2) ?
             24'($urandom) : {12'($urandom_range(0, 120)) - 12'd60, 12'($urandom_range(0, 120)) - 12'd60};
-        if (cycle % 64 == 0) cfg_err_shift = 4'($urandom);
         if (cycle % 200 == 0) blw_mu = 4'($urandom_range(2, 15));
         if (cycle % 300 == 0) blw_run = $urandom_range(0, 3) != 0;
+        if (cycle % 500 == 0) dc_hold = $urandom_range(0, 3) == 0;
+        if (cycle % 700 == 0) gain_hold = $urandom_range(0, 2) == 0;
         if (cycle % 7000 == 0) cfg_loopback = $urandom_range(0, 3) == 0;
         if (cycle % 9000 == 0) cfg_mode_100tx = $urandom_range(0, 1) != 0;
         held_load = (cycle % 4096) == 100;
-        held_fine = 12'($urandom);
+        held_fine = random_gain();
         held_pga  = 5'($urandom);
+        agc_clear = (cycle % 1500) == 700 || (cycle % 4096) == 100;
+        fine_init = random_gain();
 
-        // Start with single impulses to show the latencies
+        // Start with a single impulse to show the latency
         if (cycle < IMPULSE_END) begin
             adc_sample   = (cycle == ADC_IMPULSE) ? 20'd64 : 20'd0;
-            ec_est       = (cycle == EST_IMPULSE) ? 32'd200 : 32'd0;
-            next_est     = 32'd0;
             eq_err       = 24'd0;
             held_load    = 1'b0;
+            agc_clear    = 1'b0;
+            dc_hold      = 1'b0;
             cfg_loopback = 1'b0;
         end
+        hold_clocks += int'(dc_hold);
     endtask
 
-    // Record where each impulse comes out; a check after edge k sees clock k + 1
+    // Record where the impulse comes out; a check after edge k sees clock k + 1
     task automatic note_impulse(int cycle);
         if (cycle < ADC_IMPULSE || cycle >= IMPULSE_END) return;
-        if (canc_err[5:0] != 6'd0 && first_err < 0) first_err = cycle;
-        if (canc_err[5:0] != 6'd0 && cycle > EST_IMPULSE && first_est_err < 0) first_est_err = cycle;
         if (ffe_x[9:0] != 10'd0 && first_out < 0) first_out = cycle;
     endtask
 
     initial begin
-        int watchdog;
         errors         = 0;
         checked        = 0;
         clips_seen     = 0;
         sat_seen       = 0;
         known          = 0;
-        first_err      = -1;
-        first_est_err  = -1;
+        hold_clocks    = 0;
         first_out      = -1;
-        ref_valid      = '{1'b0, 1'b0, 1'b0};
+        ref_in_valid   = 1'b0;
+        ref_base_valid = 1'b0;
         agc_mu         = 4'd8;
         blw_mu         = 4'd10;
         blw_run        = 1'b0;
+        dc_hold        = 1'b0;
+        gain_hold      = 1'b0;
         cfg_loopback   = 1'b0;
         cfg_mode_100tx = 1'b0;
-        cfg_err_shift  = 4'd4;
         $display("tb_afe_datapath: BUILD_T=%0d, %0d cycles against the reference", BUILD_T, CYCLES);
 
         drive(0);
@@ -333,14 +336,14 @@ module tb_afe_datapath;
             drive(cycle + 1);
         end
 
-        $display("checked %0d clocks, %0d clipped samples, %0d saturation events", checked, clips_seen, sat_seen);
-        $display("ADC sample to canc_err %0d clocks, estimate to canc_err %0d clocks, ADC sample to ffe_x %0d clocks",
-                 first_err + 1 - ADC_IMPULSE, first_est_err + 1 - EST_IMPULSE, first_out + 1 - ADC_IMPULSE);
-        if (first_err + 1 - ADC_IMPULSE != 3 || first_est_err + 1 - EST_IMPULSE != 2 || first_out + 1 - ADC_IMPULSE != 4) begin
+        $display("checked %0d clocks, %0d clipped samples, %0d saturation events, DC held in %0d clocks", checked,
+                 clips_seen, sat_seen, hold_clocks);
+        $display("ADC sample to ffe_x %0d clocks", first_out + 1 - ADC_IMPULSE);
+        if (first_out + 1 - ADC_IMPULSE != 3) begin
             errors++;
             $display("latency differs from the unit page");
         end
-        if (errors == 0 && clips_seen > 0 && sat_seen > 0) begin
+        if (errors == 0 && clips_seen > 0 && sat_seen > 0 && hold_clocks > 0) begin
             $display("PASS: tb_afe_datapath");
             $finish;
         end else begin
