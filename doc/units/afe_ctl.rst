@@ -2,17 +2,17 @@ Converter control (alp_afe_ctl)
 ===============================
 
 alp_afe_ctl sits between the ADC of one pair and that pair's FFE. It removes
-the DC offset, subtracts the echo and NEXT estimates, forms the canceller
-error, corrects baseline wander, applies the digital fine gain and counts
-clipped samples. It also measures signal power for the AGC and drives the PGA
-code. There is one instance per pair, and every stage handles the even and the
-odd sample of a clock in parallel with the same arithmetic.
+the DC offset, corrects baseline wander, applies the digital fine gain and
+counts clipped samples. It also measures the signal level for the AGC and
+drives the PGA code. The canceller estimates are subtracted later, at the DFE
+input, so nothing here depends on them. There is one instance per pair, and
+every stage handles the even and the odd sample of a clock in parallel with
+the same arithmetic.
 
 In the formulas below, ``>>>`` is an arithmetic right shift (floor), and
 ``sat_n(v)`` clamps *v* to the range of an *n*-bit two's complement number.
 ``rnd(v, s)`` is *v* / 2^s rounded half up, that is ``(v + 2^(s-1)) >>> s``
-for *s* above zero and *v* for *s* of zero. The AGC loops round because a
-floor would bias their power by 2^(s-1).
+for *s* above zero and *v* for *s* of zero.
 
 Ports
 -----
@@ -22,25 +22,24 @@ Port                   Dir    Meaning
 =====================  =====  ======================================================
 ``adc_sample``         in     two 10-bit ADC samples, even in the low half
 ``dac_code``           in     the own pair's two 8-bit DAC codes (loopback source)
-``ec_est``             in     echo estimates, 16 bits each, 1/64 ADC LSB
-``next_est``           in     summed NEXT estimates, same format
 ``dec_sym``            in     decisions of the pair's DFE
 ``eq_err``             in     slicer errors of the pair's DFE, 12 bits each
-``agc_mu``             in     AGC averaging and fine-gain step exponent
+``agc_mu``             in     averaging exponent of the level measurement
 ``blw_mu``             in     baseline-wander step exponent
-``agc_clear``          in     clear both power measurements
-``agc_meas_echo``      in     measure echo power while high
-``agc_meas_far``       in     measure far-end power while high
+``agc_clear``          in     clear both level logs and the clip limit, restart
+                              the fine gain at ``cfg_fine_init``
+``agc_meas_echo``      in     measure the echo level while high
+``agc_meas_far``       in     measure the far-end level while high
 ``agc_set``            in     one-clock pulse: choose and apply a PGA code
-``fine_run``           in     let the fine gain adapt
 ``blw_run``            in     let the baseline-wander integrator adapt
+``dc_hold``            in     hold the DC estimate
+``gain_hold``          in     freeze the PGA code and the fine gain
 ``held_load``          in     load ``held_pga`` and ``held_fine``
 ``cfg_loopback``       in     replace the ADC samples by the own DAC codes
 ``cfg_mode_100tx``     in     MLT-3 baseline-wander gain (build T only)
-``cfg_err_shift``      in     right shift of the canceller error
-``cfg_agc_target``     in     target mean square in ADC LSB squared
+``cfg_agc_target``     in     target square of the mean magnitude, ADC LSB squared
+``cfg_fine_init``      in     fine gain after ``agc_clear`` (1024 is 1.0)
 ``cfg_pga_manual_en``  in     force the PGA code to ``cfg_pga_manual``
-``canc_err``           out    two 6-bit canceller errors
 ``rx_dc``              out    DC-removed ADC samples, 10 bits each
 ``ffe_x``              out    FFE input samples, 10 bits each
 ``pga_code``           out    PGA code to the AFE
@@ -53,16 +52,15 @@ Port                   Dir    Meaning
 Receive path
 ------------
 
-Let an ADC sample be on ``adc_sample`` in clock *t*. The path is four clocks
-long and ``ffe_x`` carries the result in clock *t + 4*.
+Let an ADC sample be on ``adc_sample`` in clock *t*. The path is three clocks
+long and ``ffe_x`` carries the result in clock *t + 3*.
 
 ======  =================================================================
 Clock   Step
 ======  =================================================================
 t       loopback select, input register
-t + 1   DC removal and canceller subtraction, residual register
-t + 2   canceller error register, baseline-wander subtraction register
-t + 3   fine gain, ``ffe_x`` register
+t + 1   DC removal and baseline-wander subtraction, base register
+t + 2   fine gain, ``ffe_x`` register
 ======  =================================================================
 
 Input and loopback
@@ -76,7 +74,9 @@ sample range is therefore -256 to +254, which never counts as clipped.
 A sample is clipped when the input register holds -512 or +511. ``clip_inc``
 gives the number of clipped samples in the input register, so it counts the
 sample of clock *t* in clock *t + 1*. Clipping is counted whatever the AGC is
-doing, including during and after a PGA step.
+doing, including during a PGA step and while the gain is held. Clipping in
+link never moves the PGA. alp_diag counts ``clip_inc`` per MSE window and
+reports a count over its threshold to the sequencer as a cause of link loss.
 
 DC offset removal
 ~~~~~~~~~~~~~~~~~
@@ -86,39 +86,24 @@ fractional bits. In clock *t + 1*, for both samples *a*,
 
 ``x_dc = a - (dc_acc >>> 13)``
 
-which is exact in 11 bits. At the end of the clock
+which is exact in 11 bits. At the end of every clock in which ``dc_hold`` is
+low and the input register holds a sample taken after reset,
 
 ``dc_acc = sat_23(dc_acc + x_dc_even + x_dc_odd)``
 
-The loop runs at all times after reset. Its time constant is 4096 clocks.
-``rx_dc`` is ``sat_10(x_dc)`` of the same clock *t + 1* and is not registered.
-
-Canceller subtraction and error
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The residual is formed in clock *t + 1* from the estimates on ``ec_est`` and
-``next_est`` in that clock, as the datapath timing requires:
-
-``r = 64 * x_dc - ec_est - next_est``
-
-It is exact in 19 bits, in units of 1/64 ADC LSB, and is registered. In clock
-*t + 2*
-
-``canc_err = sat_6(r >>> cfg_err_shift)``
-
-is registered, so the error is on ``canc_err`` in clock *t + 3*, two clocks
-after the estimate it belongs to. The error LSB is 2^cfg_err_shift / 64 ADC LSB,
-so the default shift of 4 gives 1/4 ADC LSB and a range of -8 to +7.75 ADC LSB.
+and while ``dc_hold`` is high the estimate holds. The time constant is 4096
+clocks. ``rx_dc`` is ``sat_10(x_dc)`` of the same clock *t + 1* and is not
+registered.
 
 Baseline wander
 ~~~~~~~~~~~~~~~
 
 A 24-bit signed integrator ``blw_acc`` (reset 0) holds the baseline estimate in
-1/8 ADC LSB with 12 fractional bits. In clock *t + 2* the residual is reduced
-to 1/8 ADC LSB, the estimate is taken off, and the result is reduced to half an
-ADC LSB:
+1/8 ADC LSB with 12 fractional bits. In clock *t + 1* the estimate is taken off
+the DC-removed sample in 1/8 ADC LSB, and the result is reduced to half an ADC
+LSB:
 
-``b = sat_12(((r >>> 3) - (blw_acc >>> 12)) >>> 2)``
+``b = sat_12(((8 * x_dc) - (blw_acc >>> 12)) >>> 2)``
 
 and *b* is registered. In every clock with ``blw_run`` high, using the
 decisions on ``dec_sym`` and the errors on ``eq_err`` in that clock,
@@ -137,79 +122,62 @@ FFE and DFE latency from ``ffe_x`` to ``eq_err`` given in the equalizer pages.
 Fine gain
 ~~~~~~~~~
 
-In clock *t + 3*, with *g* the 12-bit fine gain,
+The fine gain is kept as an 8-bit unsigned value *g* in which 1.0 is 128, and
+in clock *t + 2*
 
-``ffe_x = sat_10((b * g + 1024) >>> 11)``
+``ffe_x = sat_10((b * g + 128) >>> 8)``
 
-so the product is rounded half up to one ADC LSB. With *g* at 1024, ``ffe_x``
-is the corrected residual rounded to the ADC LSB.
+so the product is rounded half up to one ADC LSB. With *g* at 128, ``ffe_x``
+is the corrected sample rounded to the ADC LSB. ``fine_gain`` shows *8g*, in
+the 1024-is-1.0 format of the register file.
 
-The fine gain is the top 12 bits of a 20-bit unsigned register ``fine_acc``
-(reset 1024 times 256). It adapts at the end of a clock if, in the previous
-clock, ``fine_run`` was high, neither measurement ran, the step sequencer was
-idle and neither ``agc_set`` nor ``held_load`` was high:
+The gain never exceeds 1.0 and in operation lies between 1/r_max and 1.0. One
+bit of range covers r_max up to 2 (the default of ``cfg_fine_init`` is r_max of
+1.5), and seven bits below 1.0 give a step of 1/128, which is 1.2 % of the
+smallest default gain. This multiplier of 12 by 8 bits replaces the 12 by 12
+bits of a full-range gain. A larger r_max works with a coarser relative step
+(3 % at r_max of 4).
 
-``fine_acc = clamp(fine_acc + rnd(cfg_agc_target - q, agc_mu), 0, 2^20 - 1)``
+A 12-bit gain *v* from ``cfg_fine_init`` or ``held_fine`` is loaded as
+``g = min(v >>> 3, 128)``, so a value above 1024 loads 1.0.
 
-where *q* is the square of an even ``ffe_x`` sample (see below). The mean square
-of the even ``ffe_x`` samples then tracks ``cfg_agc_target``. With ``fine_run``
-low the fine gain holds.
+``agc_clear`` loads ``cfg_fine_init`` unless ``gain_hold`` or ``held_load`` is
+high. The first PGA step after ``agc_clear`` leaves this gain as it is,
+because no filter has been trained at the previous code yet. This is the
+slave's provisional step in W1, and the master's only step, so the master
+runs at ``cfg_fine_init`` unless the sequencer takes a second step. Every later
+step scales the gain by the inverse of the PGA step, so the FFE input keeps its
+scale, as described under PGA step.
 
-Power measurement
+Level measurement
 -----------------
 
-One squarer serves both the AGC and the fine gain. In each clock a register
-takes the even ``rx_dc`` sample if ``agc_meas_echo`` or ``agc_meas_far`` is
-high, and otherwise the even ``ffe_x`` sample. In the next clock the square *q*
-of that register (19 bits unsigned) updates the measurement that selected it.
-The fine gain does not adapt while either measurement runs because they share
-the squarer.
+The AGC measures the mean magnitude of the even base sample *b*. One register
+``mean`` (17 bits, reset 0) serves both the echo and the far-end measurement,
+because the two never run at the same time. A clock *k* with ``agc_meas_echo``
+or ``agc_meas_far`` high covers the sample that was in the input register in
+clock *k*, and its update lands at the end of clock *k + 1*:
 
-The echo and far-end measurements are 25-bit unsigned registers ``p_echo`` and
-``p_far`` in ADC LSB squared with 6 fractional bits. A clock in which
-``agc_meas_echo`` was high updates
+``mean = m0 + rnd(32 * |b| - m0, agc_mu)``
 
-``p_echo = p_echo + rnd(q * 64 - p_echo, agc_mu)``
+where *m0* is 0 in the first clock of a measurement and ``mean`` otherwise, and
+``|b|`` is taken as the ones' complement of a negative *b*, which is half an
+LSB of *b* short. ``mean`` is therefore 64 times the mean magnitude in ADC LSB,
+less a quarter LSB. It never leaves its range. A value of ``agc_mu`` of 8 to 10
+averages over 256 to 1024 clocks, and a measurement should run at least four
+times as long.
 
-and ``agc_meas_far`` updates ``p_far`` in the same way. Both share one update
-unit, so while both commands are high only ``p_echo`` is updated. This is a
-running mean over about 2^agc_mu clocks. It never leaves its range, so it does
-not saturate. ``agc_clear`` sets both to zero and has priority over a
-measurement. A clipped sample (``clip_inc`` not zero) in a clock with either
-measurement high sets a clip flag, which ``agc_clear`` also clears. The step
-reads the measurements in the clock after ``agc_set``, so ``agc_set`` may come
-in the clock after the last measurement clock but not in the same clock.
+Two clocks after the last measurement clock the result is converted to its log
+and kept, referred to the line, in ``log_echo`` or ``log_far`` (10 bits each,
+reset 0, cleared by ``agc_clear``):
 
-The same ``agc_mu`` sets the averaging of the measurements and the step of
-the fine gain. A value of 8 to 10 averages over 256 to 1024 clocks, and the
-measurement should then run for at least four times as long. Values below 6
-leave both the measured power and the fine gain noisy.
+``log = 2 * L(mean) + 4 * (31 - c)``
 
-PGA step
---------
-
-A pulse on ``agc_set`` starts a step, and ``agc_settled`` falls in the next
-clock. The step takes these clocks:
-
-1. Log echo. ``p_echo`` is converted to its log and referred to the present
-   code *c*: ``Le = L(p_echo) + 4 * (c - ce)``.
-2. Log far. In the same way ``Lf = L(p_far) + 4 * (c - cf)``.
-3. Combine. The two powers are added in the log domain.
-4. Target. The same log unit converts the target, ``L(64 * cfg_agc_target)``.
-5. Code. The code move *d* is chosen and registered.
-6. Scale, 12 clocks. The new fine gain is computed bit-serially.
-7. Apply. At the end of the last scale clock the PGA code and the fine gain
-   change together.
-8. Settle, 32 clocks. Then ``agc_settled`` rises.
-
-With ``agc_set`` high in clock *k*, the new PGA code is on ``pga_code`` in clock
-*k + 18* and ``agc_settled`` is high again in clock *k + 50*.
-
-Each measurement keeps the PGA code that was applied when it was last updated
-(*ce* and *cf*, set to the applied code by ``agc_clear`` and to 16 by reset).
-One code is a quarter octave of power, so the factor 4 refers a measurement to
-the present code. This lets the slave measure the far end, take a provisional
-step, then measure its own echo at the new code and set the PGA for the sum.
+with *c* the PGA code at that time. The log is in 1/16 octave of power, so one
+PGA code (1/8 octave of amplitude) is four units. Because each log carries its
+own code, the slave can measure the far end, take a provisional step, then
+measure its own echo at the new code and set the PGA for the sum.
+``agc_meas_echo`` wins if both are high.
 
 The log of a positive integer *x* is in 1/16 octave. Let *e* be the bit position
 of the leading one of *x* and *m* = floor(x / 2^(e-4)) - 16 the four bits below
@@ -220,7 +188,34 @@ it. Then ``L(x) = 16 * e + T[m]``, with *x* = 0 treated as 1 and
 T[m]   1    2    3    5    6    7    8    9    10   11   12   13   13   14   15   16
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 
-*T[m]* is 16 log2(1 + (2m + 1)/32), rounded. The combined log is
+*T[m]* is 16 log2(1 + (2m + 1)/32), rounded.
+
+A clipped sample (``clip_inc`` not zero) in a clock with either measurement
+high lowers a clip limit to one code below the present code, or 0. The limit
+is 31 after reset and ``agc_clear``.
+
+PGA step
+--------
+
+A pulse on ``agc_set`` starts a step and ``agc_settled`` falls in the next
+clock. The step reads the logs, so ``agc_set`` may come in the clock after the
+last measurement clock but not in the same clock. Measurement clocks between
+``agc_set`` and the apply clock are ignored. The step takes these clocks:
+
+1. Wait, one clock, while the last log is captured.
+2. Sum. The two powers are added in the log domain.
+3. Code. The new code and the move *d* are chosen.
+4. Scale, 12 clocks. The gain is multiplied by the ratio of the move, one
+   ratio bit per clock.
+5. Octave, 4 clocks. The gain is doubled or halved for each whole octave.
+6. Apply. The PGA code and the fine gain change together.
+7. Settle, 32 clocks. Then ``agc_settled`` rises.
+
+With ``agc_set`` high in clock *k*, the new PGA code and fine gain are on
+``pga_code`` and ``fine_gain`` in clock *k + 21*, and ``agc_settled`` is high
+again in clock *k + 53*.
+
+The summed log is
 
 ``Ls = max(Le, Lf) + A[min(|Le - Lf| >> 2, 22)]``
 
@@ -231,58 +226,118 @@ with *A[i]* = 16 log2(1 + 2^(-(4i + 2)/16)), rounded:
 A[i]   15  13  12  10  9   8   6   6   5   4   3   3   3   2   2   2   1   1   1   1   1   1   0
 =====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
 
-Because one PGA code is a quarter octave of power, the move is
+A cleared log counts as a level far below any measured one, so a step after
+only one measurement uses that measurement alone. Because ``mean`` squared is
+4096 times the square of the mean magnitude, the new code is
 
-``d0 = (L(64 * cfg_agc_target) - Ls + 2) >>> 2``
+``c1 = clamp(31 + ((L(cfg_agc_target) + 194 - Ls) >>> 2), 0, limit)``
 
-where the factor 64 accounts for the 6 fractional bits of the measurements.
-The new code is ``c1 = clamp(c + d0, 0, 31)``. If the clip flag is set, the
-measured power is too low, so ``c1`` is further limited to at most
-``max(c - 1, 0)``. The applied move is ``d = c1 - c``.
+and the move is ``d = c1 - c``. The AGC therefore sets the square of the
+summed mean magnitude of echo and far end, taken as a sum of powers, to
+``cfg_agc_target``, within the rounding of the logs and half a code.
 
-The fine gain is scaled by 2^(-d/8) so that the gain from the line to
-``ffe_x`` stays the same. Let ``k = d >>> 3`` and ``j = d - 8k`` (0 to 7), and
-let ``R[j]`` be 2^(11 - j/8) rounded:
+The fine gain is scaled by 2^(-d/8). Let ``k = d >>> 3`` and ``j = d - 8k`` (0
+to 7), and let ``R[j]`` be 2^(11 - j/8), rounded:
 
 ======  ====  ====  ====  ====  ====  ====  ====  ====
 *j*     0     1     2     3     4     5     6     7
 R[j]    2048  1878  1722  1579  1448  1328  1218  1117
 ======  ====  ====  ====  ====  ====  ====  ====  ====
 
-The serial multiplier forms ``s = floor(g * R[j] / 2048)`` exactly. The new
-fine gain is ``s << -k`` saturated to 4095 for *k* below zero, and ``s >>> k``
-for *k* of zero or more. ``fine_acc`` then holds the new gain with its 8 low
-bits zero. The output scale after a step differs from the scale before it by
-the PGA's own tolerance, the rounding of *R* (below 0.03 %) and the truncation
-of *s* (one part in *s*).
+The scale clocks form ``s = floor(g * R[j] / 1024)``, which is twice the
+scaled gain. For *k* below zero, *s* is doubled -k times, each time limited to
+256. For *k* above zero, *s* is halved (floor) *k* times. The new gain is
+``(s + 1) >> 1``. A doubling that reaches the limit pulses ``sat_event``,
+because the FFE input then loses its scale. A step down of the PGA by one code
+thus multiplies the gain by 2^(1/8), and the output scale after a step differs
+from the scale before it by the PGA's own tolerance, the rounding of *R*
+(below 0.03 %) and the rounding of *g* (at most 1/(2g)).
+
+Holding and loading
+-------------------
+
+While ``gain_hold`` is high the PGA code and the fine gain do not move.
+``agc_set`` is ignored, a step that has not reached its apply clock is
+abandoned and goes to the settle time, and ``agc_clear`` clears the logs and
+the clip limit but keeps the fine gain. Measurements and clip counting go on.
+``held_load`` is the one exception: it sets the PGA code to ``held_pga`` and
+the fine gain to ``held_fine`` at the end of its clock whatever
+``gain_hold`` is, aborts a step in progress and runs the settle time. After a
+load, every step scales the fine gain.
 
 While ``cfg_pga_manual_en`` is high, ``pga_code`` is ``cfg_pga_manual`` and a
 pulse on ``agc_set`` only runs the settle time. The internal code and the fine
-gain do not change.
-
-``held_load`` sets the PGA code to ``held_pga`` and the fine gain to
-``held_fine`` at the end of its clock and then runs the settle time. It aborts
-a step in progress. A new ``agc_set`` during a step restarts it from the first
-log clock. After reset the code is 16, the fine gain is 1024 and the settle time
+gain do not change. A new ``agc_set`` during a step restarts it from the wait
+clock. After reset the code is 16, the fine gain is 1.0 and the settle time
 runs once before ``agc_settled`` rises.
+
+AGC target and clipping
+-----------------------
+
+The training signal is set at the ADC for a summed mean magnitude of
+sqrt(``cfg_agc_target``), and PAM-5 data must not clip at that gain. The
+script ``dv/tests/unit/afe/agc_clip_margin.py`` computes the ADC peak of PAM-5
+data on the channel cases. For every pair and 8 sampling phases it measures
+the mean magnitudes of the own echo and NEXT and of the far-end signal for the
+three-level training pattern (zero at probability 1/2) through the
+transmitter's default shaping taps, sets the gain for their sum one PGA code
+above the ideal code (the worst rounding), and takes the largest magnitude of
+the sum of all paths for 2^17 random PAM-5 symbols per pair. The result on
+``short_5m`` and ``long_100m`` is:
+
+==================  ==========  =================  ======================
+``cfg_agc_target``  Mean level  Largest data peak  Headroom to full scale
+==================  ==========  =================  ======================
+16384 (0x4000)      128 LSB     627 LSB            -1.8 dB, clips
+8192 (0x2000)       90.5 LSB    444 LSB            1.2 dB, no clipping
+==================  ==========  =================  ======================
+
+Run it with ``python3 dv/tests/unit/afe/agc_clip_margin.py --target N``. The
+least headroom is on ``long_100m``, where the far-end signal has the largest
+peak-to-mean ratio. A target of 8192 or less must be used. The register
+default of 16384 was chosen for a mean-square target and clips PAM-5 data on
+``long_100m`` with the magnitude measurement.
 
 Saturation
 ----------
 
 ``sat_event`` is registered and pulses one clock after any of these clamps:
-``dc_acc``, ``blw_acc``, the 12-bit *b*, ``ffe_x`` on either sample, the
-fine-gain adaptation and the fine-gain scaling. The 6-bit canceller error
-saturates often during acquisition by design and does not raise
-``sat_event``.
+``dc_acc`` (not while ``dc_hold`` is high), ``blw_acc`` (while ``blw_run`` is
+high), the 12-bit *b*, ``ffe_x`` on either sample, and a fine-gain doubling
+that reaches 1.0. The clamps of *b* and ``ffe_x`` count only for samples that
+were taken after reset, which reset valid flags beside the input and base
+registers mark, so ``sat_event`` stays low after power-up whatever the
+pipeline registers hold.
 
 Reset
 -----
 
-The core reset clears ``dc_acc``, ``blw_acc``, ``p_echo``, ``p_far``, the clip
-flag and the step sequencer, and sets the PGA code to 16 and the fine gain to
-1.0. The sample registers of the receive path have no reset, so ``ffe_x``,
-``rx_dc``, ``canc_err`` and ``clip_inc`` are undefined for the first four clocks
-after reset.
+The core reset clears ``dc_acc``, ``blw_acc``, ``mean``, both logs, the clip
+limit, the valid flags and the step sequencer, and sets the PGA code to 16 and
+the fine gain to 1.0. The sample registers of the receive path have no reset,
+so ``rx_dc`` and ``clip_inc`` are undefined until the input register holds a
+sample taken after reset, and ``ffe_x`` until the third clock after reset.
+
+Area
+----
+
+The unit alone, synthesized on the IHP SG13G2 typical library with
+``syn/synth.tcl`` (Yosys with ABC, before placement), measures:
+
+=========================================  ===============  ================
+Version                                    One instance     Four instances
+=========================================  ===============  ================
+with the canceller subtraction and the     0.0721 mm^2      0.288 mm^2
+fine-gain tracking loop
+this page                                  0.0422 mm^2      0.169 mm^2
+budget                                     0.020 mm^2       0.080 mm^2
+=========================================  ===============  ================
+
+The command is ``ALP_TOP=alp_afe_ctl ALP_FLIST=rtl/alp_build_g.f
+ALP_LIBERTY=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+yosys -q -c syn/synth.tcl``, read with ``syn/area_report.py``. About 190 flip-flops
+take 9,300 um^2 of an instance, the two fine-gain multipliers 5,400 um^2 and
+the level measurement, logs and step logic about 16,000 um^2.
 
 Verification
 ------------
@@ -291,33 +346,45 @@ The unit tests are in ``dv/tests/unit/afe`` and run with assertions on, from
 random initial state, on fixed seeds. The bound checker
 ``dv/checkers/alp_afe_ctl_check.sv`` asserts that ``clip_inc`` never exceeds 2,
 that the PGA code moves only when a step applies or held state loads, that the
-fine gain holds during a step, and that only ``agc_set`` or ``held_load`` drops
-``agc_settled``.
+fine gain moves only then or on ``agc_clear``, that nothing but ``held_load``
+moves either while ``gain_hold`` is high, that the fine gain never exceeds 1.0,
+that only ``agc_set`` or ``held_load`` drops ``agc_settled``, and that
+``sat_event`` is known after reset.
 
 =====================  ==========================================================================
 Test                   Pass criterion
 =====================  ==========================================================================
-afe_datapath_g         ``canc_err``, ``rx_dc``, ``ffe_x``, ``clip_inc``, ``sat_event``, the PGA
-                       code and the fine gain equal a reference written from this page in every
-                       one of 200,000 clocks of random traffic with loopback, baseline wander
-                       and held loads. Impulses show the latencies 3 (ADC to ``canc_err``),
-                       2 (estimate to ``canc_err``) and 4 (ADC to ``ffe_x``).
+afe_datapath_g         ``rx_dc``, ``ffe_x``, ``clip_inc``, ``sat_event``, the PGA code and the
+                       fine gain equal a reference written from this page in every one of
+                       200,000 clocks of random traffic with loopback, baseline wander, DC hold,
+                       gain hold, clears and held loads; an impulse shows the latency of 3 clocks
+                       from ``adc_sample`` to ``ffe_x``
 afe_datapath_t         the same in build T, with the MLT-3 gain switched on and off
-afe_agc_set            a strong echo clips at code 16, the far end is weaker; the chosen code
-                       equals the reference computed from ``rx_dc``, lies within 1.5 codes of
-                       the ideal move, and no sample clips in 20,000 clocks afterwards; with
-                       ``cfg_pga_manual_en`` high the manual code is output, ``agc_set`` only
-                       waits 32 clocks, and the code and fine gain are kept
-afe_agc_clip_step      as above with an AFE model that drives full scale for 8 clocks after
-                       each code change; every clipped port sample is counted
-afe_agc_provisional    the slave order: the far end alone and a provisional step of +12 codes,
-                       then the own echo alone and the final step; the final code equals the
-                       reference and lies within 1.5 codes of the ideal code for the summed
-                       power, and no sample clips in 20,000 clocks afterwards
-afe_agc_fine_step      steps of +6 and -9 codes on the same symbol sequence leave the RMS of
-                       ``ffe_x`` within 1 % of its value before the steps
-afe_agc_fine_track     with ``fine_run`` high, the mean square of ``ffe_x`` settles within 3 %
-                       of ``cfg_agc_target``
+afe_agc_set            a strong echo clips at code 16, the far end is weaker; the chosen code and
+                       the fine gain equal the reference, the code lies within 1.5 codes of the
+                       ideal code for the true summed level, the first step after the clear keeps
+                       ``cfg_fine_init``, no sample clips in 20,000 clocks afterwards, and
+                       ``sat_event`` stays low after a one-clock reset from saturating power-up
+                       values; with ``cfg_pga_manual_en`` high the manual code is output,
+                       ``agc_set`` only waits 32 clocks, and the code and fine gain are kept
+afe_agc_clip_step      as ``afe_agc_set`` with an AFE model that drives full scale for 8 clocks
+                       after each code change; every clipped port sample is counted
+afe_agc_clip_in_step   the ADC clips from ``agc_set`` until after the apply clock: the code and
+                       fine gain equal the reference from the levels measured before, every
+                       clipped sample is counted and the clip limit stays at 31; three clipped
+                       samples inside a later measurement keep the next code below the code at
+                       which they clipped
+afe_agc_provisional    the slave order: the far end alone and a provisional step, then the own
+                       echo alone and the final step; the final code and fine gain equal the
+                       reference, the code lies within 1.5 codes of the ideal code for the summed
+                       level, and no sample clips in 20,000 clocks afterwards
+afe_agc_fine_step      steps of -3 and +1 codes on the same symbol sequence leave the RMS of
+                       ``ffe_x`` within 1 % of its value before the steps; a step of -12 codes
+                       stops the fine gain at 1.0 with a ``sat_event`` pulse
+afe_agc_fine_track     with ``gain_hold`` high, measurements, clipping, ``agc_clear`` and five
+                       ``agc_set`` pulses leave the code and the fine gain unchanged and
+                       ``agc_settled`` high; a step running when the hold rises is abandoned;
+                       ``held_load`` still loads
 =====================  ==========================================================================
 
 The tests drive the unit alone. The interaction with the sequencer and the AFE
