@@ -147,6 +147,10 @@ the shadow buffer presents on ``pre_data`` the words of group ``grp_phase``
 update. The filter's own updates are suspended in those four clocks only. The
 FFE and DFE saturate each 16-bit word to their coefficient width.
 
+``pre_data`` comes straight from a register in the shadow buffer, which reads
+the group of the next slot one clock ahead, so the lanes see no multiplexer
+on it. Outside the four preload clocks it carries no meaning.
+
 Filter index
 ------------
 

@@ -46,6 +46,7 @@ module alp_coef_ctl (
     localparam [COUNT_W-1:0] SNAPSHOT_LAST = 8'd4;
     localparam [COUNT_W-1:0] SCAN_LIMIT = 8'd255;
     localparam [`ALP_FILT_W-1:0] FIRST_UNGATED = `ALP_FILT_FFE;
+    localparam [`ALP_GROUP_W-1:0] FIRST_NEXT_GROUP = 2'd1;
 
     reg  [                 1:0] state_reg;
     reg  [                 1:0] state_next;
@@ -57,7 +58,8 @@ module alp_coef_ctl (
     reg                         preload_next;
     reg                         diag_reg;
     reg                         diag_next;
-    reg  [    `ALP_GROUP_W-1:0] group_reg;
+    reg  [    `ALP_GROUP_W-1:0] next_group_reg;
+    reg  [    `ALP_GROUP_W-1:0] phase_reg;
     reg                         done_reg;
     reg                         done_next;
     reg                         error_reg;
@@ -259,22 +261,25 @@ module alp_coef_ctl (
         end
     end
 
-    // Count update slots from the end of core reset
+    // Count update slots from the end of core reset, one slot ahead. The slot itself goes out from a
+    // register of its own, because every filter lane loads that net and its delay would otherwise sit in
+    // the counter's loop.
     always @(posedge clk) begin
         if (!core_rst_n) begin
-            group_reg <= {`ALP_GROUP_W{1'b0}};
+            next_group_reg <= FIRST_NEXT_GROUP;
+            phase_reg      <= {`ALP_GROUP_W{1'b0}};
         end else begin
-            group_reg <= group_reg + 1'b1;
+            next_group_reg <= next_group_reg + 1'b1;
+            phase_reg      <= next_group_reg;
         end
     end
 
-    assign grp_phase       = group_reg;
+    assign grp_phase       = phase_reg;
     assign op_sel          = transferring ? target_onehot : {`ALP_FILTERS{1'b0}};
     assign op_snapshot     = transferring && !preload_reg;
     assign op_preload      = transferring && preload_reg;
     assign shadow_wr_en    = cap_valid && state_reg == ST_TRANSFER && !preload_reg;
     assign shadow_wr_group = cap_group;
-    assign shadow_rd_group = group_reg;
     assign scan_start      = scan_start_reg;
     assign bank_valid      = valid_reg;
     assign op_busy         = running || done_reg || abort_pending_reg || diag_pending_reg || scan_busy;
@@ -282,5 +287,8 @@ module alp_coef_ctl (
     assign op_error        = error_reg;
     assign op_aborted      = aborted_reg;
     assign diag_done       = diag_done_reg;
+
+    // Read the shadow for the next slot, because its write register delays the words by one clock
+    assign shadow_rd_group = next_group_reg;
 
 endmodule

@@ -44,6 +44,10 @@ module alp_ffe (
     localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
     localparam integer DITHER_W = LFSR_W + 1;
     localparam integer STEP_W = ERR_W + 1;
+    localparam integer INPUT_LAT = 3;
+    localparam integer FILL_W = 4;
+    localparam integer FILL_CLOCKS = INPUT_LAT + SUB_TAPS + 2;
+    localparam [FILL_W-1:0] FILL_LAST = FILL_CLOCKS[FILL_W-1:0];
 
     // Sample lines, position 0 newest
     reg  [      SUB_TAPS*X_W-1:0] even_line_reg;
@@ -98,6 +102,11 @@ module alp_ffe (
     wire [         SIGN_HIST-1:0] even_sign;
 
     // Status and capture
+    reg  [            FILL_W-1:0] fill_reg;
+    reg  [       `ALP_GROUPS-1:0] group_loaded_reg;
+    reg                           loaded_reg;
+    wire                          filled;
+    wire                          loaded;
     reg                           sat_reg;
     reg                           cap_valid_reg;
     reg  [      `ALP_GROUP_W-1:0] cap_group_reg;
@@ -342,13 +351,34 @@ module alp_ffe (
         cap_group_reg  <= grp_phase;
     end
 
-    // Control state
+    // Count the clocks after reset that refill the converter control pipeline, the sample lines and the
+    // output register, and mark each group once a clear or preload has written it
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fill_reg         <= {FILL_W{1'b0}};
+            group_loaded_reg <= {`ALP_GROUPS{1'b0}};
+            loaded_reg       <= 1'b0;
+        end else begin
+            if (!filled) begin
+                fill_reg <= fill_reg + 1'b1;
+            end
+            group_loaded_reg <= group_loaded_reg | (group_write & {`ALP_GROUPS{preload | clear}});
+            loaded_reg       <= loaded;
+        end
+    end
+
+    assign filled = fill_reg == FILL_LAST;
+    assign loaded = &group_loaded_reg;
+
+    // Report saturation only of values formed from loaded coefficients and post-reset samples, because
+    // the lines, the output stage and the bank hold no defined value after power-up
     always @(posedge clk) begin
         if (!rst_n) begin
             sat_reg       <= 1'b0;
             cap_valid_reg <= 1'b0;
         end else begin
-            sat_reg       <= even_over | odd_over | (adapt_only & (|lane_saturated));
+            sat_reg       <= ((even_over | odd_over) & loaded_reg & filled) |
+                             (adapt_only & loaded & (|lane_saturated));
             cap_valid_reg <= capture;
         end
     end

@@ -404,8 +404,10 @@ module alp_regs #(
         end
     end
 
-    // Step the shadow address after each data access
-    assign shadow_write = do_write && addr == `ALP_A_COEF_DATA;
+    // Step the shadow address after each data access. The write is decoded from the window conditions
+    // alone, which are the only errors a COEF_DATA access can raise, to keep the full address check out of
+    // the shadow write path.
+    assign shadow_write = decide && s_apb_pwrite && addr == `ALP_A_COEF_DATA && core_rst_n && !busy;
     assign shadow_step  = (do_write || do_read) && addr == `ALP_A_COEF_DATA;
 
     always @(posedge clk) begin
@@ -427,7 +429,7 @@ module alp_regs #(
         .write_en       (shadow_write),
         .address        (coef_addr_reg),
         .write_data     (wdata[`ALP_COEF_W-1:0]),
-        .transfer_active(op_busy),
+        .transfer_active(busy),
         .transfer_group (shadow_rd_group),
         .scan_active    (scan_busy),
         .scan_address   (scan_addr),

@@ -148,166 +148,165 @@ module alp_regs_cfg #(
     reg  [`ALP_SHADOW_ADDR_W-1:0]       diag_start_tap_reg;
     reg  [15:0]                         diag_thresh_reg;
 
+    wire reset;
+
+    // Load a register in reset or on its write. In reset each field takes its reset value in place of the
+    // write data, which costs one multiplexer per bit where a separate reset branch costs two.
+    function automatic load;
+        input [11:0] register_addr;
+        begin
+            load = reset || (write_en && addr == register_addr);
+        end
+    endfunction
+
+    assign reset = !apb_rst_n;
+
     // Control and transmit registers
     always @(posedge clk) begin
-        if (!apb_rst_n) begin
-            link_en_reg       <= 1'b0;
-            role_master_reg   <= 1'b0;
-            retrain_held_reg  <= 1'b0;
-            use_loaded_reg    <= 1'b0;
-            mode_100tx_reg    <= 1'b0;
-            rx_pair_reg       <= RX_PAIR_RESET;
-            loopback_reg      <= 1'b0;
-            pattern_sel_reg   <= 2'd0;
-            silence_reg       <= {NP{1'b0}};
-            bulk_delay_reg    <= BULK_DELAY_RESET;
-            diag_ext_en_reg   <= 1'b0;
-            diag_ext_pair_reg <= 2'd0;
-            fixed_pattern_reg <= 24'd0;
-            shape_taps_reg    <= SHAPE_RESET;
-        end else if (write_en) begin
-            case (addr)
-                `ALP_A_CTRL: begin
-                    link_en_reg      <= wdata[0];
-                    role_master_reg  <= wdata[1];
-                    retrain_held_reg <= wdata[2];
-                    use_loaded_reg   <= wdata[3];
-                    mode_100tx_reg   <= wdata[5];
-                    rx_pair_reg      <= wdata[7:6];
-                    loopback_reg     <= wdata[8];
-                end
-                `ALP_A_TX_CTRL: begin
-                    pattern_sel_reg   <= wdata[1:0];
-                    silence_reg       <= wdata[7:4];
-                    bulk_delay_reg    <= wdata[11:8];
-                    diag_ext_en_reg   <= wdata[12];
-                    diag_ext_pair_reg <= wdata[17:16];
-                end
-                `ALP_A_TX_PATTERN: fixed_pattern_reg <= wdata[23:0];
-                `ALP_A_TX_SHAPE:   shape_taps_reg <= wdata;
-                default: begin
-                end
-            endcase
+        if (load(`ALP_A_CTRL)) begin
+            link_en_reg      <= apb_rst_n ? wdata[0] : 1'b0;
+            role_master_reg  <= apb_rst_n ? wdata[1] : 1'b0;
+            retrain_held_reg <= apb_rst_n ? wdata[2] : 1'b0;
+            use_loaded_reg   <= apb_rst_n ? wdata[3] : 1'b0;
+            mode_100tx_reg   <= apb_rst_n ? wdata[5] : 1'b0;
+            rx_pair_reg      <= apb_rst_n ? wdata[7:6] : RX_PAIR_RESET;
+            loopback_reg     <= apb_rst_n ? wdata[8] : 1'b0;
+        end
+        if (load(`ALP_A_TX_CTRL)) begin
+            pattern_sel_reg   <= apb_rst_n ? wdata[1:0] : 2'd0;
+            silence_reg       <= apb_rst_n ? wdata[7:4] : {NP{1'b0}};
+            bulk_delay_reg    <= apb_rst_n ? wdata[11:8] : BULK_DELAY_RESET;
+            diag_ext_en_reg   <= apb_rst_n ? wdata[12] : 1'b0;
+            diag_ext_pair_reg <= apb_rst_n ? wdata[17:16] : 2'd0;
+        end
+        if (load(`ALP_A_TX_PATTERN)) begin
+            fixed_pattern_reg <= apb_rst_n ? wdata[23:0] : 24'd0;
+        end
+        if (load(`ALP_A_TX_SHAPE)) begin
+            shape_taps_reg <= apb_rst_n ? wdata : SHAPE_RESET;
         end
     end
 
     // Sequencer timers and thresholds
     always @(posedge clk) begin
-        if (!apb_rst_n) begin
-            t_quiet_reg       <= T_QUIET_RESET;
-            t_w1_reg          <= T_W1_RESET;
-            t_w2_reg          <= T_W2_RESET;
-            t_w2sub_reg       <= T_W2SUB_RESET;
-            t_w3_reg          <= T_W3_RESET;
-            t_w4_reg          <= T_W4_RESET;
-            t_ready_reg       <= T_READY_RESET;
-            t_dwell_reg       <= T_DWELL_RESET;
-            seq_thresh_reg    <= SEQ_THRESH_RESET;
-            mse_thresh_reg    <= MSE_THRESH_RESET;
-            ed_lo_reg         <= ED_LO_RESET;
-            ed_hi_reg         <= ED_HI_RESET;
-            snr_req_reg       <= SNR_REQ_RESET;
-            agc_target_reg    <= AGC_TARGET_RESET;
-            pga_manual_reg    <= `ALP_PGA_RESET;
-            pga_manual_en_reg <= 1'b0;
-            ffe_init_reg      <= FFE_INIT_RESET;
-            ffe_cursor_reg    <= FFE_CURSOR_RESET;
-            err_shift_reg     <= ERR_SHIFT_RESET;
-            fine_init_reg     <= FINE_INIT_RESET;
-            clip_thresh_reg   <= CLIP_THRESH_RESET;
-        end else if (write_en) begin
-            case (addr)
-                `ALP_A_T_QUIET:    t_quiet_reg <= wdata[15:0];
-                `ALP_A_T_W1:       t_w1_reg <= wdata[15:0];
-                `ALP_A_T_W2:       t_w2_reg <= wdata[15:0];
-                `ALP_A_T_W2SUB:    t_w2sub_reg <= wdata[15:0];
-                `ALP_A_T_W3:       t_w3_reg <= wdata[15:0];
-                `ALP_A_T_W4:       t_w4_reg <= wdata[15:0];
-                `ALP_A_T_READY:    t_ready_reg <= wdata[15:0];
-                `ALP_A_T_DWELL:    t_dwell_reg <= wdata[15:0];
-                `ALP_A_SEQ_THRESH: seq_thresh_reg <= wdata[18:0];
-                `ALP_A_MSE_THRESH: mse_thresh_reg <= wdata[15:0];
-                `ALP_A_ENERGY_THRESH: begin
-                    ed_lo_reg <= wdata[15:0];
-                    ed_hi_reg <= wdata[31:16];
-                end
-                `ALP_A_SNR_REQ: snr_req_reg <= wdata[7:0];
-                `ALP_A_AGC: begin
-                    agc_target_reg    <= wdata[15:0];
-                    pga_manual_reg    <= wdata[20:16];
-                    pga_manual_en_reg <= wdata[24];
-                end
-                `ALP_A_FFE_INIT: begin
-                    ffe_init_reg   <= wdata[13:0];
-                    ffe_cursor_reg <= wdata[19:16];
-                end
-                `ALP_A_CANC:        err_shift_reg <= wdata[15:0];
-                `ALP_A_FINE_INIT:   fine_init_reg <= wdata[11:0];
-                `ALP_A_CLIP_THRESH: clip_thresh_reg <= wdata[15:0];
-                default: begin
-                end
-            endcase
+        if (load(`ALP_A_T_QUIET)) begin
+            t_quiet_reg <= apb_rst_n ? wdata[15:0] : T_QUIET_RESET;
+        end
+        if (load(`ALP_A_T_W1)) begin
+            t_w1_reg <= apb_rst_n ? wdata[15:0] : T_W1_RESET;
+        end
+        if (load(`ALP_A_T_W2)) begin
+            t_w2_reg <= apb_rst_n ? wdata[15:0] : T_W2_RESET;
+        end
+        if (load(`ALP_A_T_W2SUB)) begin
+            t_w2sub_reg <= apb_rst_n ? wdata[15:0] : T_W2SUB_RESET;
+        end
+        if (load(`ALP_A_T_W3)) begin
+            t_w3_reg <= apb_rst_n ? wdata[15:0] : T_W3_RESET;
+        end
+        if (load(`ALP_A_T_W4)) begin
+            t_w4_reg <= apb_rst_n ? wdata[15:0] : T_W4_RESET;
+        end
+        if (load(`ALP_A_T_READY)) begin
+            t_ready_reg <= apb_rst_n ? wdata[15:0] : T_READY_RESET;
+        end
+        if (load(`ALP_A_T_DWELL)) begin
+            t_dwell_reg <= apb_rst_n ? wdata[15:0] : T_DWELL_RESET;
+        end
+        if (load(`ALP_A_SEQ_THRESH)) begin
+            seq_thresh_reg <= apb_rst_n ? wdata[18:0] : SEQ_THRESH_RESET;
+        end
+        if (load(`ALP_A_MSE_THRESH)) begin
+            mse_thresh_reg <= apb_rst_n ? wdata[15:0] : MSE_THRESH_RESET;
+        end
+        if (load(`ALP_A_ENERGY_THRESH)) begin
+            ed_lo_reg <= apb_rst_n ? wdata[15:0] : ED_LO_RESET;
+            ed_hi_reg <= apb_rst_n ? wdata[31:16] : ED_HI_RESET;
+        end
+        if (load(`ALP_A_SNR_REQ)) begin
+            snr_req_reg <= apb_rst_n ? wdata[7:0] : SNR_REQ_RESET;
+        end
+        if (load(`ALP_A_AGC)) begin
+            agc_target_reg    <= apb_rst_n ? wdata[15:0] : AGC_TARGET_RESET;
+            pga_manual_reg    <= apb_rst_n ? wdata[20:16] : `ALP_PGA_RESET;
+            pga_manual_en_reg <= apb_rst_n ? wdata[24] : 1'b0;
+        end
+        if (load(`ALP_A_FFE_INIT)) begin
+            ffe_init_reg   <= apb_rst_n ? wdata[13:0] : FFE_INIT_RESET;
+            ffe_cursor_reg <= apb_rst_n ? wdata[19:16] : FFE_CURSOR_RESET;
+        end
+        if (load(`ALP_A_CANC)) begin
+            err_shift_reg <= apb_rst_n ? wdata[15:0] : ERR_SHIFT_RESET;
+        end
+        if (load(`ALP_A_FINE_INIT)) begin
+            fine_init_reg <= apb_rst_n ? wdata[11:0] : FINE_INIT_RESET;
+        end
+        if (load(`ALP_A_CLIP_THRESH)) begin
+            clip_thresh_reg <= apb_rst_n ? wdata[15:0] : CLIP_THRESH_RESET;
         end
     end
 
-    // Gears, force and held state
+    // Gears and gear timers
+    genvar n;
+    generate
+        for (n = 0; n < `ALP_GEARS; n = n + 1) begin : g_gear
+            always @(posedge clk) begin
+                if (load(`ALP_A_GEAR0 + 12'd4 * n[11:0])) begin
+                    gear_reg[n*32+:32] <= apb_rst_n ? wdata : GEAR_RESET[n*32+:32];
+                end
+            end
+        end
+
+        for (n = 0; n < `ALP_GEARS - 1; n = n + 1) begin : g_gear_timer
+            always @(posedge clk) begin
+                if (load(`ALP_A_GEAR_T0 + 12'd4 * n[11:0])) begin
+                    gear_timer_reg[n*`ALP_TIMER_W+:`ALP_TIMER_W] <= apb_rst_n ? wdata[15:0] :
+                        GEAR_TIMER_RESET[n*`ALP_TIMER_W+:`ALP_TIMER_W];
+                end
+            end
+        end
+    endgenerate
+
+    // Force and held state
     always @(posedge clk) begin
-        if (!apb_rst_n) begin
-            gear_reg         <= GEAR_RESET;
-            gear_timer_reg   <= GEAR_TIMER_RESET;
-            gear_manual_reg  <= 1'b0;
-            gear_force_reg   <= {`ALP_GEAR_W{1'b0}};
-            force_en_reg     <= 1'b0;
-            force_window_reg <= 3'd0;
-            held_pga_reg     <= {NP{`ALP_PGA_RESET}};
-            held_phase_reg   <= {(NP * `ALP_PHASE_W) {1'b0}};
-            held_fine_reg    <= {NP{FINE_ONE}};
-            held_freq_reg    <= {`ALP_FREQ_W{1'b0}};
-            held_valid_reg   <= 1'b0;
-        end else if (write_en) begin
-            case (addr)
-                `ALP_A_GEAR0:           gear_reg[0*32+:32] <= wdata;
-                `ALP_A_GEAR0 + 12'h4:   gear_reg[1*32+:32] <= wdata;
-                `ALP_A_GEAR0 + 12'h8:   gear_reg[2*32+:32] <= wdata;
-                `ALP_A_GEAR0 + 12'hC:   gear_reg[3*32+:32] <= wdata;
-                `ALP_A_GEAR_T0:         gear_timer_reg[0*16+:16] <= wdata[15:0];
-                `ALP_A_GEAR_T0 + 12'h4: gear_timer_reg[1*16+:16] <= wdata[15:0];
-                `ALP_A_GEAR_T0 + 12'h8: gear_timer_reg[2*16+:16] <= wdata[15:0];
-                `ALP_A_GEAR_CTRL: begin
-                    gear_manual_reg <= wdata[0];
-                    gear_force_reg  <= wdata[5:4];
-                end
-                `ALP_A_FORCE: begin
-                    force_en_reg     <= wdata[0];
-                    force_window_reg <= wdata[6:4];
-                end
-                `ALP_A_HELD_PGA: begin
-                    held_pga_reg <= {wdata[28:24], wdata[20:16], wdata[12:8], wdata[4:0]};
-                end
-                `ALP_A_HELD_PHASE: begin
-                    held_phase_reg <= {wdata[30:24], wdata[22:16], wdata[14:8], wdata[6:0]};
-                end
-                `ALP_A_HELD_FINE_AB: held_fine_reg[0+:24] <= {wdata[27:16], wdata[11:0]};
-                `ALP_A_HELD_FINE_CD: held_fine_reg[24+:24] <= {wdata[27:16], wdata[11:0]};
-                `ALP_A_HELD_FREQ:    held_freq_reg <= wdata[15:0];
-                `ALP_A_HELD_VALID:   held_valid_reg <= wdata[0];
-                default: begin
-                end
-            endcase
+        if (load(`ALP_A_GEAR_CTRL)) begin
+            gear_manual_reg <= apb_rst_n ? wdata[0] : 1'b0;
+            gear_force_reg  <= apb_rst_n ? wdata[5:4] : {`ALP_GEAR_W{1'b0}};
+        end
+        if (load(`ALP_A_FORCE)) begin
+            force_en_reg     <= apb_rst_n ? wdata[0] : 1'b0;
+            force_window_reg <= apb_rst_n ? wdata[6:4] : 3'd0;
+        end
+        if (load(`ALP_A_HELD_PGA)) begin
+            held_pga_reg <= apb_rst_n ? {wdata[28:24], wdata[20:16], wdata[12:8], wdata[4:0]} :
+                {NP{`ALP_PGA_RESET}};
+        end
+        if (load(`ALP_A_HELD_PHASE)) begin
+            held_phase_reg <= apb_rst_n ? {wdata[30:24], wdata[22:16], wdata[14:8], wdata[6:0]} :
+                {(NP * `ALP_PHASE_W) {1'b0}};
+        end
+        if (load(`ALP_A_HELD_FINE_AB)) begin
+            held_fine_reg[0+:24] <= apb_rst_n ? {wdata[27:16], wdata[11:0]} : {2{FINE_ONE}};
+        end
+        if (load(`ALP_A_HELD_FINE_CD)) begin
+            held_fine_reg[24+:24] <= apb_rst_n ? {wdata[27:16], wdata[11:0]} : {2{FINE_ONE}};
+        end
+        if (load(`ALP_A_HELD_FREQ)) begin
+            held_freq_reg <= apb_rst_n ? wdata[15:0] : {`ALP_FREQ_W{1'b0}};
+        end
+        if (load(`ALP_A_HELD_VALID)) begin
+            held_valid_reg <= apb_rst_n ? wdata[0] : 1'b0;
         end
     end
 
     // Diagnostic control
     always @(posedge clk) begin
-        if (!apb_rst_n) begin
-            diag_pair_reg      <= 2'd0;
-            diag_start_tap_reg <= DIAG_TAP_RESET;
-            diag_thresh_reg    <= DIAG_THRESH_RESET;
-        end else if (write_en && addr == `ALP_A_DIAG_CTRL) begin
-            diag_pair_reg      <= wdata[5:4];
-            diag_start_tap_reg <= wdata[14:8];
-        end else if (write_en && addr == `ALP_A_DIAG_THRESH) begin
-            diag_thresh_reg <= wdata[15:0];
+        if (load(`ALP_A_DIAG_CTRL)) begin
+            diag_pair_reg      <= apb_rst_n ? wdata[5:4] : 2'd0;
+            diag_start_tap_reg <= apb_rst_n ? wdata[14:8] : DIAG_TAP_RESET;
+        end
+        if (load(`ALP_A_DIAG_THRESH)) begin
+            diag_thresh_reg <= apb_rst_n ? wdata[15:0] : DIAG_THRESH_RESET;
         end
     end
 

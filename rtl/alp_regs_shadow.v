@@ -30,13 +30,10 @@ module alp_regs_shadow (
     wire [`ALP_GROUP_W-1:0]       write_group;
     wire [LANE_W-1:0]             write_lane;
     wire [`ALP_GROUPS-1:0]        group_write;
-    wire [`ALP_XFER_W-1:0]        bank_group     [0:`ALP_GROUPS-1];
+    wire [`ALP_XFER_W-1:0]        write_next;
     reg  [`ALP_XFER_W-1:0]        write_data_reg;
-    reg  [`ALP_XFER_W-1:0]        selected_group;
-    reg  [`ALP_XFER_W-1:0]        merged;
     reg  [WIDTH-1:0]              selected_word;
     integer                       lane;
-    integer                       merge_lane;
 
     // Latch bank written one group at a time
     alp_coef_bank #(
@@ -50,62 +47,66 @@ module alp_regs_shadow (
         .coef       (words)
     );
 
-    // Select the read address
+    // Select the read address. An operation reads the group of the next update slot, so that the write
+    // register holds group g in the preload clock of slot g.
     assign read_address = scan_active ? scan_address : address;
     assign read_group   = transfer_active && !scan_active ? transfer_group : read_address[`ALP_GROUP_W-1:0];
     assign read_lane    = read_address[`ALP_SHADOW_ADDR_W-1:`ALP_GROUP_W];
     assign write_group  = address[`ALP_GROUP_W-1:0];
     assign write_lane   = address[`ALP_SHADOW_ADDR_W-1:`ALP_GROUP_W];
 
-    // Read one group, lane l carrying word 4l + g
+    // Pick each lane's next word from the capture, the APB word or the read group. The sources are
+    // selected one-hot per lane, so the group read and the merge share one AND-OR level.
     genvar g;
     genvar l;
     generate
-        for (g = 0; g < `ALP_GROUPS; g = g + 1) begin : g_group
-            for (l = 0; l < LANES; l = l + 1) begin : g_lane
-                assign bank_group[g][l*WIDTH+:WIDTH] = words[(l*`ALP_GROUPS+g)*WIDTH+:WIDTH];
+        for (l = 0; l < LANES; l = l + 1) begin : g_lane
+            wire             take_capture;
+            wire             take_write;
+            wire [`ALP_GROUPS-1:0] take_group;
+            reg  [WIDTH-1:0] group_word;
+            integer          group;
+
+            assign take_capture = capture_en;
+            assign take_write   = !capture_en && write_en && write_lane == l;
+
+            for (g = 0; g < `ALP_GROUPS; g = g + 1) begin : g_take
+                assign take_group[g] = !capture_en && !take_write && read_group == g;
             end
+
+            always @(*) begin
+                group_word = {WIDTH{1'b0}};
+                for (group = 0; group < `ALP_GROUPS; group = group + 1) begin
+                    group_word = group_word |
+                        (words[(l*`ALP_GROUPS+group)*WIDTH+:WIDTH] & {WIDTH{take_group[group]}});
+                end
+            end
+
+            assign write_next[l*WIDTH+:WIDTH] = (capture_data[l*WIDTH+:WIDTH] & {WIDTH{take_capture}}) |
+                                                (write_data & {WIDTH{take_write}}) | group_word;
         end
     endgenerate
 
-    always @(*) begin
-        selected_group = bank_group[read_group];
-    end
-
-    assign group_data = selected_group;
-
-    // Read one word of the selected group
+    // Read one word of the read group
     always @(*) begin
         selected_word = {WIDTH{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
             if (read_lane == lane[LANE_W-1:0]) begin
-                selected_word = selected_group[lane*WIDTH+:WIDTH];
+                selected_word = write_next[lane*WIDTH+:WIDTH];
             end
         end
     end
 
     assign word_data = selected_word;
 
-    // Merge one APB word into the rest of its group
-    always @(*) begin
-        for (merge_lane = 0; merge_lane < LANES; merge_lane = merge_lane + 1) begin
-            if (write_lane == merge_lane[LANE_W-1:0]) begin
-                merged[merge_lane*WIDTH+:WIDTH] = write_data;
-            end else begin
-                merged[merge_lane*WIDTH+:WIDTH] = selected_group[merge_lane*WIDTH+:WIDTH];
-            end
-        end
+    // Load the write register in every clock, which saves its hold multiplexer. The bank takes it only in
+    // the slot of a written group. Outside a capture or a write it holds the group read for the next slot,
+    // which the preload lanes take from the register to keep the read multiplexer out of their path.
+    always @(posedge clk) begin
+        write_data_reg <= write_next;
     end
 
-    // Load the write register in every clock, which saves its hold multiplexer. The bank takes it only in
-    // the slot of a written group.
-    always @(posedge clk) begin
-        if (capture_en) begin
-            write_data_reg <= capture_data;
-        end else begin
-            write_data_reg <= merged;
-        end
-    end
+    assign group_data = write_data_reg;
 
     // Open the written group in the clock in which its data is registered
     generate

@@ -46,8 +46,6 @@ module alp_timing (
     localparam integer MAG_W = X_W - 1;
     localparam integer ENERGY_W = 20;
     localparam integer ENERGY_DROP = 2;
-    localparam integer PROP_SHIFT = 16;
-    localparam integer PROP_WIDE_W = DET_W + PROP_SHIFT;
     localparam integer PROP_W = 16;
     localparam integer INTEG_SHIFT = 12;
     localparam integer INTEG_STEP_W = DET_W + INTEG_SHIFT;
@@ -71,6 +69,7 @@ module alp_timing (
     wire [           NP-1:0] searched;
     reg                      search_done_reg;
     wire                     searching;
+    wire [        TIMER_W:0] count_step;
     wire                     dwell_last;
     wire [           NP-1:0] search_pairs;
     wire [           NP-1:0] energy_sat;
@@ -81,6 +80,8 @@ module alp_timing (
     reg  [      INTEG_W-1:0] integ_reg;
     reg  [       FRAC_W-1:0] frac_reg;
     reg  [        DET_W-1:0] det_reg;
+    reg  [    `ALP_MU_W-1:0] kp_reg;
+    reg  [    `ALP_MU_W-1:0] ki_reg;
     reg                      sat_reg;
     wire [           NP-1:0] det_pairs;
     wire [NP*PAIR_DET_W-1:0] pair_det;
@@ -89,9 +90,12 @@ module alp_timing (
     wire                     loop_adapt;
     wire [      INTEG_W-1:0] integ_next;
     wire                     integ_sat;
-    wire [  PROP_WIDE_W-1:0] prop_wide;
+    wire                     det_sign;
+    wire [        DET_W-2:0] det_flipped;
+    wire [        DET_W-2:0] prop_reach;
+    wire                     prop_over;
+    wire [       PROP_W-1:0] prop_shifted;
     wire [       PROP_W-1:0] prop_term;
-    wire                     unused_prop_sat;
     wire [ INTEG_STEP_W-1:0] integ_term;
     wire [   INTEG_STEP_W:0] integ_wide;
     wire [       STEP_W-1:0] frac_sum;
@@ -109,7 +113,8 @@ module alp_timing (
     // Pair A is searched only while it is not the steered code
     assign searched = {search_pairs_reg[NP-1:1], search_pairs_reg[0] & cfg_role_master & ~cfg_mode_100tx};
     assign searching = (search_state_reg != SR_IDLE);
-    assign dwell_last = ({1'b0, search_count_reg} + 17'd1 >= {1'b0, cfg_t_dwell});
+    assign count_step = {1'b0, search_count_reg} + 1'b1;
+    assign dwell_last = count_step >= {1'b0, cfg_t_dwell};
 
     // Step through pairs and codes, settle and dwell
     always @(posedge clk) begin
@@ -135,7 +140,7 @@ module alp_timing (
                         search_count_reg <= {TIMER_W{1'b0}};
                         search_state_reg <= SR_DWELL;
                     end else begin
-                        search_count_reg <= search_count_reg + 16'd1;
+                        search_count_reg <= count_step[TIMER_W-1:0];
                     end
                 end
                 SR_DWELL: begin
@@ -143,7 +148,7 @@ module alp_timing (
                         search_count_reg <= {TIMER_W{1'b0}};
                         search_state_reg <= SR_EVAL;
                     end else begin
-                        search_count_reg <= search_count_reg + 16'd1;
+                        search_count_reg <= count_step[TIMER_W-1:0];
                     end
                 end
                 SR_EVAL: begin
@@ -298,24 +303,36 @@ module alp_timing (
         det_reg <= det_sum;
     end
 
+    // Register the loop gains, which arrive late through the sequencer's gear selection
+    always @(posedge clk) begin
+        kp_reg <= kp;
+        ki_reg <= ki;
+    end
+
     // Loop filter
     assign loop_active = loop_run & (~cfg_role_master | cfg_mode_100tx);
     assign loop_adapt  = loop_active & ~loop_hold;
 
-    // Scale the detector by the proportional gain
-    assign prop_wide   = {{PROP_SHIFT{det_reg[DET_W-1]}}, det_reg} << (5'd16 - {1'b0, kp});
+    // Scale the detector by the proportional gain, a left shift by 16 - kp. Only the low 16 bits are
+    // shifted. The product saturates when a detector bit that lands at 15 or above differs from the sign,
+    // or at kp 0 when the detector is negative, because a shifted-in zero then lands at bit 15.
+    assign det_sign     = det_reg[DET_W-1];
+    assign det_flipped  = det_reg[DET_W-2:0] ^ {(DET_W - 1) {det_sign}};
+    assign prop_shifted = {det_sign, det_reg, 1'b0} << (~kp_reg);
 
-    alp_afe_clamp #(
-        .IN_W (PROP_WIDE_W),
-        .OUT_W(PROP_W)
-    ) u_prop_clamp (
-        .value    (prop_wide),
-        .clamped  (prop_term),
-        .saturated(unused_prop_sat)
-    );
+    generate
+        for (p = 0; p < DET_W - 1; p = p + 1) begin : g_prop_reach
+            localparam [`ALP_MU_W:0] REACH_KP = p + 1;
+
+            assign prop_reach[p] = {1'b0, kp_reg} <= REACH_KP;
+        end
+    endgenerate
+
+    assign prop_over = (|(det_flipped & prop_reach)) | (det_sign & (kp_reg == {`ALP_MU_W{1'b0}}));
+    assign prop_term = prop_over ? {det_sign, {(PROP_W - 1) {~det_sign}}} : prop_shifted;
 
     // Integrate the detector
-    assign integ_term = $unsigned($signed({det_reg, {INTEG_SHIFT{1'b0}}}) >>> ki);
+    assign integ_term = $unsigned($signed({det_reg, {INTEG_SHIFT{1'b0}}}) >>> ki_reg);
     assign integ_wide = {{(INTEG_STEP_W + 1 - INTEG_W) {integ_reg[INTEG_W-1]}}, integ_reg} +
                         {integ_term[INTEG_STEP_W-1], integ_term};
 

@@ -121,6 +121,10 @@ mode outside 100BASE-TX the loop does not run.
 The decisions of clock *n* therefore change the phase code on ``phase_code`` in
 clock *n + 2*.
 
+The unit registers ``kp`` and ``ki`` before use, because they arrive late
+through the sequencer's gear selection, so a gain change acts on the loop one
+clock after it is on the inputs.
+
 A positive *D* means that the sampling instant is early, so the code steps up.
 The unit tests lock with ``kp`` 5 and ``ki`` 1 on pair A alone and with ``kp``
 7 and ``ki`` 3 on all four pairs, which keep about the same loop bandwidth.

@@ -3,9 +3,9 @@
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
-work="$root/build/afetim/formal_timing"
+work="${TB_BUILD_DIR:-$root/build/afetim}/formal_timing"
 
-mkdir -p "$root/build/afetim"
+mkdir -p "$(dirname "$work")"
 echo "timing formal: running SymbiYosys in $work"
 cd "$root/dv/formal/timing"
 sby -f -d "$work" timing.sby

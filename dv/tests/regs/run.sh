@@ -7,7 +7,7 @@ test="$2"
 seed="${3:-1}"
 
 cd "$(dirname "$0")/../../.."
-out="build/regs/tb_$build${ALP_REGS_FLIST:+_custom}"
+out="${TB_BUILD_DIR:-build/regs}/tb_$build${ALP_REGS_FLIST:+_custom}"
 flist="${ALP_REGS_FLIST:-rtl/alp_build_$build.f}"
 mkdir -p "$out/gen"
 
@@ -19,8 +19,12 @@ else
     rm "$out/gen/regs_header_seq.svh.new"
 fi
 
+# Rebuild when the testbench, a checker, the file list or a file that it names is newer than the binary
+mapfile -t listed < <(grep -v '^+' "$flist")
+include_dir="$(grep '^+incdir+' "$flist" | head -1 | cut -d+ -f3)"
 sources=("$out/gen/regs_header_seq.svh" dv/tests/regs/tb_regs.sv dv/checkers/alp_coef_ctl_check.sv
-         dv/checkers/alp_apb_check.sv dv/checkers/alp_regs_check.sv "$flist" rtl/*.v rtl/*.vh)
+         dv/checkers/alp_apb_check.sv dv/checkers/alp_regs_check.sv "$flist" "${listed[@]}"
+         "${include_dir:-rtl}"/*.vh)
 binary="$out/obj/Vtb_regs"
 stale=0
 if [ ! -x "$binary" ]; then
@@ -37,7 +41,7 @@ if [ "$stale" -ne 0 ]; then
     echo "regs: building build $build from $flist"
     rm -rf "$out/obj"
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-initial unique --x-assign unique -O1 --build-jobs 0 -CFLAGS -O0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
+        --x-initial unique --x-assign unique -O1 --build-jobs 2 -CFLAGS -O0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
         -Irtl -I"$out/gen" -f "$flist" \
         dv/checkers/alp_apb_check.sv dv/checkers/alp_regs_check.sv dv/checkers/alp_coef_ctl_check.sv \
         dv/tests/regs/tb_regs.sv \

@@ -16,6 +16,7 @@ module tb_regs;
     localparam [11:0] GEAR0 = 12'h080;
     localparam [11:0] HELD_FINE_AB = 12'h0E8;
     localparam [11:0] CLIP_A = 12'h120;
+    localparam [11:0] SAT_STATUS = 12'h134;
     localparam [11:0] IRQ_STATUS = 12'h140;
     localparam [11:0] IRQ_ENABLE = 12'h144;
     localparam [11:0] COEF_CMD = 12'h180;
@@ -744,6 +745,29 @@ module tb_regs;
         check(irq === 1'b0, "irq high new_value the status bit was cleared");
     endtask
 
+    // Run the core from power-up on unclipped random samples with every bank unloaded
+    task automatic test_power_up();
+        logic [31:0] value;
+        @(negedge clk);
+        core_rst_n = 1'b0;
+        apb_rst_n  = 1'b0;
+        clocks(1);
+        core_rst_n = 1'b1;
+        apb_rst_n  = 1'b1;
+        $display("power_up: 2000 clocks of random samples below full scale");
+        for (int t = 0; t < 2000; t++) begin
+            for (int s = 0; s < 2 * `ALP_PAIRS; s++) begin
+                afe_adc_sample[s*`ALP_ADC_W+:`ALP_ADC_W] = `ALP_ADC_W'($urandom_range(1000) - 500);
+            end
+            clocks(1);
+        end
+        afe_adc_sample = '0;
+        read_value(SAT_STATUS, value);
+        check(value == 32'd0, $sformatf("saturation classes 0x%02x set after power-up", value));
+        read_expect(IRQ_STATUS, 32'd0, 32'hFFFF_FFFF);
+        read_expect(BANK_VALID, 32'd0, 32'hFFFF_FFFF);
+    endtask
+
     task automatic test_counters();
         logic [31:0] value;
         reset_both();
@@ -794,6 +818,7 @@ module tb_regs;
             "gated":               test_gated();
             "irq":                 test_irq();
             "counters":            test_counters();
+            "power_up":            test_power_up();
             default: begin
                 errors++;
                 $display("FAIL: unknown test %s", test_name);

@@ -27,7 +27,8 @@ cd "$root"
 
 # Share one build between the tests of a testbench; rebuild when a source is newer
 key="$(echo "$top ${options[*]:-}" | md5sum | cut -c1-8)"
-build="$root/build/afetim/$top-$key"
+build_root="${TB_BUILD_DIR:-$root/build/afetim}"
+build="$build_root/$top-$key"
 stale=1
 if [ -x "$build/sim" ]; then
     stale=0
@@ -41,8 +42,8 @@ fi
 if [ "$stale" -eq 1 ]; then
     echo "run: building $test ($top)"
     rm -rf "$build"
-    mkdir -p "$root/build/afetim"
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    mkdir -p "$build_root"
+    verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
         --x-initial unique --x-assign unique \
         +incdir+rtl --top-module "$top" -Mdir "$build" -o sim "${options[@]}" "${sources[@]}" > "$build.build.log" 2>&1 ||
         { cat "$build.build.log"; echo "FAIL: $test does not build"; exit 1; }
