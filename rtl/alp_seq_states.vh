@@ -28,9 +28,10 @@
 `define ALP_SEQ_GUARD        16'd64
 `define ALP_SEQ_SETTLE_MIN   16'd2
 
-// First gear of W4 for every class and of the slave's W3 for the receiver
-`define ALP_SEQ_W4_GEAR      2'd0
-`define ALP_SEQ_W3_GEAR      2'd3
+// First gear of W4 for every class and of the slave's W3 for the receiver, as the
+// double-precision twin runs them
+`define ALP_SEQ_W4_GEAR      2'd2
+`define ALP_SEQ_W3_GEAR      2'd2
 
 // Clock in which the bank clear of 8 clocks has been reported
 `define ALP_SEQ_CLEAR_DONE   4'd9

@@ -166,7 +166,7 @@ own echo is present otherwise.
      - slave timer, and the master follows when no pair has energy
    * - W3
      - transmits, trains EC and NEXT with the far end silent, FFE and DFE held
-     - silent, timing loop, FFE and DFE tracking
+     - silent, timing loop, FFE and DFE adapting from gear 2
      - master timer ``cfg_t_w3``, slave timer ``cfg_t_w3`` plus the guard
    * - W4
      - transmits, every filter adapts while the gears step down
@@ -271,7 +271,7 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
    * - slave W3
      - SILENT
      - off
-     - track
+     - acquire
      - ``tim_loop_run``, ``blw_run``, ``gain_hold``, ``dsk_start`` pulse
    * - slave W4
      - TRAIN
@@ -301,11 +301,14 @@ the master's equalizers in W2 when its phase search has ended.
 only from the second timer unit after its command, so a level left over from
 the previous command is not taken for the new one.
 
-The gear counter restarts at gear 0 at every window entry and again when the
-window's adaptation starts after its AGC steps. It moves to the next gear when
-the current gear's timer expires and stays in gear 3. The ready state and the
-link set it to gear 3. In W4 every class follows the same counter, so the
-cancellers and the equalizers step down together. With ``cfg_gear_manual`` set,
+The gear counter restarts at every window entry and again when the window's
+adaptation starts after its AGC steps. It starts at gear 0, except in W4, where
+it starts at gear 2 (``ALP_SEQ_W4_GEAR``), and in the slave's W3, where it also
+starts at gear 2 (``ALP_SEQ_W3_GEAR``), because the classes that adapt there
+have been trained before. It moves to the next gear when the current gear's
+timer expires and stays in gear 3. The ready state and the link set it to gear
+3. In W4 every class follows the same counter, so the cancellers and the
+equalizers step down together. With ``cfg_gear_manual`` set,
 the gear is ``cfg_gear_force``. The step outputs are fields of the ``cfg_gear``
 word of the gear in use for each class:
 
@@ -596,7 +599,8 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - both ends through W1 to W4 to the link in the window order, window
        lengths, one PGA setting and search per end, every bank cleared, master
        equalizers trained in W2 and held in W3, the tracking gear reached in
-       W4, one end-of-training frame sent and received per end
+       W4, the first gear of W3 and W4, one end-of-training frame sent and
+       received per end
    * - ``seq_ready_master_last``, ``seq_ready_slave_last``
      - the handshake with either end converging last, no restart
    * - ``seq_eot_master_last``, ``seq_eot_slave_last``

@@ -588,6 +588,7 @@ module seq_end #(
     integer dc_hold_clks [0:15];
     integer gain_hold_clks [0:15];
     integer gear3_w4_clks = 0;
+    integer first_gear [0:15];
 
     initial begin
         for (int i = 0; i < 16; i++) begin
@@ -596,6 +597,7 @@ module seq_end #(
             far_silent_clks[i] = 0;
             dc_hold_clks[i]    = 0;
             gain_hold_clks[i]  = 0;
+            first_gear[i]      = -1;
         end
     end
 
@@ -621,6 +623,7 @@ module seq_end #(
             if (state == S_LINK) eot_after_link <= eot_after_link + 1;
             if (state == S_READY) eot_before_link <= eot_before_link + 1;
         end
+        if (state != last_state) first_gear[state] <= gear;
         if (ffe_adapt != 0) rx_adapt_clks[state] <= rx_adapt_clks[state] + 1;
         if (ec_adapt != 0) canc_adapt_clks[state] <= canc_adapt_clks[state] + 1;
         if (rx_far_silent == {NP{1'b1}}) far_silent_clks[state] <= far_silent_clks[state] + 1;

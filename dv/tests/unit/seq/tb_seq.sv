@@ -246,6 +246,10 @@ module tb_seq;
             if (u_s.rx_adapt_clks[S_W2] != 0) fail("slave equalizers adapted in W2");
             if (u_m.canc_adapt_clks[S_W2] != 0 || u_s.canc_adapt_clks[S_W3] != 0) fail("cancellers adapted with the far end on");
             if (u_m.gear3_w4_clks == 0 || u_s.gear3_w4_clks == 0) fail("W4 did not reach the tracking gear");
+            expect_equal("master W3 first gear", u_m.first_gear[S_W3], 0);
+            expect_equal("master W4 first gear", u_m.first_gear[S_W4], 2);
+            expect_equal("slave W3 first gear", u_s.first_gear[S_W3], 2);
+            expect_equal("slave W4 first gear", u_s.first_gear[S_W4], 2);
         end
     endtask
 
