@@ -53,8 +53,9 @@ module alp_afe_agc #(
     localparam [PGA_W-1:0] PGA_MAX = 5'd31;
     localparam [MULT_W-1:0] MULT_ONE = {1'b1, {(MULT_W - 1) {1'b0}}};
 
-    // Mean level M is 64 times the mean magnitude, so M squared is 4096 times the target
-    localparam [DIFF_W-1:0] TARGET_OFFSET = 12'd194;
+    // Mean level M is 64 times the mean magnitude, so M squared is 4096 times the target; the
+    // offset also carries half a code for rounding and the 31 codes of the line reference
+    localparam [DIFF_W-1:0] TARGET_OFFSET = 12'd318;
 
     // Step states
     localparam [2:0] ST_IDLE = 3'd0;
@@ -106,7 +107,6 @@ module alp_afe_agc #(
     wire [   DIFF_W-1:0] log_diff;
     wire [   DIFF_W-3:0] move_raw;
     wire [          1:0] unused_diff_bits;
-    wire [   DIFF_W-2:0] code_sum;
     wire [    PGA_W-1:0] code_clamped;
     wire [    PGA_W-1:0] code_below;
     wire [    PGA_W-1:0] code_new;
@@ -264,7 +264,7 @@ module alp_afe_agc #(
     // Add the two powers in the log domain: the larger log plus a table term
     assign log_gap = {1'b0, log_echo_reg} - {1'b0, log_far_reg};
     assign log_larger = log_gap[SUM_W-1] ? log_far_reg : log_echo_reg;
-    assign log_gap_size = log_gap[SUM_W-1] ? log_far_reg - log_echo_reg : log_gap[LINE_W-1:0];
+    assign log_gap_size = log_gap[SUM_W-1] ? {LINE_W{1'b0}} - log_gap[LINE_W-1:0] : log_gap[LINE_W-1:0];
     assign log_add = log_add_table((|log_gap_size[LINE_W-1:7]) ? 5'd31 : log_gap_size[6:2]);
     assign unused_gap_bits = log_gap_size[1:0];
     assign log_sum = {1'b0, log_larger} + {{(SUM_W - 5) {1'b0}}, log_add};
@@ -272,8 +272,7 @@ module alp_afe_agc #(
     // Choose the new code in quarter octaves of power, below any code that clipped
     assign log_diff = {3'b000, log_out} + TARGET_OFFSET - {1'b0, mean_reg[SUM_W-1:0]};
     assign {move_raw, unused_diff_bits} = log_diff;
-    assign code_sum = {move_raw[DIFF_W-3], move_raw} + {{(DIFF_W - 1 - PGA_W) {1'b0}}, PGA_MAX};
-    assign code_clamped = code_sum[DIFF_W-2] ? {PGA_W{1'b0}} : (|code_sum[DIFF_W-3:PGA_W]) ? PGA_MAX : code_sum[PGA_W-1:0];
+    assign code_clamped = move_raw[DIFF_W-3] ? {PGA_W{1'b0}} : (|move_raw[DIFF_W-4:PGA_W]) ? PGA_MAX : move_raw[PGA_W-1:0];
     assign code_new = (code_clamped > limit_reg) ? limit_reg : code_clamped;
     assign code_below = (pga_reg == {PGA_W{1'b0}}) ? {PGA_W{1'b0}} : pga_reg - 1'b1;
 
