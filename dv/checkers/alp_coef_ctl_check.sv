@@ -16,6 +16,7 @@ module alp_coef_ctl_check (
     input wire                      op_preload,
     input wire                      shadow_wr_en,
     input wire [`ALP_GROUP_W-1:0]   grp_phase,
+    input wire [`ALP_GROUP_W-1:0]   shadow_rd_group,
     input wire [`ALP_FILTERS-1:0]   bank_valid,
     input wire [1:0]                state_reg,
     input wire                      done_reg,
@@ -82,6 +83,11 @@ module alp_coef_ctl_check (
         @(posedge clk) core_rst_n && $past(!core_rst_n) |-> grp_phase == 2'd0;
     endproperty
 
+    // Read the shadow one slot ahead, so that its write register holds the slot's group
+    property shadow_read_ahead;
+        @(posedge clk) core_rst_n && $past(core_rst_n) |-> grp_phase == $past(shadow_rd_group);
+    endproperty
+
     // Clear every bank valid bit on either reset
     property valid_cleared;
         @(posedge clk) !core_rst_n || !apb_rst_n |=> bank_valid == '0;
@@ -109,6 +115,8 @@ module alp_coef_ctl_check (
     else $error("coef_ctl_check: update slot did not step");
     assert property (slot_zero_after_reset)
     else $error("coef_ctl_check: update slot not 0 after core reset");
+    assert property (shadow_read_ahead)
+    else $error("coef_ctl_check: shadow read group not one slot ahead");
     assert property (valid_cleared)
     else $error("coef_ctl_check: bank valid bits survived a reset");
 
@@ -128,6 +136,7 @@ bind alp_coef_ctl alp_coef_ctl_check u_coef_ctl_check (
     .op_preload       (op_preload),
     .shadow_wr_en     (shadow_wr_en),
     .grp_phase        (grp_phase),
+    .shadow_rd_group  (shadow_rd_group),
     .bank_valid       (bank_valid),
     .state_reg        (state_reg),
     .done_reg         (done_reg),
