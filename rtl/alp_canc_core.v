@@ -155,20 +155,20 @@ module alp_canc_core #(
     localparam integer ROWS_W = row_offset(TAPS);
     localparam integer PARTS_W = part_offset(CHUNKS) + CORR_W;
 
-    wire [TAPS*STATE_W-1:0] coef;
-    wire [    POSITIONS-1:0] sym_one;
-    wire [    POSITIONS-1:0] sym_two;
-    wire [    POSITIONS-1:0] sym_neg;
-    wire [       ROWS_W-1:0] row_even;
-    wire [       ROWS_W-1:0] row_odd;
-    wire [      PARTS_W-1:0] part_even;
-    wire [      PARTS_W-1:0] part_odd;
-    wire [           TAPS-2:0] neg_terms;
-    wire [     COUNT_TREE_W-1:0] neg_sum;
-    wire [      LANES-1:0] lane_saturated;
-    wire                     bank_write;
-    wire [ SELECTS*`ALP_GROUPS-1:0] read_select;
-    wire [           SELECTS-1:0] preload_on;
+    wire [       TAPS*STATE_W-1:0] coef;
+    wire [          POSITIONS-1:0] sym_one;
+    wire [          POSITIONS-1:0] sym_two;
+    wire [          POSITIONS-1:0] sym_neg;
+    wire [             ROWS_W-1:0] row_even;
+    wire [             ROWS_W-1:0] row_odd;
+    wire [            PARTS_W-1:0] part_even;
+    wire [            PARTS_W-1:0] part_odd;
+    wire [               TAPS-2:0] neg_terms;
+    wire [       COUNT_TREE_W-1:0] neg_sum;
+    wire [              LANES-1:0] lane_saturated;
+    wire                           bank_write;
+    wire [SELECTS*`ALP_GROUPS-1:0] read_select;
+    wire [            SELECTS-1:0] preload_on;
 
 
     genvar k;
@@ -235,21 +235,21 @@ module alp_canc_core #(
                 .STATE_W(STATE_W),
                 .HIGH_W (HIGH_W)
             ) u_lane (
-                .clk           (clk),
-                .read_select   (read_select[(l/SELECT_LANES)*`ALP_GROUPS+:`ALP_GROUPS]),
-                .preload_on    (preload_on[l/SELECT_LANES]),
-                .half          (grp_phase[1]),
-                .coef_group    (coef[4*l*STATE_W+:4*STATE_W]),
-                .sym_one       ({sym_one[POS_HIGH], sym_one[POS_LOW]}),
-                .sym_two       ({sym_two[POS_HIGH], sym_two[POS_LOW]}),
-                .sym_neg       ({sym_neg[POS_HIGH], sym_neg[POS_LOW]}),
-                .high_one      (high_one[HIGH_AT+:HIGH_W]),
-                .high_two      (high_two[HIGH_AT+:HIGH_W]),
-                .round_one     (round_one[SEGMENT]),
-                .round_two     (round_two[SEGMENT]),
-                .pre_word      (pre_data[l*`ALP_COEF_W+:STATE_W]),
-                .write_value   (write_data[l*STATE_W+:STATE_W]),
-                .saturated     (lane_saturated[l])
+                .clk        (clk),
+                .read_select(read_select[(l/SELECT_LANES)*`ALP_GROUPS+:`ALP_GROUPS]),
+                .preload_on (preload_on[l/SELECT_LANES]),
+                .half       (grp_phase[1]),
+                .coef_group (coef[4*l*STATE_W+:4*STATE_W]),
+                .sym_one    ({sym_one[POS_HIGH], sym_one[POS_LOW]}),
+                .sym_two    ({sym_two[POS_HIGH], sym_two[POS_LOW]}),
+                .sym_neg    ({sym_neg[POS_HIGH], sym_neg[POS_LOW]}),
+                .high_one   (high_one[HIGH_AT+:HIGH_W]),
+                .high_two   (high_two[HIGH_AT+:HIGH_W]),
+                .round_one  (round_one[SEGMENT]),
+                .round_two  (round_two[SEGMENT]),
+                .pre_word   (pre_data[l*`ALP_COEF_W+:STATE_W]),
+                .write_value(write_data[l*STATE_W+:STATE_W]),
+                .saturated  (lane_saturated[l])
             );
         end
     endgenerate

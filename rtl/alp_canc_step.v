@@ -11,16 +11,16 @@ module alp_canc_step #(
     parameter integer STATE_W    = 16,
     parameter integer STEP_SHIFT = 14
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire [2*`ALP_CERR_W-1:0] canc_err,
-    input  wire [    `ALP_MU_W-1:0] mu,
-    input  wire                     adapt,
-    input  wire                     slot_odd,
-    output wire [ high_offset(SEGS)-1:0] high_one,
-    output wire [ high_offset(SEGS)-1:0] high_two,
-    output wire [              SEGS-1:0] round_one,
-    output wire [              SEGS-1:0] round_two
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [    2*`ALP_CERR_W-1:0] canc_err,
+    input  wire [        `ALP_MU_W-1:0] mu,
+    input  wire                         adapt,
+    input  wire                         slot_odd,
+    output wire [high_offset(SEGS)-1:0] high_one,
+    output wire [high_offset(SEGS)-1:0] high_two,
+    output wire [             SEGS-1:0] round_one,
+    output wire [             SEGS-1:0] round_two
 );
 
     // Fraction bits of the updates of segment s, below its state LSB
@@ -66,7 +66,7 @@ module alp_canc_step #(
     wire    [       STEP_W-1:0] step;
 
     integer                     i;
-    genvar                      s;
+    genvar s;
 
     // Retime the error; lanes use it one clock after it arrives
     always @(posedge clk) begin

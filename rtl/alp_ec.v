@@ -63,8 +63,8 @@ module alp_ec (
         end
     endfunction
 
-    wire [       HIGH_BITS-1:0] high_one;
-    wire [       HIGH_BITS-1:0] high_two;
+    wire [    HIGH_BITS-1:0] high_one;
+    wire [    HIGH_BITS-1:0] high_two;
     wire [TAPS/SEG_TAPS-1:0] round_one;
     wire [TAPS/SEG_TAPS-1:0] round_two;
     wire [LANES*STATE_W-1:0] write_data;
@@ -92,7 +92,7 @@ module alp_ec (
 
     // Adapt only in slots without a preload or clear. In alp_next a preload or clear of one
     // canceller also holds the other two, so that the lanes need no gate of their own.
-    assign adapt_on = adapt && !bank_hold && !(op_sel && op_preload) && !clear;
+    assign adapt_on  = adapt && !bank_hold && !(op_sel && op_preload) && !clear;
 
     // Step scaling and dither, shared by all lanes
     alp_canc_step #(
@@ -103,12 +103,12 @@ module alp_ec (
         .STATE_W   (STATE_W),
         .STEP_SHIFT(`ALP_CANC_STEP_SHIFT)
     ) u_step (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .canc_err(canc_err),
-        .mu      (mu),
-        .adapt   (adapt_on),
-        .slot_odd(grp_phase[0]),
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .canc_err (canc_err),
+        .mu       (mu),
+        .adapt    (adapt_on),
+        .slot_odd (grp_phase[0]),
         .high_one (high_one),
         .high_two (high_two),
         .round_one(round_one),
@@ -151,7 +151,7 @@ module alp_ec (
     end
 
     assign sum_even = sum_even_reg;
-    assign sum_odd  = sum_odd_reg;
+    assign sum_odd = sum_odd_reg;
 
     // Saturate once to the estimate width
     assign over_even = (sum_even[SUM_W-1:`ALP_CANC_W-1] != {(SUM_W - `ALP_CANC_W + 1) {sum_even[SUM_W-1]}});

@@ -1,15 +1,15 @@
 // Balanced adder tree
 
 module alp_sum_tree #(
-    parameter integer TERMS  = 8,
-    parameter integer IN_W   = 14,
-    parameter integer OUT_W  = 17,
-    parameter integer SIGNED = 1,
+    parameter integer TERMS       = 8,
+    parameter integer IN_W        = 14,
+    parameter integer OUT_W       = 17,
+    parameter integer SIGNED      = 1,
     // Width of each term, 8 bits per term with term 0 lowest; zero gives every term IN_W bits
     parameter         TERM_WIDTHS = 0
 ) (
     input  wire [packed_w(TERMS)-1:0] terms,
-    output wire [            OUT_W-1:0] sum
+    output wire [          OUT_W-1:0] sum
 );
 
     localparam integer LEVELS = (TERMS > 1) ? $clog2(TERMS) : 0;

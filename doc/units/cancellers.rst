@@ -336,17 +336,32 @@ Results
 The figures below are from ``python3 dv/scripts/run_tests.py canc_`` and from
 the echo test run directly with the seeds and final steps named.
 
-=========================  ==============================================
-Run                        Result
-=========================  ==============================================
-RESULTS_TABLE
-=========================  ==============================================
+=================================  ==============================================
+Run                                Result
+=================================  ==============================================
+``canc_`` tests, registered seeds  7 passed, 0 failed
+``canc_ec_echo``, seed 4           45.11 dB after 2^18 symbols (target 45 dB)
+echo test, seeds 1 to 3, 5 to 10   44.33 to 44.89 dB, below the target
+``alp_ec`` tracking, taps 0 to 7,  mean deviation +2.51 LSB of a 64 LSB move
+``mu`` 4, error +1                 (limit 32.25)
+``alp_ec`` tracking, taps 0 to 7,  mean deviation -0.01 LSB of a -64 LSB move
+``mu`` 4, error -1                 (limit 32.25)
+``alp_ec`` tracking, 3 fraction    mean deviations +0.87 and -3.81 LSB of
+bits, ``mu`` 0, error +1 and -1    +-512 LSB moves (limit 85.16)
+``alp_next`` tracking, taps 0 to   mean deviations +7.13 and +2.22 LSB of
+7, ``mu`` 0, error +1 and -1       +-256 LSB moves (limit 62.47)
+=================================  ==============================================
 
-The echo test is limited by the used-coefficient LSB of 1/16 slicer unit. Its
-rounding over 96 taps alone leaves about 0.021 slicer units^2 at the
-subtraction point, 48.4 dB below the test's echo, and the quarter-unit FFE
-output adds 0.005. A final step of 2^-11 or 2^-10 (``mu`` 5 or 6) gave
-44.81 and 44.61 dB, and 2^-13 (``mu`` 3) gave 44.88 dB.
+The echo test is limited by the used-coefficient LSB of 1/16 slicer unit. At
+the end of the seed 1 run the used coefficients are off the echo path by
+0.075 slicer units^2 per unit symbol power, which with the test's symbol power
+of 2/3 and the quarter-unit FFE output accounts for the whole residual of
+0.054 slicer units^2. Each state settles where its used value toggles between
+two neighbouring levels, which costs about twice the 0.031 that a fixed
+rounding of 96 used values to the nearest level would. With seed 4, final
+steps of 2^-11, 2^-10 and 2^-13 (``mu`` 5, 6 and 3) gave 44.81, 44.61 and
+44.88 dB. With seed 1, a longer last gear, earlier gear changes or an error
+shift of 1 in the last gear gave 44.31 to 44.58 dB.
 
 Area and timing
 ---------------
@@ -395,7 +410,7 @@ whole part of the step, clamped at twice the state range, and the preload and
 clear enter through the group read. A lane whose segment has 9 or 12 used bits
 needs fewer whole bits and is smaller than the others.
 
-The worst flop endpoint at the slow corner has 2.83 ns of slack in
+The worst flop endpoint at the slow corner has 2.67 ns of slack in
 ``alp_ec`` and 2.32 ns in ``alp_next``. In both it is the path from
 ``canc_off`` through a slot select, a lane's adder and the saturation flags
 into ``sat_event``. One slot select serves four lanes, because a single one

@@ -710,8 +710,15 @@ module tb_canc;
         int  total;
         int  measure_from;
         real db;
+        real misfit;
         int  last_mu;
+        int  last_shift;
+        int  gear_end[3];
         if (!$value$plusargs("last_mu=%d", last_mu)) last_mu = 4;
+        if (!$value$plusargs("last_shift=%d", last_shift)) last_shift = 0;
+        if (!$value$plusargs("gear1=%d", gear_end[0])) gear_end[0] = 16384;
+        if (!$value$plusargs("gear2=%d", gear_end[1])) gear_end[1] = 40960;
+        if (!$value$plusargs("gear3=%d", gear_end[2])) gear_end[2] = 65536;
         $display("%s echo: closed loop with the far end silent", UNIT);
 
         // Shape a 100 m-class echo at the FFE output in slicer units per symbol unit, inside
@@ -750,17 +757,17 @@ module tb_canc;
 
             // Choose the gear: effective steps 2^-8, 2^-8, 2^-10 and 2^-12 with error LSBs of 8,
             // 1, 1 and 1/4 slicer units; mu is the step exponent plus the shift plus 16
-            if (n < 16384) begin
+            if (n < gear_end[0]) begin
                 shift = 5;
                 mu = 4'd13;
-            end else if (n < 40960) begin
+            end else if (n < gear_end[1]) begin
                 shift = 2;
                 mu = 4'd10;
-            end else if (n < 65536) begin
+            end else if (n < gear_end[2]) begin
                 shift = 2;
                 mu = 4'd8;
             end else begin
-                shift = 0;
+                shift = last_shift;
                 mu = 4'(last_mu);
             end
             adapt = 1'b1;
@@ -808,6 +815,13 @@ module tb_canc;
                          errors);
             end
         end
+        // Split the residual: the used coefficients' distance from the echo path
+        adapt = 1'b0;
+        snapshot(0);
+        misfit = 0.0;
+        for (int k = 0; k < TAPS; k++) misfit += (real'(used(snap_got[k], k)) / 16.0 - h[k]) ** 2;
+        $display("%s echo: used coefficients off the echo path by %.5f slicer units^2 per unit symbol power", UNIT,
+                 misfit);
         db = 10.0 * $log10(echo_power / resid_power);
         $display("%s echo: echo power %.1f slicer units^2, residual power %.5f slicer units^2", UNIT,
                  echo_power / 16384.0, resid_power / 16384.0);
