@@ -90,6 +90,7 @@ module alp_afe_agc #(
     wire                 measuring;
     wire                 stepping;
     wire                 update;
+    wire                 switching;
     wire [   MEAN_W-1:0] mean_start;
     wire [   MEAN_W-1:0] mean_next;
 
@@ -227,6 +228,9 @@ module alp_afe_agc #(
     assign update = update_reg & base_valid & ~stepping;
     assign mean_start = fresh_reg ? {MEAN_W{1'b0}} : mean_reg;
 
+    // End one measurement and start the other when the source changes without a gap
+    assign switching = update_reg & measuring & (agc_meas_echo ^ update_echo_reg);
+
     alp_afe_mean #(
         .LEVEL_W(LEVEL_W),
         .FRAC_W (MEAN_FRAC)
@@ -247,8 +251,8 @@ module alp_afe_agc #(
         end else begin
             update_reg       <= measuring;
             update_echo_reg  <= agc_meas_echo;
-            fresh_reg        <= measuring & ~update_reg;
-            capture_reg      <= update & ~measuring;
+            fresh_reg        <= measuring & (~update_reg | switching);
+            capture_reg      <= update & (~measuring | switching);
             capture_echo_reg <= update_echo_reg;
         end
     end

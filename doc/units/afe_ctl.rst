@@ -177,7 +177,9 @@ with *c* the PGA code at that time. The log is in 1/16 octave of power, so one
 PGA code (1/8 octave of amplitude) is four units. Because each log carries its
 own code, the slave can measure the far end, take a provisional step, then
 measure its own echo at the new code and set the PGA for the sum.
-``agc_meas_echo`` wins if both are high.
+``agc_meas_echo`` wins if both are high. When one measurement follows the
+other with no clock between them, the first is captured and the second starts
+from zero in the same way.
 
 The log of a positive integer *x* is in 1/16 octave. Let *e* be the bit position
 of the leading one of *x* and *m* = floor(x / 2^(e-4)) - 16 the four bits below
@@ -361,7 +363,8 @@ afe_datapath_g         ``rx_dc``, ``ffe_x``, ``clip_inc``, ``sat_event``, the PG
                        gain hold, clears and held loads; an impulse shows the latency of 3 clocks
                        from ``adc_sample`` to ``ffe_x``
 afe_datapath_t         the same in build T, with the MLT-3 gain switched on and off
-afe_agc_set            a strong echo clips at code 16, the far end is weaker; the chosen code and
+afe_agc_set            a strong echo clips at code 16, the far end is weaker, and the two are
+                       measured back to back; the chosen code and
                        the fine gain equal the reference, the code lies within 1.5 codes of the
                        ideal code for the true summed level, the first step after the clear keeps
                        ``cfg_fine_init``, no sample clips in 20,000 clocks afterwards, and

@@ -217,6 +217,7 @@ module tb_afe_agc;
         longint start;
         bit measuring;
         bit update;
+        bit switching;
         measuring = agc_meas_echo || agc_meas_far;
         for (int i = 0; i < 2; i++) x_dc[i] = ref_adc[i] - floor_div(ref_dc, 13);
 
@@ -232,9 +233,10 @@ module tb_afe_agc;
             ref_mean = start + round_shift(level * 32 - start, agc_mu);
         end
         if (clip_inc != 0 && measuring && pga_code - 1 < ref_limit) ref_limit = (pga_code > 0) ? pga_code - 1 : 0;
-        ref_capture      = update && !measuring;
+        switching        = ref_update && measuring && (agc_meas_echo != ref_update_echo);
+        ref_capture      = update && (!measuring || switching);
         ref_capture_echo = ref_update_echo;
-        ref_fresh        = measuring && !ref_update;
+        ref_fresh        = measuring && (!ref_update || switching);
         ref_update       = measuring;
         ref_update_echo  = agc_meas_echo;
         if (agc_clear) begin
@@ -344,6 +346,31 @@ module tb_afe_agc;
         end
         $display("cycle %0d: %s level measured at code %0d, log %0d, true mean magnitude %.1f", cycle,
                  echo ? "echo" : "far", pga_code, echo ? ref_log_echo : ref_log_far, echo ? true_echo : true_far);
+    endtask
+
+    // Measure the echo and then the far end with no clock between the windows
+    task automatic measure_back_to_back();
+        echo_on = 1'b1;
+        far_on = 1'b0;
+        true_sum = 0.0;
+        true_count = 0;
+        agc_meas_echo = 1'b1;
+        run_clocks(MEAS_CLKS);
+        true_echo = true_sum / true_count;
+        true_echo_code = pga_code;
+        agc_meas_echo = 1'b0;
+        echo_on = 1'b0;
+        far_on = 1'b1;
+        true_sum = 0.0;
+        true_count = 0;
+        agc_meas_far = 1'b1;
+        run_clocks(MEAS_CLKS);
+        agc_meas_far = 1'b0;
+        run_clocks(4);
+        true_far = true_sum / true_count;
+        true_far_code = pga_code;
+        $display("cycle %0d: echo and far levels measured back to back at code %0d, logs %0d and %0d", cycle, pga_code,
+                 ref_log_echo, ref_log_far);
     endtask
 
     // Take a PGA step; check its timing, code and fine gain against the reference
@@ -610,8 +637,12 @@ module tb_afe_agc;
             echo_rms  = 300.0;
             far_rms   = 80.0;
             dc_offset = 6.0;
-            measure(1'b1);
-            measure(1'b0);
+            if (scenario == "set") begin
+                measure_back_to_back();
+            end else begin
+                measure(1'b1);
+                measure(1'b0);
+            end
             ideal = ideal_code(pga_code, 6000);
             gain_step(6000, move);
             $display("ideal code %.2f for the summed level, applied %0d", ideal, pga_code);
