@@ -12,9 +12,9 @@ typedef struct {
 function automatic void reg_table(ref reg_entry_t table_out[$]);
   table_out = '{
       '{REG_ID, 32'h414C5048, 32'hFFFFFFFF, 32'h0, "ID"},
-      '{REG_BUILD, 32'h00000100, 32'hFFFFFFFF, 32'h0, "BUILD"},
+      '{REG_BUILD, 32'h00000200, 32'hFFFFFFFF, 32'h0, "BUILD"},
       '{REG_CTRL, 32'h00000040, 32'hFFFFFFFF, 32'h000001CF, "CTRL"},
-      '{REG_TX_CTRL, 32'h0, 32'hFFFFFFFF, 32'h00031FF3, "TX_CTRL"},
+      '{REG_TX_CTRL, 32'h00000E00, 32'hFFFFFFFF, 32'h00031FF3, "TX_CTRL"},
       '{REG_TX_PATTERN, 32'h0, 32'hFFFFFFFF, 32'h00FFFFFF, "TX_PATTERN"},
       '{REG_TX_SHAPE, 32'h00001848, 32'hFFFFFFFF, 32'hFFFFFFFF, "TX_SHAPE"},
       '{REG_T_QUIET, 32'h0400, 32'hFFFFFFFF, 32'h0000FFFF, "T_QUIET"},
@@ -31,7 +31,8 @@ function automatic void reg_table(ref reg_entry_t table_out[$]);
       '{REG_SNR_REQ, 32'h50, 32'hFFFFFFFF, 32'h000000FF, "SNR_REQ"},
       '{REG_AGC, 32'h00104000, 32'hFFFFFFFF, 32'h011FFFFF, "AGC"},
       '{REG_FFE_INIT, 32'h00020800, 32'hFFFFFFFF, 32'h000F3FFF, "FFE_INIT"},
-      '{REG_CANC, 32'h4, 32'hFFFFFFFF, 32'h0000000F, "CANC"},
+      '{REG_CANC, 32'h4444, 32'hFFFFFFFF, 32'h0000FFFF, "CANC"},
+      '{REG_CANC + 12'h4, 32'h2AB, 32'hFFFFFFFF, 32'h00000FFF, "FINE_INIT"},
       '{REG_GEAR0, 32'h156854FF, 32'hFFFFFFFF, 32'hFFFFFFFF, "GEAR0"},
       '{REG_GEAR0 + 12'h4, 32'h267965EE, 32'hFFFFFFFF, 32'hFFFFFFFF, "GEAR1"},
       '{REG_GEAR0 + 12'h8, 32'h378A76CC, 32'hFFFFFFFF, 32'hFFFFFFFF, "GEAR2"},
@@ -41,6 +42,7 @@ function automatic void reg_table(ref reg_entry_t table_out[$]);
       '{REG_GEAR_T0 + 12'h8, 32'h1000, 32'hFFFFFFFF, 32'h0000FFFF, "GEAR_T2"},
       '{REG_GEAR_CTRL, 32'h0, 32'hFFFFFFFF, 32'h00000031, "GEAR_CTRL"},
       '{REG_FORCE, 32'h0, 32'hFFFFFFFF, 32'h00000071, "FORCE"},
+      '{REG_FORCE + 12'h4, 32'h0010, 32'hFFFFFFFF, 32'h0000FFFF, "CLIP_THRESH"},
       '{REG_LIVE_PGA, 32'h10101010, 32'hFFFFFFFF, 32'h0, "LIVE_PGA"},
       '{REG_LIVE_PHASE, 32'h0, 32'hFFFFFFFF, 32'h0, "LIVE_PHASE"},
       '{REG_LIVE_FINE_AB, 32'h0, 32'hF000F000, 32'h0, "LIVE_FINE_AB"},
@@ -215,7 +217,7 @@ task automatic test_regs();
 
   // Unmapped and misaligned addresses answer PSLVERR, read 0 and change nothing
   $display("%s: unmapped and misaligned addresses", test_name);
-  unmapped = '{12'h008, 12'h00C, 12'h020, 12'h03C, 12'h07C, 12'h0A4, 12'h0BC, 12'h0D4, 12'h0F8,
+  unmapped = '{12'h008, 12'h00C, 12'h020, 12'h03C, 12'h0A8, 12'h0BC, 12'h0D4, 12'h0F8,
                12'h118, 12'h138, 12'h148, 12'h17C, 12'h194, 12'h1BC, 12'h1CC, 12'h200, 12'h400,
                12'h800, 12'hFFC, 12'h011, 12'h012, 12'h013, 12'h071, 12'h142};
   reg_read(MASTER, REG_CTRL, previous_value);
