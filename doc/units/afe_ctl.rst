@@ -331,7 +331,7 @@ Version                                    One instance     Four instances
 =========================================  ===============  ================
 with the canceller subtraction and the     0.0721 mm^2      0.288 mm^2
 fine-gain tracking loop
-this page                                  0.0418 mm^2      0.167 mm^2
+this page                                  0.0419 mm^2      0.168 mm^2
 budget                                     0.020 mm^2       0.080 mm^2
 =========================================  ===============  ================
 
@@ -339,7 +339,7 @@ The command is ``ALP_TOP=alp_afe_ctl ALP_FLIST=rtl/alp_build_g.f
 ALP_LIBERTY=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 yosys -q -c syn/synth.tcl``, read with ``syn/area_report.py``. Of one instance,
 187 flip-flops take 9,200 um^2, the two fine-gain multipliers about 5,400 um^2,
-the level measurement, logs and step logic about 15,900 um^2, and the DC and
+the level measurement, logs and step logic about 16,000 um^2, and the DC and
 baseline-wander loops with the sample subtractions the rest.
 
 Verification
