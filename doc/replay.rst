@@ -89,8 +89,10 @@ of the build (``defines``), the control names of every pair (``controls``) and
 the bit width of every unit output (``widths``). A clock record has one word
 per field, sign-extended for signed ports.
 
-A clock of both ends takes about 850 bytes before compression and about a
-tenth of that after it, so a run of 2^20 symbols fits in some 40 MB.
+A clock record takes 428 bytes per end before compression. The log of
+``replay_frozen`` (26,655 clocks of both ends) compresses to 5.3 MB, about 100
+bytes per end and clock, so a back-to-back run of 2^20 symbols (2^19 clocks of
+both ends) takes about 100 MB.
 ``dv/model/replay_probe.py`` reads a log into one array of clock records per
 end, with the other records in lists.
 
@@ -107,8 +109,8 @@ logged inputs. Both ends stay idle, so no bank adapts, and every one of the 24
 banks of each end is preloaded through the shadow buffer with random words:
 full-range, small, or only the extremes -32768 and +32767. Both ends then send
 the raw training pattern, the same at the PGA and shaping FIR that clip the
-ADC, a fixed full-scale pattern, and training at a low gain, for 3,000 clocks
-each. Every bank is then read back by snapshot.
+ADC, a fixed full-scale pattern, and training at a low and at the least gain,
+for 3,000 clocks each, on ``short_5m``. Every bank is then read back by snapshot.
 
 ``dv/model/replay_frozen.py`` computes every output from the log with NumPy,
 from the unit pages and *Number formats* alone:
@@ -127,7 +129,9 @@ from the unit pages and *Number formats* alone:
 
 It compares every symbol of the check window and prints the first mismatch of
 every unit with its clock, sequencer state, end, pair, expected and seen value
-and the inputs that produced it.
+and the inputs that produced it. The sequencer is idle in this test, so
+``far_silent`` stays low and the forced-zero decisions are checked only by the
+replay of an adapting run.
 
 Replay through the model
 ------------------------
@@ -166,6 +170,9 @@ Tests
 ==========================  ========================================================
 Test                        What it runs
 ==========================  ========================================================
+``replay_selftest``         a log written from the model's own units replays clean,
+                            and the same log with one output changed by one LSB
+                            reports that clock, unit and pair
 ``replay_frozen``           the frozen filter check above
 ``replay_frozen_model``     the same run replayed through the model's units
 ``replay_b2b_long_100m``    a back-to-back link on ``long_100m`` with its probe log,

@@ -37,8 +37,9 @@ class EndReplay:
     symbols and the controls come from the log.
     """
 
-    def __init__(self, log, end, chained=False):
+    def __init__(self, log, end, chained=False, skip=()):
         self.log = log
+        self.skip = set(skip)
         self.end = end
         self.chained = chained
         self.clocks = log.clock_numbers(end)
@@ -63,6 +64,8 @@ class EndReplay:
                 self.preloads.setdefault(clock, []).append((pair, select, group, words))
         self.logged_preloads = any(self.preloads)
         self.compared = 0
+        self.captured = 0
+        self.canc_err_from = 0
 
     def control(self, name, index):
         return self.controls[name][index]
@@ -152,11 +155,28 @@ class EndReplay:
 
         if check:
             for unit in UNITS:
+                if unit in self.skip or (unit == "canc_err" and index < self.canc_err_from):
+                    continue
                 bad = np.nonzero((np.asarray(expected[unit], dtype=np.int64) != logged[unit]).any(1))[0]
                 if len(bad):
                     raise Mismatch(self.case(index, int(bad[0]), unit, expected[unit], logged[unit]))
                 self.compared += 2 * PAIRS
             self.check_capture(index)
+
+    def sync_decisions(self, index):
+        """Take the DFE decision history and port values from the log, because the design's history has no reset.
+
+        The model slices the inputs of clock t - 2 in its step of clock t and shows them on the ports in clock
+        t + 1, so before the step of clock t its history holds the decisions on the ports up to clock t.
+        """
+        history = self.dfe.decisions
+        dec = self.values["dec_sym"]
+        newest_first = []
+        for i in range(index, max(index - history.shape[1], 0) - 1, -1):
+            newest_first += [dec[i][:, 1], dec[i][:, 0]]
+        newest_first = np.stack(newest_first[: history.shape[1]], 1)
+        self.dfe.decisions = newest_first.astype(history.dtype)
+        self.dfe.out = (dec[index].copy(), self.values["dec_soft"][index].copy(), self.values["eq_err"][index].copy())
 
     def apply_preload(self, index):
         """Preload words that the lanes took in this clock, in the banks from the next clock on."""
@@ -192,6 +212,7 @@ class EndReplay:
             if select & 0x20:
                 banks.append(("dfe", self.dfe_before[pair]))
             for name, coef in banks:
+                self.captured += 1
                 taps = np.arange(group, len(coef), 4)
                 model = np.asarray(coef[taps], dtype=np.int64)
                 if (model != words[: len(taps)]).any():
@@ -232,6 +253,9 @@ class EndReplay:
                 self.preload_from_words()
             if self.reset[index]:
                 continue
+            if index == start:
+                self.sync_decisions(index)
+                self.canc_err_from = index + 2
             self.step(index, index >= start)
             if (index - first) % 65536 == 0 and index > first:
                 print(f"replay: end {self.end}, clock {self.clocks[index]}, {self.compared} values match",
@@ -252,14 +276,17 @@ def main():
     parser.add_argument("log", help="probe log of a top-level run")
     parser.add_argument("--chained", action="store_true", help="feed the units from each other, not from the log")
     parser.add_argument("--clocks", type=int, default=None, help="compare at most this many clocks per end")
+    parser.add_argument("--skip", action="append", default=[], choices=UNITS,
+                        help="leave one unit output out of the comparison (repeatable)")
     args = parser.parse_args()
     try:
         log = ProbeLog(args.log)
         total = 0
         for end in sorted(log.clocks):
-            replay = EndReplay(log, end, args.chained)
+            replay = EndReplay(log, end, args.chained, args.skip)
             replay.run(args.clocks)
             total += replay.compared
+            print(f"replay: end {end}, {replay.captured} captured bank groups match the model's banks")
     except Mismatch as mismatch:
         report(mismatch.case)
         print("FAIL: the design differs from the reference model")
@@ -267,6 +294,8 @@ def main():
     except (ProbeError, OSError, KeyError, ValueError) as error:
         print(f"FAIL: replay cannot run: {error}")
         return 1
+    if args.skip:
+        print(f"replay: not compared: {', '.join(args.skip)}")
     print(f"replay: {total} unit output values match")
     print("PASS: every logged unit output equals the reference model")
     return 0

@@ -10,7 +10,7 @@ function automatic logic [15:0] draw_word(input int style, input int tap);
   int value;
   case (style)
     0: value = int'($urandom_range(0, 65535)) - 32768;
-    1: value = int'($urandom_range(0, 4095)) - 2048;
+    1: value = int'($urandom_range(0, 1023)) - 512;
     default: value = ($urandom_range(0, 1) == 0) ? -32768 : 32767;
   endcase
   return value[15:0];
@@ -104,6 +104,7 @@ task automatic test_frozen();
   reg_write(SLAVE, REG_TX_PATTERN, 32'h00D905B2);
   frozen_phase("fixed", 32'h00000001, 32'h00C040C0, 28, clocks);
   frozen_phase("training at low gain", 32'h00000002, 32'h00001848, 8, clocks);
+  frozen_phase("training at the least gain", 32'h00000002, 32'h00000810, 0, clocks);
   alp_probe_pkg::write_words(MASTER, TAG_CHECK_TO, int'(cycles[MASTER]), none, 0);
   alp_probe_pkg::write_words(SLAVE, TAG_CHECK_TO, int'(cycles[SLAVE]), none, 0);
 
