@@ -103,6 +103,7 @@ module alp_seq_fsm (
     reg              energy_low_reg;
     reg              energy_high_reg;
     reg              gain_hold_reg;
+    reg  [1:0]       far_step_reg;
 
     // Registered pulses
     reg              agc_clear_reg;
@@ -159,10 +160,14 @@ module alp_seq_fsm (
     assign attempt_held   = held_wanted && !held_failed;
     assign attempt_loaded = use_loaded && !held_failed;
 
-    // Step in use
-    wire in_run;
+    // Step in use, and the last part of the far-end measurement
+    localparam [1:0] FAR_LAST = (1 << `ALP_SEQ_FAR_STEPS_LOG2) - 1;
 
-    assign in_run = (step_reg == STEP_RUN);
+    wire in_run;
+    wire far_last;
+
+    assign in_run   = (step_reg == STEP_RUN);
+    assign far_last = (far_step_reg == FAR_LAST);
 
     // Forced window and its first step
     reg [4:0] force_state;
@@ -263,6 +268,9 @@ module alp_seq_fsm (
                         step_next    = STEP_SETTLE;
                         step_enter   = 1'b1;
                         agc_set_next = 1'b1;
+                    end else if (step_reg == STEP_SETTLE && step_expired && settled_all && !far_last) begin
+                        step_next  = STEP_MEAS;
+                        step_enter = 1'b1;
                     end else if (step_reg == STEP_SETTLE && step_expired && settled_all) begin
                         step_next  = STEP_RUN;
                         step_enter = 1'b1;
@@ -322,7 +330,10 @@ module alp_seq_fsm (
                             end
                         end
                         STEP_SETTLE: begin
-                            if (step_expired && settled_all) begin
+                            if (step_expired && settled_all && !far_last) begin
+                                step_next  = STEP_MEAS;
+                                step_enter = 1'b1;
+                            end else if (step_expired && settled_all) begin
                                 step_next         = STEP_SEARCH;
                                 step_enter        = 1'b1;
                                 search_start_next = 1'b1;
@@ -591,14 +602,19 @@ module alp_seq_fsm (
         end
     end
 
-    // Far-end observations within a window
+    // Far-end observations within a window, and the parts of the far-end measurement
     always @(posedge clk) begin
         if (!rst_n || window_enter) begin
+            far_step_reg    <= 2'd0;
             frame_seen_reg  <= 1'b0;
             search_seen_reg <= 1'b0;
             energy_low_reg  <= 1'b0;
             energy_high_reg <= 1'b0;
         end else begin
+            if (step_enter && step_reg == STEP_SETTLE && step_next == STEP_MEAS) begin
+                far_step_reg <= far_step_reg + 1'b1;
+            end
+
             if (far_flags_valid) begin
                 frame_seen_reg <= 1'b1;
             end

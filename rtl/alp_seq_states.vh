@@ -33,6 +33,9 @@
 `define ALP_SEQ_W4_GEAR      2'd2
 `define ALP_SEQ_W3_GEAR      2'd2
 
+// Far-end power is measured in 2^2 steps of W2SUB / 4, each followed by a PGA step
+`define ALP_SEQ_FAR_STEPS_LOG2 2
+
 // Clock in which the bank clear of 8 clocks has been reported
 `define ALP_SEQ_CLEAR_DONE   4'd9
 

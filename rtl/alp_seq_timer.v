@@ -122,13 +122,16 @@ module alp_seq_timer (
         endcase
     end
 
-    // Step length or least wait
-    reg [TW-1:0] step_limit;
+    // Step length or least wait, the far-end measurement in parts
+    reg  [TW-1:0] step_limit;
+    wire [TW-1:0] far_time;
+
+    assign far_time = cfg_t_w2sub >> `ALP_SEQ_FAR_STEPS_LOG2;
 
     always @(*) begin
         case (step)
             STEP_GAP:    step_limit = GUARD;
-            STEP_MEAS:   step_limit = cfg_t_w2sub;
+            STEP_MEAS:   step_limit = (state == ST_W2 && !master_path) ? cfg_t_w2sub : far_time;
             STEP_SETTLE: step_limit = SETTLE_MIN;
             STEP_SEARCH: step_limit = SETTLE_MIN;
             STEP_SNAP:   step_limit = cfg_t_ready;

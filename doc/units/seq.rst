@@ -102,7 +102,8 @@ between 16(*n* - 1) + 1 and 16 *n* clocks. A timer of 0 expires at once.
      - W1 length (master), W1 timeout (slave, plus the guard), listening
        timeout (slave), W1 length (100BASE-TX)
    * - ``cfg_t_w2sub``
-     - the AGC measurement sub-window of both ends
+     - the slave's echo measurement, and the far-end measurement of both ends,
+       which runs in four parts of ``cfg_t_w2sub`` / 4
    * - ``cfg_t_w2``
      - slave W2 training after the gap and the sub-window, and the master W2
        timeout together with ``cfg_t_w2sub`` and three guards
@@ -151,13 +152,13 @@ own echo is present otherwise.
      - ``cfg_t_quiet``, after which the slave listens until every used pair detects energy
    * - W1
      - transmits training, measures its own echo power
-     - silent, measures far-end power for ``cfg_t_w2sub``, sets a provisional
-       PGA, then starts the phase search of codes B to D and runs the timing
+     - silent, measures far-end power and sets a provisional PGA in four
+       steps, then starts the phase search of codes B to D and runs the timing
        loop and trains the FFE and DFE
      - master timer ``cfg_t_w1``, and the slave follows when no used pair has energy
    * - W2
      - silent, and once the far energy has gone away and come back on every pair,
-       measures far-end power for ``cfg_t_w2sub``, sets its PGA for the sum,
+       measures far-end power and sets its PGA for the sum in four steps,
        runs the phase search, then trains the FFE and DFE
      - stays silent for the guard, then transmits with the loop frequency
        held, measures its own echo for ``cfg_t_w2sub`` with every update
@@ -242,7 +243,7 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
      - SILENT
      - off
      - acquire after the phase search
-     - ``agc_meas_far``, ``agc_set`` pulse, ``tim_search_start`` pulse,
+     - ``agc_meas_far``, four ``agc_set`` pulses, ``tim_search_start`` pulse,
        ``dsk_start`` pulse, ``blw_run`` after the phase search
    * - master W3
      - TRAIN
@@ -259,7 +260,7 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
      - SILENT
      - off
      - acquire
-     - ``agc_meas_far``, ``agc_set``, ``tim_search_start`` pulse,
+     - ``agc_meas_far``, four ``agc_set`` pulses, ``tim_search_start`` pulse,
        ``tim_loop_run``, ``blw_run``, ``dsk_start`` pulse
    * - slave W2
      - TRAIN after the guard
@@ -291,7 +292,10 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
      - ``rx_enable``, ``link_up``, ``gain_hold``
 
 The AGC measurement, the PGA setting and the phase search run in this order in a
-window. ``agc_set`` is one clock long and follows the measurement sub-window.
+window. The far-end power is measured in four parts of ``cfg_t_w2sub`` / 4
+timer units (``ALP_SEQ_FAR_STEPS_LOG2``), each followed by a PGA step, so that
+a PGA that starts far off or clipping converges. The own echo is measured once
+for ``cfg_t_w2sub``. ``agc_set`` is one clock long and follows each measurement.
 The sequencer then waits for every used pair's ``agc_settled`` before it goes
 on. ``tim_search_start`` is one clock long. The master waits for
 ``tim_search_done`` before W2 can end, and the slave before W1 can end. The
@@ -597,7 +601,8 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - What it checks
    * - ``seq_link``
      - both ends through W1 to W4 to the link in the window order, window
-       lengths, one PGA setting and search per end, every bank cleared, master
+       lengths, four far-end measurement parts of ``cfg_t_w2sub`` / 4 and their
+       PGA steps per end, the slave's echo measurement, one search per end, every bank cleared, master
        equalizers trained in W2 and held in W3, the tracking gear reached in
        W4, the first gear of W3 and W4, one end-of-training frame sent and
        received per end

@@ -646,6 +646,30 @@ module seq_end #(
         end
     end
 
+    // Lengths of the AGC measurements: far end in four parts, own echo in one
+    integer far_runs = 0;
+    integer far_run_errors = 0;
+    integer echo_runs = 0;
+    integer far_len = 0;
+    integer echo_len = 0;
+    integer echo_last_len = 0;
+
+    always @(posedge clk) if (live && rst_n) begin
+        far_len  <= agc_meas_far ? far_len + 1 : 0;
+        echo_len <= agc_meas_echo ? echo_len + 1 : 0;
+        if (!agc_meas_far && far_len > 0) begin
+            far_runs <= far_runs + 1;
+            if ((far_len + 15) / 16 != cfg_t_w2sub / 4) begin
+                far_run_errors <= far_run_errors + 1;
+                $display("[%0d] %s: ERROR far-end measurement of %0d clocks", cycle, NAME, far_len);
+            end
+        end
+        if (!agc_meas_echo && echo_len > 0) begin
+            echo_runs     <= echo_runs + 1;
+            echo_last_len <= echo_len;
+        end
+    end
+
     // Canceller training of this attempt, as gain_hold must follow it
     always @(posedge clk) begin
         if (!rst_n || state == S_QUIET || state == S_IDLE) begin
