@@ -7,10 +7,6 @@ lint_off -rule LATCH -file "*rtl/alp_clock_gate.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_afe_ctl.v" -match "*'cfg_mode_100tx'*"
 // A canceller core reads only the line positions that its taps and the update alignment reach
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_canc_core.v" -match "*'line'*"
-// The row count of a canceller never reaches the top bit of its tree, which grows one bit per level
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_canc_core.v" -match "*'neg_sum'*"
-// The sum bits below the state LSB only produce the rounding carry of the dithered update
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_canc_lane.v" -match "*'total'*"
 // The NEXT cancellers have ten lanes and read only the first ten words of the transfer bus
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_next.v" -match "*'pre_data'*"
 // alp_tx.v: cfg_mode_100tx only drives the 100BASE-TX logic of build T and is unused in build G
@@ -19,5 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_tx.v" -match "*cfg_mode_100tx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_deskew.v" -match "*cfg_mode_100tx*"
 // alp_top.v: energy detect in alp_diag reads ffe_x, after the echo is cancelled, so rx_dc of the pair slices has no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_top.v" -match "*'rx_dc'*"
-// alp_canc_core.v: the lanes' read values feed only the bound core checker, since a snapshot presents the write registers
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_canc_core.v" -match "*'read_data'*"

@@ -250,7 +250,7 @@ task automatic test_regs();
   // Preload and snapshot one filter of each class
   reg_write(MASTER, REG_IRQ_STATUS, 32'hFF);
   preload_and_check(MASTER, 0, 96, 16);
-  preload_and_check(MASTER, 9, 40, `ALP_NEXT_USE_W + `ALP_CANC_FRAC);
+  preload_and_check(MASTER, 9, 40, `ALP_COEF_W);
   preload_and_check(MASTER, 17, 12, `ALP_FFE_C_W);
   preload_and_check(MASTER, 22, 16, `ALP_DFE_C_W);
   reg_expect(MASTER, REG_BANK_VALID, 32'h00420201, 32'hFFFFFFFF, 1'b0);
