@@ -12,7 +12,9 @@ Format table
 
 The table gives the formats as the unit pages specify them. Slicer units put
 one PAM-5 level step at 128. The cancellers work in FFE output units, because
-their estimates are subtracted from the FFE output at the DFE input.
+their estimates are subtracted from the FFE output at the DFE input. *W_s* is
+the used width of the canceller segment that holds the tap, from the taper
+table of *Echo and NEXT cancellers*, Number formats.
 
 ==========================  =====  ========================  ==============================  =====================
 Quantity                    Width  LSB                       Rounding                        Saturation
@@ -22,10 +24,10 @@ DAC code                    8      DAC LSB                   FIR sum ``>>> 1``  
 PAM-5 symbol                3      one level                 none                            illegal codes sent as 0
 DC estimate ``dc_acc``      23     2^-13 ADC LSB             floor when subtracted           23 bits
 DC-removed sample           11     ADC LSB                   exact                           none needed
-EC coefficient state        16     1/128 slicer unit         dithered floor                  16 bits
-EC coefficient used         taper  1/16 slicer unit          state ``>>> 3``                 segment range
-NEXT coefficient state      16     1/128 slicer unit         dithered floor                  16 bits
-NEXT coefficient used       taper  1/16 slicer unit          state ``>>> 3``                 segment range
+EC coefficient state        16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
+EC coefficient used         W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
+NEXT coefficient state      16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
+NEXT coefficient used       W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
 canceller estimate          16     1/16 slicer unit          exact sum                       16 bits, once
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
 baseline-corrected *b*      12     1/2 ADC LSB               ``>>> 3``, then ``>>> 2``       12 bits
