@@ -16,28 +16,39 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"
 # Unit groups with their files and their control and datapath shares
 GROUPS = [
     ("tx", ["alp_tx.v"], 2, 2),
-    ("deskew", ["alp_deskew.v"], 2, 2),
-    ("seq", ["alp_seq.v", "alp_seq_out.v"], 3, 1),
+    ("deskew", ["alp_deskew.v", "alp_deskew_frame.v"], 2, 2),
+    ("seq", ["alp_seq.v", "alp_seq_fsm.v", "alp_seq_timer.v", "alp_seq_link.v", "alp_seq_out.v"], 3, 1),
     ("diag", ["alp_diag.v", "alp_diag_log.v"], 1, 3),
     ("canc", ["alp_ec.v", "alp_next.v", "alp_canc_core.v", "alp_canc_lane.v",
-              "alp_canc_step.v", "alp_sum_tree.v"], 1, 3),
-    ("eq", ["alp_ffe.v", "alp_ffe_clamp.v", "alp_dfe.v", "alp_dfe_core.v"], 1, 3),
+              "alp_canc_select.v", "alp_canc_step.v", "alp_sum_tree.v"], 1, 3),
+    ("eq", ["alp_ffe.v", "alp_ffe_clamp.v", "alp_ffe_tree.v", "alp_dfe.v", "alp_dfe_core.v"], 1, 3),
     ("afetim", ["alp_afe_ctl.v", "alp_afe_agc.v", "alp_afe_clamp.v", "alp_afe_fine.v",
                 "alp_afe_mean.v", "alp_afe_round_shift.v", "alp_timing.v",
                 "alp_timing_product.v"], 2, 1),
-    ("regs", ["alp_regs.v", "alp_regs_shadow.v", "alp_coef_ctl.v"], 3, 0),
+    ("regs", ["alp_regs.v", "alp_regs_cfg.v", "alp_regs_status.v", "alp_regs_shadow.v",
+              "alp_coef_ctl.v"], 3, 0),
 ]
 
 UNIT_OF_FILE = {
+    "alp_deskew_frame.v": "alp_deskew",
+    "alp_seq_fsm.v": "alp_seq",
+    "alp_seq_timer.v": "alp_seq",
+    "alp_seq_link.v": "alp_seq",
     "alp_seq_out.v": "alp_seq",
     "alp_diag_log.v": "alp_diag",
+    "alp_regs_cfg.v": "alp_regs",
+    "alp_regs_status.v": "alp_regs",
     "alp_regs_shadow.v": "alp_regs",
 }
 
 DEFAULT_TEST = {
     "alp_tx.v": "tx_frame_flags",
     "alp_deskew.v": "deskew_frames_flags",
+    "alp_deskew_frame.v": "deskew_frames_flags",
     "alp_seq.v": "seq_link",
+    "alp_seq_fsm.v": "seq_link",
+    "alp_seq_timer.v": "seq_link",
+    "alp_seq_link.v": "seq_link",
     "alp_seq_out.v": "seq_link",
     "alp_diag.v": "diag_unit_mse",
     "alp_diag_log.v": "diag_unit_scan",
@@ -45,10 +56,12 @@ DEFAULT_TEST = {
     "alp_next.v": "canc_next_adapt",
     "alp_canc_core.v": "canc_ec_adapt",
     "alp_canc_lane.v": "canc_ec_adapt",
+    "alp_canc_select.v": "canc_ec_adapt",
     "alp_canc_step.v": "canc_ec_adapt",
     "alp_sum_tree.v": "canc_ec_frozen",
     "alp_ffe.v": "eq_ffe_frozen",
     "alp_ffe_clamp.v": "eq_ffe_frozen",
+    "alp_ffe_tree.v": "eq_ffe_frozen",
     "alp_dfe.v": "eq_dfe_serial",
     "alp_dfe_core.v": "eq_dfe_serial",
     "alp_afe_ctl.v": "afe_datapath_g",
@@ -60,6 +73,8 @@ DEFAULT_TEST = {
     "alp_timing.v": "timing_slave_p200",
     "alp_timing_product.v": "timing_slave_p200",
     "alp_regs.v": "regs_header_g",
+    "alp_regs_cfg.v": "regs_header_g",
+    "alp_regs_status.v": "regs_counters",
     "alp_regs_shadow.v": "regs_snapshot_preload",
     "alp_coef_ctl.v": "regs_snapshot_preload",
 }
@@ -84,8 +99,19 @@ DECLARATION = re.compile(
 IF_LINE = re.compile(r"^(\s*(?:end else )?if )\((.*)\)( begin)$")
 SIZED = re.compile(r"\b(\d+)'([dbh])([0-9a-fA-F_]+)\b")
 SHIFT = re.compile(r"(>>>|<<<|>>|<<) (\w+)")
+REVISION = None
 OPERATORS = ["add_sub", "and_or", "invert_cond", "eq_ne", "relational", "constant",
              "shift", "ternary", "stuck"]
+
+
+def read_rtl(path):
+    """Text of an RTL file, from the work tree or from the commit given with --rev."""
+    if REVISION is None:
+        with open(path) as handle:
+            return handle.read()
+    name = os.path.relpath(path, ROOT)
+    return subprocess.run(["git", "show", f"{REVISION}:{name}"], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
 
 
 def code_part(text):
@@ -206,8 +232,7 @@ def one_bit_names(lines):
 
 def candidates(path):
     """Yield (line number, text, class, operators) for every line an operator applies to."""
-    with open(path) as handle:
-        lines = handle.read().split("\n")
+    lines = read_rtl(path).split("\n")
     if any("Generated" in text for text in lines[:3]):
         return
     single = one_bit_names(lines)
@@ -269,6 +294,17 @@ def read_table():
     return rows
 
 
+def draw_record(label):
+    """Comment line that names the command and the RTL it drew from, so the draw can be repeated."""
+    commit = subprocess.run(["git", "rev-parse", REVISION or "HEAD"], cwd=ROOT, capture_output=True,
+                            text=True).stdout.strip()
+    dirty = "" if REVISION else subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT,
+                                               capture_output=True, text=True).stdout.strip()
+    command = " ".join(["python3", "dv/mutants/draw.py"] + sys.argv[1:])
+    state = " with uncommitted RTL changes" if dirty else ""
+    return f"# {label} on commit {commit or 'unknown'}{state}: {command}\n"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants into dv/mutants/mutants.tsv")
     parser.add_argument("--label", default="draw1", help="draw label, which seeds the random source")
@@ -276,8 +312,11 @@ def main():
     parser.add_argument("--table", help="write to this path instead of the committed table")
     parser.add_argument("--share", action="append", default=[],
                         help="GROUP:CONTROL:DATAPATH, draw only these shares (with --add)")
+    parser.add_argument("--rev", help="draw from the RTL of this commit instead of the work tree")
     args = parser.parse_args()
-    global TABLE
+    global TABLE, REVISION
+    if args.rev:
+        REVISION = args.rev
     if args.table:
         TABLE = os.path.abspath(args.table)
 
@@ -315,8 +354,7 @@ def main():
             for pick in shuf(pool[kind], share, f"{args.label}:{group}:{kind}"):
                 path, number, operators = pick.split("\t")
                 operator = shuf(operators.split(","), 1, f"{args.label}:{path}:{number}")[0]
-                with open(os.path.join(ROOT, path)) as handle:
-                    old = handle.read().split("\n")[int(number) - 1]
+                old = read_rtl(os.path.join(ROOT, path)).split("\n")[int(number) - 1]
                 new = mutate(old.rstrip(), operator)
                 name = os.path.basename(path)
                 rows.append({
@@ -330,8 +368,12 @@ def main():
                     "status": "pending",
                 })
 
-    # Number the rows after the existing ones
-    first = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    # Number the rows after every id used so far, including rows that left the table
+    used = [int(row["id"][1:]) for row in existing]
+    if existing:
+        with open(TABLE) as handle:
+            used += [int(number) for number in re.findall(r"^# m(\d+) left the table", handle.read(), re.MULTILINE)]
+    first = 1 + max(used or [0])
     for offset, row in enumerate(rows):
         row["id"] = f"m{first + offset:02d}"
     mode = "a" if existing else "w"
@@ -343,6 +385,7 @@ def main():
                          "# Status is active (run in CI), pending (unit not yet in CI), equivalent (proved by eqy)\n"
                          "# or waived, each of the last two with its reason.\n")
             handle.write("\t".join(COLUMNS) + "\n")
+        handle.write(draw_record(args.label))
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
     print(f"draw: wrote {len(rows)} rows to {os.path.relpath(TABLE, ROOT)}", flush=True)

@@ -19,6 +19,16 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"
 COPY_FOLDERS = ["rtl", "dv", "sw"]
 BUILD_FAILED = re.compile(r"build failed|: build$|FAIL \(build\)|^%Error: Exiting due to", re.MULTILINE)
 MAX_WAIVERS = 2
+WORK = os.path.join(ROOT, "build", "mutants")
+
+
+def copy_environment():
+    """Environment for a test in a copy, without the caller's build folders or file lists."""
+    env = dict(os.environ)
+    for name in list(env):
+        if name.endswith("BUILD_DIR") or name in ("ALP_REGS_FLIST", "MAKEFLAGS"):
+            del env[name]
+    return env
 
 
 def read_table():
@@ -95,15 +105,15 @@ def prove_equivalent(row, copy, log, timeout):
     gold_files = " ".join(f"gold/{name}" if path == row["file"] else path for path in files)
     gate_files = " ".join(files)
     with open(os.path.join(copy, "mutant.eqy"), "w") as config:
-        config.write(f"[gold]\nread_verilog -sv -I rtl {gold_files}\nprep -top {module}\n\n"
-                     f"[gate]\nread_verilog -sv -I rtl {gate_files}\nprep -top {module}\n\n"
+        config.write(f"[gold]\nread_verilog -sv -I rtl {gold_files}\nprep -flatten -top {module}\nopt_clean -purge\n\n"
+                     f"[gate]\nread_verilog -sv -I rtl {gate_files}\nprep -flatten -top {module}\nopt_clean -purge\n\n"
                      "[strategy simple]\nuse sat\n\n"
                      "[partition *]\nmerge *\n")
     log.write(f"run: proving {row['file']} equal to the original with eqy\n")
     log.flush()
     try:
         result = subprocess.run(["eqy", "-f", "mutant.eqy", "-d", "eqy"], cwd=copy, stdout=log,
-                                stderr=subprocess.STDOUT, timeout=timeout)
+                                stderr=subprocess.STDOUT, timeout=timeout, env=copy_environment())
     except subprocess.TimeoutExpired:
         return "time-out"
     return "equivalent" if result.returncode == 0 else "not proved"
@@ -111,13 +121,13 @@ def prove_equivalent(row, copy, log, timeout):
 
 def run_baseline(test, command, timeout):
     """Run a test on an unmutated copy, because a kill means nothing unless it passes."""
-    with open(os.path.join(ROOT, "build", "mutants", "baseline_" + test + ".lock"), "w") as lock:
+    with open(os.path.join(WORK, "baseline_" + test + ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         return run_baseline_locked(test, command, timeout)
 
 
 def run_baseline_locked(test, command, timeout):
-    copy = os.path.join(ROOT, "build", "mutants", "baseline_" + test)
+    copy = os.path.join(WORK, "baseline_" + test)
     if os.path.exists(copy):
         shutil.rmtree(copy)
     os.makedirs(copy)
@@ -127,7 +137,7 @@ def run_baseline_locked(test, command, timeout):
     with open(copy + ".log", "w") as log:
         try:
             code = subprocess.run(["bash", "-c", command], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
+                                  timeout=timeout, env=copy_environment()).returncode
         except subprocess.TimeoutExpired:
             code = None
     shutil.rmtree(copy, ignore_errors=True)
@@ -136,14 +146,14 @@ def run_baseline_locked(test, command, timeout):
 
 def run_one(row, command, timeout, keep):
     # Wait for another run that uses the same copy
-    with open(os.path.join(ROOT, "build", "mutants", row["id"] + ".lock"), "w") as lock:
+    with open(os.path.join(WORK, row["id"] + ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         return run_locked(row, command, timeout, keep)
 
 
 def run_locked(row, command, timeout, keep):
-    copy = os.path.join(ROOT, "build", "mutants", row["id"])
-    log_path = os.path.join(ROOT, "build", "mutants", row["id"] + ".log")
+    copy = os.path.join(WORK, row["id"])
+    log_path = os.path.join(WORK, row["id"] + ".log")
     start = time.time()
     if os.path.exists(copy):
         shutil.rmtree(copy)
@@ -164,7 +174,7 @@ def run_locked(row, command, timeout, keep):
             log.flush()
             try:
                 result = subprocess.run(["bash", "-c", command], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=timeout)
+                                        timeout=timeout, env=copy_environment())
                 code = result.returncode
             except subprocess.TimeoutExpired:
                 code = None
@@ -191,7 +201,11 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per mutant")
     parser.add_argument("--keep", action="store_true", help="keep the copies under build/mutants/")
     parser.add_argument("--baseline", action="store_true", help="first run every test once without a mutant")
+    parser.add_argument("--work", help="folder for the copies and logs, build/mutants/ unless given")
     args = parser.parse_args()
+    global WORK
+    if args.work:
+        WORK = os.path.abspath(args.work)
 
     rows = read_table()
     tests = read_tests()
@@ -221,7 +235,7 @@ def main():
         print("FAIL")
         return 1
 
-    os.makedirs(os.path.join(ROOT, "build", "mutants"), exist_ok=True)
+    os.makedirs(WORK, exist_ok=True)
 
     # Check that every test passes on the unmutated design
     if args.baseline:
