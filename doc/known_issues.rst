@@ -17,20 +17,18 @@ Failing tests
    * - Test
      - Reason
    * - ``tb_echo_target``
-     - The master's cancellers reach 29.4 to 31.9 dB on the 100 m-class
-       channel after 2^18 symbols in forced W3 at the top level, against 45.6
-       dB in the model on the same channel. The cause is the training frame.
-       Its six fixed symbols (the marker and both flags, which are -2 when
-       clear) give every symbol line a mean of -1/64, the DC removal takes
-       the echo of that mean out before the subtraction point, and every
-       canceller learns a shared bias on its taps. The model trains on
-       independent random symbols and does not see it. In the model, the
-       real frame gives 26.6 dB, and a zero-mean frame or a DC loop held
-       during canceller acquisition gives 44.4 dB, still below the target.
-       The fix needs a zero-mean frame (for example each flag as a +2 -2 or
-       -2 +2 pair), the DC loop held while the cancellers acquire, and more
-       margin in the canceller formats or gears, with the model trained on
-       the real frame.
+     - On the revised receiver the master's cancellers reach 35.3 to 36.6 dB
+       on the 100 m-class channel after 2^18 symbols in forced W3, taken at
+       the subtraction point with the noise floor removed. The target is 45
+       dB. A replay of the same run through the model's canceller, FFE and
+       DFE units matches every logged output, so the shortfall lies in the
+       specified formats, gears and window rather than in the RTL.
+   * - ``replay_frozen_model``
+     - The model's alp_afe_ctl keeps fraction bits in the DC-removed sample,
+       while *Converter control* and the RTL subtract ``dc_acc >>> 13`` from
+       the integer sample, so ``ffe_x`` differs by one LSB once the DC
+       estimate is negative. Every other unit output and every captured bank
+       of the run matches the model.
    * - ``seq_monitor_mse``, ``seq_reset_slave_in_link``,
        ``seq_case_held_fail``
      - A master in link does not notice a slave that has gone silent. Energy
@@ -44,11 +42,13 @@ Failing tests
        slicer input, or a slave that answers data heard in W1 with training
        frames so that the master's marker rule fires.
    * - ``top_b2b_*`` (long list, not in CI)
-     - No back-to-back run reaches link. On the short channel both ends pass
-       W1 to W4 and then restart on a deskew marker timeout. On the 100
-       m-class channels the slave restarts on its W1 timeout when the master
-       goes silent for W2. Each run takes 6 to 14 minutes, so the long list
-       is outside ``make test``.
+     - No back-to-back run reaches link. On ``long_100m`` with a fixed slave
+       phase, the slave's FFE collapses in W1: from clock 18,748 it adapts on
+       the three-level slicer, and by clock 60,000 every decision of every
+       pair is 0 and the FFE output is about 7 slicer units rms, so no frame
+       is decoded. When the master goes silent for W2 the slave restarts on
+       its W1 timeout, and the master's W2 then times out. Each run takes 10
+       to 40 minutes, so the long list is outside ``make test``.
 
 Targets
 -------
@@ -99,10 +99,9 @@ Not built yet
   to software, and no test locates a fault on the open and short channels.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
-* Bit-exact replay of a top-level run: the per-clock log holds the top-level
-  ports only, while the replay needs the internal controls and unit outputs.
-  The model also still captures a canceller snapshot as the value read, not
-  as the lane write register.
+* The replay of a top-level run through the model feeds every unit from the
+  logged values of its inputs and takes the fine gain from the log, because
+  the model has no AGC, fine-gain steps or baseline wander yet.
 
 Weaknesses
 ----------
