@@ -61,11 +61,11 @@ module alp_regs_shadow (
     genvar l;
     generate
         for (l = 0; l < LANES; l = l + 1) begin : g_lane
-            wire             take_capture;
-            wire             take_write;
+            wire                   take_capture;
+            wire                   take_write;
             wire [`ALP_GROUPS-1:0] take_group;
-            reg  [WIDTH-1:0] group_word;
-            integer          group;
+            reg  [WIDTH-1:0]       group_word;
+            integer                group;
 
             assign take_capture = capture_en;
             assign take_write   = !capture_en && write_en && write_lane == l;
@@ -87,7 +87,7 @@ module alp_regs_shadow (
         end
     endgenerate
 
-    // Read one word of the read group
+    // Read one word of the read group. No read meets a capture or a write, so the next word is the bank word.
     always @(*) begin
         selected_word = {WIDTH{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
