@@ -90,6 +90,8 @@ module alp_ffe (
     wire                          capture;
     wire                          write_any;
     wire                          adapt_only;
+    wire [               C_W-1:0] post_value;
+    wire [                   4:0] post_index;
 
     // Step scaling
     reg  [            LFSR_W-1:0] lfsr_reg;
@@ -250,6 +252,11 @@ module alp_ffe (
         end
     endgenerate
 
+    // Form the clear value of the tap after the cursor, -(cfg_init >>> 1). A cursor on the last tap
+    // puts post_index past the bank, so no tap takes it.
+    assign post_value = {C_W{1'b0}} - {cfg_init[C_W-1], cfg_init[C_W-1:1]};
+    assign post_index = {1'b0, cfg_cursor} + 5'd1;
+
     // Scale the error of this slot with dither
     assign error_slot = grp_phase[0] ? eq_err[2*ERR_W-1:ERR_W] : eq_err[ERR_W-1:0];
     assign dither = {2'b00, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
@@ -335,7 +342,9 @@ module alp_ffe (
 
             assign unused_preload_saturated = preload_saturated;
 
-            assign clear_value = (tap_index == cfg_cursor) ? cfg_init : {C_W{1'b0}};
+            // Load the cursor and the tap after it
+            assign clear_value = (tap_index == cfg_cursor) ? cfg_init :
+                ({1'b0, tap_index} == post_index) ? post_value : {C_W{1'b0}};
 
             // Pick by slot priority
             assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? clear_value : adapted;

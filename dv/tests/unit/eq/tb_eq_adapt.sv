@@ -196,7 +196,7 @@ module tb_eq_adapt;
         symbols.delete();
         decisions.delete();
 
-        $display("tb_eq_adapt: clear, FFE cursor 4096 at tap 3");
+        $display("tb_eq_adapt: clear, FFE cursor 4096 at tap 3 and -2048 at tap 4");
         clear <= 1'b1;
         repeat (4) @(posedge clk);
         clear <= 1'b0;

@@ -196,6 +196,15 @@ module tb_eq_lanes;
         end
     endtask
 
+    // FFE tap value after a clear: the initial value at the cursor and minus half of it, rounded
+    // toward minus infinity, on the tap after the cursor
+    function automatic int clear_value(input int k);
+        int init = int'($signed(cfg_init));
+        if (k == int'(cfg_cursor)) return init;
+        if (k == int'(cfg_cursor) + 1) return -int'($floor(real'(init) / 2.0));
+        return 0;
+    endfunction
+
     // Apply one clock of the reference, in the middle of the clock
     task automatic reference_clock();
         int g = int'(grp_phase);
@@ -228,7 +237,7 @@ module tb_eq_lanes;
             end else if (ffe_sel && op_preload) begin
                 ffe_coef[k] = saturate(longint'($signed(pre_data[l*WORD_W+:WORD_W])), FFE_C_W);
             end else if (ffe_clear) begin
-                ffe_coef[k] = (k == int'(cfg_cursor)) ? int'($signed(cfg_init)) : 0;
+                ffe_coef[k] = clear_value(k);
             end else if (ffe_adapt) begin
                 int sample = even_x.exists(clock_index - FFE_ERR_LAT - k / 2) ? even_x[clock_index-FFE_ERR_LAT-k/2] : 0;
                 ffe_coef[k] = saturate(ffe_coef[k] + ((sample < 0) ? q_ffe : -q_ffe), FFE_C_W);
@@ -321,6 +330,21 @@ module tb_eq_lanes;
         dfe_clear <= 1'b0;
     endtask
 
+    // Clear both banks with one cursor and initial value, check the reference against the hand
+    // value of the tap after the cursor, then read the FFE back
+    task automatic clear_case(input logic [3:0] cursor, input int init, input int post);
+        cfg_cursor <= cursor;
+        cfg_init   <= FFE_C_W'(init);
+        hold_clear(4);
+        operation(1'b1, 1'b0, 1'b1, 1'b0);
+        repeat (2) @(posedge clk);
+        for (int k = 0; k < FFE_TAPS; k++) begin
+            int want = (k == int'(cursor)) ? init : (k == int'(cursor) + 1) ? post : 0;
+            if (ffe_coef[k] != want)
+                report($sformatf("FFE tap %0d after a clear is %0d, expected %0d", k, ffe_coef[k], want));
+        end
+    endtask
+
     initial begin
         ffe_lfsr = FFE_SEED;
         dfe_lfsr = DFE_SEED;
@@ -341,6 +365,16 @@ module tb_eq_lanes;
         hold_clear(4);
         operation(1'b1, 1'b0, 1'b1, 1'b1);
         repeat (2) @(posedge clk);
+
+        $display("tb_eq_lanes: clears with odd and extreme initial values and the cursor at the end");
+        clear_case(4'd2, 4608, -2304);
+        clear_case(4'd0, -1235, 618);
+        clear_case(4'd10, -8192, 4096);
+        clear_case(4'd10, 8191, -4095);
+        clear_case(4'(FFE_TAPS - 1), -8191, 0);
+        clear_case(4'd15, -3, 0);
+        clear_case(4'd6, -1, 1);
+        clear_case(4'd7, 1, 0);
 
         $display("tb_eq_lanes: preload with out-of-range words, then snapshot");
         operation(1'b0, 1'b1, 1'b1, 1'b1);
