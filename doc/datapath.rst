@@ -94,7 +94,8 @@ In a slot, a lane loads one of these values, highest priority first:
 
 1. the preload word, when the filter's ``op_sel`` and ``op_preload`` are high,
 2. zero, when the filter's ``clear`` is high (the FFE loads ``cfg_init`` into
-   its cursor tap ``cfg_cursor`` and zero elsewhere),
+   its cursor tap ``cfg_cursor``, -(``cfg_init`` >>> 1) into the tap after the
+   cursor if there is one, and zero elsewhere),
 3. the adapted value, when ``adapt`` is high,
 4. nothing: the group is not written.
 

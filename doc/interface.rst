@@ -416,7 +416,8 @@ input in ADC LSB, and SNR_REQ is in quarter dB, as *Link diagnostics* defines.
 The far end's training pattern gives a mean magnitude of about 36 ADC LSB at
 the slave on the 100 m-class channel, so the defaults detect it with margin. AGC.TARGET is the mean square that *Converter control* aims at, and
 FFE_INIT uses the FFE coefficient format of *Equalizers*, in which 2048 is
-unity.
+unity. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
+which is left out when CURSOR is the last tap.
 
 CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*
 to the 6-bit canceller error, as *Number formats* gives it. FINE_INIT is the

@@ -242,9 +242,17 @@ FFE, four in the DFE) and loads one of these, highest priority first:
 1. the preload word of lane *l*, saturated to the coefficient width, when
    ``op_sel`` and ``op_preload`` are high,
 2. the clear value, when ``clear`` is high: ``cfg_init`` for the FFE tap equal
-   to ``cfg_cursor`` and zero for every other FFE tap and every DFE tap,
+   to ``cfg_cursor``, -(``cfg_init`` >>> 1) for FFE tap ``cfg_cursor`` + 1 and
+   zero for every other FFE tap and every DFE tap,
 3. the adapted value, when ``adapt`` is high,
 4. nothing, and the group keeps its value.
+
+The tap after the cursor is loaded because, in the reference model, an FFE
+cleared to its cursor alone lets the slave's decision-directed start on the
+100 m-class channel lock one symbol late. With a cursor of 4608 (2.25) the tap
+after it takes -2304. When ``cfg_cursor`` is 11, the last tap, a clear loads
+the cursor only. The negation cannot overflow, because ``cfg_init`` >>> 1 lies
+between -4096 and 4095.
 
 Adaptation
 ~~~~~~~~~~
@@ -378,9 +386,11 @@ Test                 What it checks
                      three levels and the level bits changing per clock, the
                      100BASE-TX mode, the far end silent in runs, random error
                      shifts, frozen and adapting
-``eq_lanes``         clear, preload saturation, slot priority and snapshots of
-                     both banks against a reference of the update rules above,
-                     while both filters adapt with random steps, then a reset
+``eq_lanes``         FFE clears with odd and extreme ``cfg_init`` and the
+                     cursor on and past the last tap, then clear, preload
+                     saturation, slot priority and snapshots of both banks
+                     against a reference of the update rules above, while
+                     both filters adapt with random steps, then a reset
                      in mid-traffic and a snapshot from the first clock after,
                      with random estimates, level bits and silent runs on the
                      DFE
