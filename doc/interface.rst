@@ -396,7 +396,7 @@ SEQ_THRESH    11:8    MSE_WINDOWS     RW     2          MSE windows over thresho
 SEQ_THRESH    15:12   MARKER_QUIET    RW     4          marker periods before the link check
 SEQ_THRESH    18:16   SHORT_SHIFT     RW     2          right shift of the short retrain timers
 MSE_THRESH    15:0    MSE_THRESH      RW     0x0400     link monitor MSE threshold
-ENERGY_THRESH 15:0    ED_LO           RW     0x0008     energy detect release threshold
+ENERGY_THRESH 15:0    ED_LO           RW     0x000C     energy detect release threshold
 ENERGY_THRESH 31:16   ED_HI           RW     0x0010     energy detect assert threshold
 SNR_REQ       7:0     SNR_REQ         RW     0x50       required SNR, quarter dB (20 dB)
 AGC           15:0    TARGET          RW     0x4000     AGC target mean square, ADC LSB^2
@@ -411,10 +411,13 @@ FINE_INIT     11:0    FINE_INIT       RW     0x2AB      fine gain at the start o
 *Startup sequencer* defines how each timer and threshold is used, including
 where the short retrain timers apply. T_QUIET must be at least 0x40. MSE_THRESH
 is a mean square error in slicer units squared, so the default of 0x0400 is an
-SNR of 15 dB. ENERGY_THRESH compares the windowed mean magnitude of the FFE
-input in ADC LSB, and SNR_REQ is in quarter dB, as *Link diagnostics* defines.
-The far end's training pattern gives a mean magnitude of about 36 ADC LSB at
-the slave on the 100 m-class channel, so the defaults detect it with margin. AGC.TARGET is the mean square that *Converter control* aims at, and
+SNR of 15 dB. ENERGY_THRESH compares the windowed mean magnitude of the
+slicer input, after the echo and NEXT subtraction, in slicer units, and SNR_REQ
+is in quarter dB, as *Link diagnostics* defines. A far end seen through a
+cleared FFE gives at least 27 slicer units on the channel cases, through a
+trained FFE about 130, and a silent far end in link leaves the residual echo,
+NEXT and noise, so the defaults of 16 and 12 lie between with margin.
+AGC.TARGET is the mean square that *Converter control* aims at, and
 FFE_INIT uses the FFE coefficient format of *Equalizers*, in which 2048 is
 unity. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
 which is left out when CURSOR is the last tap.

@@ -29,18 +29,6 @@ Failing tests
        the integer sample, so ``ffe_x`` differs by one LSB once the DC
        estimate is negative. Every other unit output and every captured bank
        of the run matches the model.
-   * - ``seq_monitor_mse``, ``seq_reset_slave_in_link``,
-       ``seq_case_held_fail``
-     - A master in link does not notice a slave that has gone silent. Energy
-       detect works on ``ffe_x``, ahead of the canceller subtraction, so the
-       master's own echo keeps every pair above the energy threshold, and its
-       MSE stays low because decisions of zero fit a silent line. The slave
-       then hears the master's PCS data, never sees a training frame and
-       restarts on its W1 timeout in every attempt. A master restart is still
-       detected, by the slave's training-marker rule. The fix needs a loss
-       test that sees the far end alone, for example energy detect on the
-       slicer input, or a slave that answers data heard in W1 with training
-       frames so that the master's marker rule fires.
    * - ``top_b2b_*`` (long list, not in CI)
      - No back-to-back run reaches link. On ``long_100m`` with a fixed slave
        phase, the slave's FFE collapses in W1: from clock 18,748 it adapts on
@@ -122,6 +110,12 @@ Weaknesses
   decision-directed adaptation settle on false solutions.
 * The echo target margin of the implemented formats is 0.6 dB in the model,
   below the 1 dB the study aims at.
+* Energy detect reads the slicer input, so a link misses a silent far end
+  when the residual echo, NEXT and noise alone have a mean magnitude of
+  ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a
+  Gaussian residual), which is still below the default MSE limit. The silent
+  level behind the thresholds takes the trained FFE as a flat gain, and the
+  residual at the slicer input of a top-level link has not been measured.
 * Snapshot and preload words of echo-canceller taps 0 to 7 are in units 16
   times coarser than those of the other taps.
 * One alp_dfe with its subtraction point synthesizes to 0.082 mm^2, so the

@@ -5,7 +5,7 @@
 module alp_diag (
     input  wire                                          clk,
     input  wire                                          rst_n,
-    input  wire [`ALP_PAIRS*2*`ALP_FFE_X_W-1:0]          ffe_x,
+    input  wire [`ALP_PAIRS*2*`ALP_SOFT_W-1:0]           dec_soft,
     input  wire [`ALP_PAIRS*2*`ALP_EQERR_W-1:0]          eq_err,
     input  wire [`ALP_PAIRS*2-1:0]                       clip_inc,
     input  wire [15:0]                                   cfg_ed_hi,
@@ -33,7 +33,7 @@ module alp_diag (
 
     localparam integer NP = `ALP_PAIRS;
     localparam integer ERR_W = `ALP_EQERR_W;
-    localparam integer X_W = `ALP_FFE_X_W;
+    localparam integer SOFT_W = `ALP_SOFT_W;
     localparam integer MSE_W = `ALP_MSE_W;
     localparam integer SNR_W = `ALP_SNR_W;
     localparam integer ADDR_W = `ALP_SHADOW_ADDR_W;
@@ -45,8 +45,9 @@ module alp_diag (
     localparam integer MAG_W = ERR_W - 1;
     localparam integer SQ_W = 2 * MAG_W;
     localparam integer MSE_ACC_W = 32;
-    localparam integer ED_ACC_W = X_W + ED_WINDOW_W + 1;
-    localparam integer ED_SHIFT = ED_WINDOW_W + 1;
+    localparam integer SOFT_MAG_W = SOFT_W - 1;
+    localparam integer ED_ACC_W = SOFT_MAG_W + ED_WINDOW_W + 1;
+    localparam integer ED_SHIFT = ED_WINDOW_W - 1;
     localparam integer ED_LEVEL_W = ED_ACC_W - ED_SHIFT;
     localparam integer CLIP_W = WINDOW_W + 2;
 
@@ -123,15 +124,15 @@ module alp_diag (
         for (p = 0; p < NP; p = p + 1) begin : g_pair
             wire [ERR_W-1:0]     err_even;
             wire [ERR_W-1:0]     err_odd;
-            wire [X_W-1:0]       x_even;
-            wire [X_W-1:0]       x_odd;
+            wire [SOFT_W-1:0]    soft_even;
+            wire [SOFT_W-1:0]    soft_odd;
             wire [MAG_W-1:0]     mag_even;
             wire [MAG_W-1:0]     mag_odd;
-            wire [X_W-1:0]       level_even;
-            wire [X_W-1:0]       level_odd;
+            wire [SOFT_MAG_W-1:0] level_even;
+            wire [SOFT_MAG_W-1:0] level_odd;
             wire [SQ_W:0]        err_sq;
             reg  [SQ_W:0]        err_sq_reg;
-            reg  [X_W:0]         level_reg;
+            reg  [SOFT_MAG_W:0]  level_reg;
             reg  [MSE_ACC_W-1:0] mse_acc_reg;
             reg                  mse_over_reg;
             reg  [MSE_W-1:0]     mse_reg;
@@ -149,17 +150,17 @@ module alp_diag (
 
             assign err_even = eq_err[(2*p)*ERR_W +: ERR_W];
             assign err_odd  = eq_err[(2*p+1)*ERR_W +: ERR_W];
-            assign x_even   = ffe_x[(2*p)*X_W +: X_W];
-            assign x_odd    = ffe_x[(2*p+1)*X_W +: X_W];
+            assign soft_even = dec_soft[(2*p)*SOFT_W +: SOFT_W];
+            assign soft_odd  = dec_soft[(2*p+1)*SOFT_W +: SOFT_W];
 
             // Square both symbols
             assign mag_even = magnitude(err_even);
             assign mag_odd  = magnitude(err_odd);
             assign err_sq   = {1'b0, square(mag_even)} + {1'b0, square(mag_odd)};
 
-            // Take the magnitudes of the samples
-            assign level_even = x_even[X_W-1] ? (~x_even + 1'b1) : x_even;
-            assign level_odd  = x_odd[X_W-1] ? (~x_odd + 1'b1) : x_odd;
+            // Take one's complement magnitudes, which need no adder and keep -128 in 7 bits
+            assign level_even = soft_even[SOFT_MAG_W-1:0] ^ {SOFT_MAG_W{soft_even[SOFT_W-1]}};
+            assign level_odd  = soft_odd[SOFT_MAG_W-1:0] ^ {SOFT_MAG_W{soft_odd[SOFT_W-1]}};
 
             always @(posedge clk) begin
                 err_sq_reg <= err_sq;
@@ -193,9 +194,9 @@ module alp_diag (
 
             assign clip_high[p] = (clip_acc_reg > {{(CLIP_W - 16) {1'b0}}, cfg_clip_thresh});
 
-            // Accumulate the sample magnitude
+            // Accumulate the magnitude, read out in slicer units
             assign ed_base  = ed_first_reg ? {ED_ACC_W{1'b0}} : ed_acc_reg;
-            assign ed_sum   = ed_base + {{(ED_ACC_W - X_W - 1) {1'b0}}, level_reg};
+            assign ed_sum   = ed_base + {{(ED_ACC_W - SOFT_MAG_W - 1) {1'b0}}, level_reg};
             assign ed_level = ed_acc_reg[ED_ACC_W-1:ED_SHIFT];
 
             always @(posedge clk) begin

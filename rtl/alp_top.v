@@ -385,7 +385,7 @@ module alp_top #(
     alp_diag u_diag (
         .clk              (clk),
         .rst_n            (core_rst_n),
-        .ffe_x            (ffe_x),
+        .dec_soft         (dec_soft),
         .eq_err           (eq_err),
         .clip_inc         (clip_inc),
         .cfg_clip_thresh  (cfg_clip_thresh),

@@ -17,9 +17,10 @@ Ports
    * - ``eq_err``
      - in
      - slicer errors, two 12-bit values per pair (even in the low half)
-   * - ``ffe_x``
+   * - ``dec_soft``
      - in
-     - FFE inputs, two 10-bit values per pair, for energy detect
+     - soft values of alp_dfe, two 8-bit values per pair (even in the low
+       half), for energy detect
    * - ``clip_inc``
      - in
      - clipped samples of the clock per pair, 2 bits each (the ``clip_inc``
@@ -117,22 +118,112 @@ window has ended.
 Energy detect
 -------------
 
-Energy detect works on ``ffe_x``, ahead of the canceller subtraction, so an end
-that transmits always sees its own echo as energy. The sequencer therefore reads
-it for the far end only while the end itself is silent. An energy window is 256 clocks (512 samples per pair) and lies on
-the same grid as the MSE windows. Per pair, the window level is
+Energy detect works on the soft values ``dec_soft`` of alp_dfe, which are the
+slicer input after the echo and NEXT subtraction, in units of 4 slicer units
+and saturated to 8 bits. An end therefore sees the far end alone once its
+cancellers are trained, including while it transmits itself. The soft values
+are on the ports in the same clock as ``eq_err`` of the same symbols.
+
+An energy window is 256 clocks (512 symbols per pair) and lies on the same grid
+as the MSE windows. Each soft value *s* counts with its one's complement
+magnitude, *s* for *s* >= 0 and -1 - *s* below zero, which needs no adder and
+takes -128 as 127. Per pair, the window level is
 
 .. math::
 
-   L = \lfloor \textstyle\sum |x| / 2^9 \rfloor
+   L = \lfloor \textstyle\sum m / 2^7 \rfloor
 
-over both samples of every clock, the mean magnitude in ADC LSB. A magnitude
-needs no multiplier and serves detection as well as the power would. At each
-window end, ``energy_det`` of the pair is set when L >= ``cfg_ed_hi`` and
-cleared when L < ``cfg_ed_lo``. Otherwise it keeps its value. It is low after
-reset. The new value appears in the third clock after the clock of the
-window's last sample, so energy that starts or stops is detected within two
-windows plus three clocks.
+over both symbols of every clock, where *m* is that magnitude. This is 4 times
+the mean magnitude of the soft value, so *L* is the mean magnitude of the
+slicer input in slicer units, about 1.5 below it because each soft value is
+truncated. It runs from 0 to 508. A magnitude needs no multiplier and serves
+detection as well as the power would. At each window end, ``energy_det`` of the
+pair is set when L >= ``cfg_ed_hi`` and cleared when L < ``cfg_ed_lo``.
+Otherwise it keeps its value. It is low after reset. The new value appears in
+the third clock after the clock of the window's last symbol, so energy that
+starts or stops at the slicer input is detected within two windows plus three
+clocks.
+
+Where the sequencer reads it
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slicer input carries the far-end signal through the FFE, plus whatever echo
+and NEXT the cancellers leave, plus noise. The table gives every state in which
+*Startup sequencer* acts on ``energy_det``, and what the slicer input holds
+there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - The end itself
+     - Slicer input
+   * - slave listening after the quiet time
+     - silent, FFE and cancellers cleared
+     - the master's training through the cleared FFE at the PGA and fine gain
+       after ``agc_clear``, or noise
+   * - slave W1, waiting for the master to go silent
+     - silent, FFE trained
+     - the master's training at one level step per 128 slicer units, then
+       noise
+   * - master W2, waiting for the slave's energy to go away, come back and
+       go away again
+     - silent, FFE cleared until its training in W2, cancellers cleared
+     - the tail of its own W1 echo, then the slave's training through the
+       untrained FFE, then through the trained FFE, then noise
+   * - slave W3, far energy kept
+     - silent, FFE trained, cancellers trained in W2
+     - the master's training
+   * - link, on either end, and the 100BASE-TX link
+     - transmits, every filter trained
+     - the far end's data, or residual echo, NEXT and noise once it is silent
+
+An end that transmits while its cancellers are not yet trained (master W1 and
+W3, slave W2, the cable diagnostic) sees its own echo at the slicer input and
+keeps ``energy_det`` high, but the sequencer ends those states on timers and
+never reads ``energy_det`` there. W4 and the ready state read it neither. By the
+link both ends have trained their cancellers, so a far end that goes silent
+takes the level down to the residual and ``energy_det`` drops, which ends the
+link. In 100BASE-TX mode the cancellers are off
+and the own transmitter works on another pair.
+
+Thresholds
+~~~~~~~~~~
+
+The script ``dv/tests/unit/diag/energy_levels.py`` computes the window level
+for the default transmit shaping on ``short_5m``, ``long_100m`` and
+``long_100m_refl`` (every pair, 8 sampling phases).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal at the slicer input
+     - Level, slicer units
+   * - far-end training PRBS, FFE trained (level step 128)
+     - 126.7
+   * - far-end training frame with its header, FFE trained
+     - 132.1
+   * - far-end PAM-5 data, uniform levels, FFE trained
+     - 151.3
+   * - far-end training, cleared FFE (INIT 0x0800 on the cursor and minus
+       half of it on the tap after), PGA code 16, fine gain 0x2AB, lowest case
+     - 27.4
+   * - noise of the channel cases, FFE trained
+     - 0.15
+   * - echo and NEXT cancelled by 30 dB, FFE trained, taken as a flat gain
+     - 2.1
+   * - Gaussian residual of MSE 328 (SNR 20 dB), 1024 (the default
+       ``cfg_mse_thresh``)
+     - 14.5, 25.5
+
+The lowest far-end level is that of a receiver whose FFE is still cleared,
+and the highest silent level is that of a link whose residual is large. The
+defaults ``cfg_ed_hi`` = 16 and ``cfg_ed_lo`` = 12 leave 4.7 dB below the
+cleared-FFE far end and 15.1 dB above a residual of 30 dB echo cancellation.
+The cleared-FFE level scales with FFE_INIT.INIT and FINE_INIT, so you lower
+``cfg_ed_hi`` with them. A silent far end is missed when the residual alone
+has a mean magnitude of 12 slicer units or more (an MSE of about 230 for a
+Gaussian residual).
 
 Fault scan
 ----------
@@ -185,8 +276,10 @@ reference written from this page. You run a test with
        every error value through the squarer, and the SNR of every MSE value
        from 0 to 65535 against the formula above
    * - ``diag_unit_energy``
-     - 40 windows of random levels per pair against the thresholds and the
-       hysteresis, in the clock after each window and in the middle of the next
+     - 40 windows of random soft values per pair (including -128 and 127, and
+       windows exactly at and one below each threshold) against the level
+       above, the thresholds and the hysteresis, in the clock after each window
+       and in the middle of the next
    * - ``diag_unit_clip``
      - three windows of clips on all pairs: every pair at or below the
        threshold, one pair one above it, and one pair clipping every sample
@@ -199,6 +292,7 @@ reference written from this page. You run a test with
        length of *n* + 2 clocks
 
 The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
-``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``, the end of every scan with
-``scan_done``, and an address that only counts up and stays within the 96
+``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``,
+at most one change of ``energy_det`` per energy window, the end of every scan
+with ``scan_done``, and an address that only counts up and stays within the 96
 entries.

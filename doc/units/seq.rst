@@ -120,7 +120,7 @@ between 16(*n* - 1) + 1 and 16 *n* clocks. A timer of 0 expires at once.
 
 The guard is a fixed 64 units (1024 clocks). It covers the latency of the far
 end's energy detect, which is at most two energy windows of alp_diag (512 clocks)
-plus a few pipeline clocks.
+plus the receive pipeline to the slicer and three clocks.
 
 The timer values must be the same at both ends. ``cfg_t_quiet`` must be at least
 64 units, so that a far end in link has declared the link lost before the quiet
@@ -136,8 +136,10 @@ are cleared.
 
 The ends move from window to window in this order. One end ends a window on its
 own timer, and the other end follows when it sees the far end's energy appear
-or go away. An end only watches the energy while it is silent itself, because its
-own echo is present otherwise.
+or go away. Energy detect reads the slicer input, after the canceller
+subtraction (see *Link diagnostics*). Before the link an end watches it only
+while it is silent itself, because its own echo shows there until its
+cancellers are trained.
 
 .. list-table::
    :header-rows: 1
@@ -405,11 +407,11 @@ A lost link pulses ``ev_link_down`` and ``ev_restart`` and goes through the quie
 state, which makes the far end lose the link too. In 100BASE-TX mode the end is
 in link from the link entry and the training-frame check is off.
 
-Energy detect works ahead of the canceller subtraction, so an end in link always
-sees its own echo and cannot see a silent far end by its energy. A master
-restart is still found by the slave's training-frame check, because the master
-transmits training in its W1. A slave that restarts, or is disabled, while the
-master is in link is not detected by the master (see the known issues).
+Because energy detect reads the slicer input after the subtraction, an end in
+link sees a far end that goes silent. A far end that restarts, is reset or is
+disabled is silent for at least ``cfg_t_quiet``, and the end loses its energy
+within two energy windows and restarts with ``ALP_RSN_ENERGY`` before that
+quiet time ends.
 
 Restarts
 --------
@@ -580,7 +582,8 @@ Verification
 The unit testbench in ``dv/tests/unit/seq/`` runs two sequencers, a master and a
 slave, through a scripted line. The line model delays each transmitter and its
 frame flags, raises energy detect per 256-clock window with hysteresis, and shows
-the own echo in energy detect whenever the end transmits. It delivers the far
+the own echo in energy detect while the end transmits with its echo canceller
+not yet trained. It delivers the far
 end's flags, ``marker_seen`` and ``far_eot`` at the end of every complete
 training frame that the receiver can decode, counting frames from the start of
 the far end's training burst. Its MSE is low once the receiver has trained and
@@ -624,8 +627,8 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_monitor_mse``, ``seq_monitor_marker``, ``seq_monitor_clip``,
        ``seq_monitor_stuck``, ``seq_software``
      - link loss by MSE, by a training frame and by ``clip_over`` (ignored
-       before the link), frames that never stop, software restart on an edge
-       only
+       before the link), the other end's loss of energy within the quiet time,
+       frames that never stop, software restart on an edge only
    * - ``seq_holds``, ``seq_far_silent``
      - ``dc_hold`` and ``gain_hold`` per state for both roles (dc_hold over
        master W3 and the slave W2 training, gain_hold from there through the
@@ -644,15 +647,13 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_case_short``, ``seq_case_short_one_side``
      - shortened W3 and W4 after the acknowledgement, full lengths otherwise
    * - ``seq_reset_master_in_link``, ``seq_reset_slave_in_link``
-     - a four-clock reset of one end in link retrains both ends
+     - a four-clock reset of one end in link retrains both ends, the other
+       end on its loss of energy within the quiet time
    * - ``seq_stale_retrain``
      - a held retrain after link loss clears only the invalid bank
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
      - force mode (with the holds of a forced W3), the cable diagnostic and its
        timeout, 100BASE-TX mode
-
-``seq_monitor_mse``, ``seq_reset_slave_in_link`` and ``seq_case_held_fail`` fail,
-because a master in link cannot see a silent slave (see the known issues).
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a

@@ -16,12 +16,12 @@ module tb_diag;
 
     always #8 clk = ~clk;
 
-    reg  [NP*2*10-1:0]  ffe_x = '0;
+    reg  [NP*2*8-1:0]   dec_soft = '0;
     reg  [NP*2*12-1:0]  eq_err = '0;
     reg  [NP*2-1:0]     clip_inc = '0;
     reg  [15:0]         cfg_clip_thresh = 16'd100;
-    reg  [15:0]         cfg_ed_hi = 16'd20;
-    reg  [15:0]         cfg_ed_lo = 16'd8;
+    reg  [15:0]         cfg_ed_hi = 16'd16;
+    reg  [15:0]         cfg_ed_lo = 16'd12;
     reg  [7:0]          cfg_snr_req = 8'd100;
     reg  [6:0]          cfg_diag_start_tap = 7'd10;
     reg  [15:0]         cfg_diag_thresh = 16'd500;
@@ -44,7 +44,7 @@ module tb_diag;
     alp_diag u_diag (
         .clk               (clk),
         .rst_n             (rst_n),
-        .ffe_x             (ffe_x),
+        .dec_soft          (dec_soft),
         .eq_err            (eq_err),
         .clip_inc          (clip_inc),
         .cfg_ed_hi         (cfg_ed_hi),
@@ -282,14 +282,15 @@ module tb_diag;
         end
     endtask
 
-    // Energy detect with hysteresis on window power
+    // Energy detect with hysteresis on the mean soft magnitude
     task automatic test_energy;
         integer amplitude [0:NP-1];
+        integer target [0:NP-1];
         longint sum [0:NP-1];
         reg [NP-1:0] expected;
         reg [NP-1:0] expected_next;
         integer value;
-        integer power;
+        integer level;
         begin
             do_reset();
             expected = '0;
@@ -297,22 +298,34 @@ module tb_diag;
             check("energy after reset", energy_det, 0);
             for (int w = 0; w < 40; w++) begin
                 for (int p = 0; p < NP; p++) begin
-                    case ($urandom_range(3, 0))
-                        0: amplitude[p] = 5;
-                        1: amplitude[p] = 25;
-                        2: amplitude[p] = 60;
-                        default: amplitude[p] = 511;
+                    case ($urandom_range(4, 0))
+                        0: amplitude[p] = 4;
+                        1: amplitude[p] = 8;
+                        2: amplitude[p] = 20;
+                        3: amplitude[p] = 127;
+                        default: amplitude[p] = 0;
                     endcase
+
+                    // Place a zero-amplitude window exactly at or one below a threshold
+                    case ($urandom_range(3, 0))
+                        0: target[p] = cfg_ed_hi;
+                        1: target[p] = cfg_ed_hi - 1;
+                        2: target[p] = cfg_ed_lo;
+                        default: target[p] = cfg_ed_lo - 1;
+                    endcase
+                    target[p] = target[p] * 128 + $urandom_range(127, 0);
                     sum[p] = 0;
                 end
                 for (int c = 0; c < ED_WINDOW; c++) begin
                     for (int i = 0; i < 2 * NP; i++) begin
                         value = $urandom_range(2 * amplitude[i/2], 0) - amplitude[i/2];
-                        if (value < -512) value = -512;
-                        if (value > 511) value = 511;
-                        if (c == 3 && amplitude[i/2] == 511) value = -512;
-                        ffe_x[i*10 +: 10] = value[9:0];
-                        sum[i/2] = sum[i/2] + ((value < 0) ? -value : value);
+                        if (amplitude[i/2] == 0) begin
+                            value = target[i/2] / 512 + ((2 * c + i % 2) < target[i/2] % 512);
+                            if ($urandom_range(1, 0)) value = -1 - value;
+                        end
+                        if (c == 3 && amplitude[i/2] == 127) value = -128;
+                        dec_soft[i*8 +: 8] = value[7:0];
+                        sum[i/2] = sum[i/2] + ((value < 0) ? -1 - value : value);
                     end
                     @(posedge clk);
                     #1;
@@ -327,12 +340,13 @@ module tb_diag;
                 end
                 expected_next = expected;
                 for (int p = 0; p < NP; p++) begin
-                    power = sum[p] >> 9;
-                    if (power >= cfg_ed_hi) expected[p] = 1'b1;
-                    else if (power < cfg_ed_lo) expected[p] = 1'b0;
+                    level = sum[p] >> 7;
+                    if (level >= cfg_ed_hi) expected[p] = 1'b1;
+                    else if (level < cfg_ed_lo) expected[p] = 1'b0;
                 end
-                $display("[%0d] window %0d: amplitudes %0d %0d %0d %0d, expected energy %b", cycle, w,
-                         amplitude[0], amplitude[1], amplitude[2], amplitude[3], expected);
+                $display("[%0d] window %0d: amplitudes %0d %0d %0d %0d, levels %0d %0d %0d %0d, expected energy %b",
+                         cycle, w, amplitude[0], amplitude[1], amplitude[2], amplitude[3], sum[0] >> 7, sum[1] >> 7,
+                         sum[2] >> 7, sum[3] >> 7, expected);
             end
             repeat (2) @(posedge clk);
             #1;

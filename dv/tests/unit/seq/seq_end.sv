@@ -272,8 +272,8 @@ module seq_end #(
     wire    rx_trained = (rx_clks >= TRAIN_CLKS);
     wire    transmitting = (tx_mode != `ALP_TXM_SILENT);
 
-    // The energy detect sees the own echo whenever the end transmits, because it works ahead of the subtraction
-    wire    own_echo = transmitting && !cfg_mode_100tx;
+    // Energy detect reads the slicer input, so the own echo shows only until the cancellers have trained
+    wire    own_echo = transmitting && !ec_trained && !cfg_mode_100tx;
 
     always @(posedge clk) begin
         if (coef_clear[`ALP_FILT_EC]) begin

@@ -315,8 +315,10 @@ module tb_seq;
             if (count < u_m.cfg_t_ready * 16 - 16) fail("master left the link before its frame timeout");
             u_m.mse_force_bad = 1'b0;
             u_m.block_eot = 1'b0;
-            wait_restart_s(20000);
-            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_LINK_MARKER);
+
+            // Lose the far energy within the master's quiet time
+            wait_restart_s(u_m.cfg_t_quiet * 16);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
             wait_both_link(80000);
             hold_link(8000);
         end
@@ -332,8 +334,10 @@ module tb_seq;
             wait_restart_m(5000);
             expect_equal("master reason", u_m.last_reason, `ALP_RSN_CLIP);
             u_m.inject_clip = 1'b0;
-            wait_restart_s(20000);
-            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_LINK_MARKER);
+
+            // Lose the far energy within the master's quiet time
+            wait_restart_s(u_m.cfg_t_quiet * 16);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
             wait_both_link(80000);
             hold_link(8000);
         end
@@ -493,7 +497,9 @@ module tb_seq;
             wait_restart_s(20000);
             expect_equal("slave reason", u_s.last_reason, `ALP_RSN_MSE);
             u_s.mse_force_bad = 1'b0;
-            wait_restart_m(20000);
+
+            // Lose the far energy within the slave's quiet time
+            wait_restart_m(u_s.cfg_t_quiet * 16);
             expect_equal("master reason", u_m.last_reason, `ALP_RSN_ENERGY);
             wait_both_link(80000);
             hold_link(8000);
@@ -511,9 +517,9 @@ module tb_seq;
             wait_restart_m(100);
             expect_equal("master reason", u_m.last_reason, `ALP_RSN_LINK_MARKER);
 
-            // The slave's energy detect keeps its own echo, so it sees the master's new W1 frames
-            wait_restart_s(20000);
-            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_LINK_MARKER);
+            // Lose the far energy within the master's quiet time
+            wait_restart_s(u_m.cfg_t_quiet * 16);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
             wait_both_link(80000);
             hold_link(8000);
         end
@@ -774,9 +780,11 @@ module tb_seq;
             m_links = u_m.links;
             s_links = u_s.links;
             if (master_end) reset_m(); else reset_s();
-            if (master_end) wait_restart_s(20000); else wait_restart_m(20000);
+            // Lose the far energy within the quiet time of the reset end
+            if (master_end) wait_restart_s(u_m.cfg_t_quiet * 16); else wait_restart_m(u_s.cfg_t_quiet * 16);
             $display("[%0d] other end restarted with reason %0d", u_m.cycle,
                      master_end ? u_s.last_reason : u_m.last_reason);
+            expect_equal("other end reason", master_end ? u_s.last_reason : u_m.last_reason, `ALP_RSN_ENERGY);
             wait_both_link(100000);
             if (u_m.links != m_links + 1 || u_s.links != s_links + 1) begin
                 fail($sformatf("both ends did not retrain once: master %0d to %0d, slave %0d to %0d",
