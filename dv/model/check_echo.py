@@ -4,40 +4,42 @@ import os
 import sys
 from multiprocessing import Pool
 
+# Keep NumPy on one thread, the arrays are too small to gain from more
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from study import CASE, candidates, settings_of  # noqa: E402
 from alphard_model.channel import Case  # noqa: E402
-from alphard_model.receiver import run_echo  # noqa: E402
+from alphard_model.link import Link, Schedule  # noqa: E402
 
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+CASE = os.path.join(ROOT, "dv", "tests", "cases", "long_100m")
 TARGET_DB = 45.0
-SYMBOLS = 1 << 18
-PGA_CODE = 28
-FORMATS = ("specified", "F6 S12 EC10 N8")
-# The RTL implements the proposed format; the starting format is run for comparison only
-CHECKED = ("F6 S12 EC10 N8",)
+# Shorten W1 and W2 so the master's W3 starts early; W3 keeps its 2^18 symbols
+SHORT = dict(t_w1=1 << 13, t_w2=1 << 12)
 
 
 def job(exact):
-    rows = [row for row in candidates() if row["name"] in FORMATS]
-    label = "double" if exact else "fixed"
-    print(f"check_echo: {label} run of {SYMBOLS} symbols at PGA code {PGA_CODE}", flush=True)
-    figures = run_echo(Case(CASE), settings_of(rows, exact), symbols=SYMBOLS, pga_code=PGA_CODE, exact=exact,
-                       progress=1 << 15)
-    return [(f"{row['name']}, {label}", float(value)) for row, value in zip(rows, figures)]
+    label = "twin" if exact else "fixed point"
+    schedule = Schedule(**SHORT)
+    link = Link([Case(CASE)], schedule, exact=exact, progress=1 << 15)
+    print(f"check_echo: {label}, master W3 of {2 * schedule.t_w3} symbols on long_100m", flush=True)
+    link.run(until=link.timeline.m_w4)
+    figures = link.echo_figure("master W3 end")[:4]
+    return label, figures.tolist()
 
 
 def main():
     with Pool(2) as pool:
         results = pool.map(job, (False, True))
     failures = 0
-    for name, figure in (item for result in results for item in result):
-        passed = figure >= TARGET_DB
-        if not name.startswith(CHECKED):
-            print(f"check_echo: {name}: {figure:.1f} dB (starting format, not checked)")
-            continue
-        failures += not passed
-        print(f"check_echo: {name}: {figure:.1f} dB, target {TARGET_DB:.0f} dB: {'met' if passed else 'MISSED'}")
+    for label, figures in results:
+        for pair, figure in enumerate(figures):
+            met = figure >= TARGET_DB
+            failures += not met
+            print(f"check_echo: {label}, pair {'ABCD'[pair]}: {figure:.1f} dB, target {TARGET_DB:.0f} dB: "
+                  f"{'met' if met else 'MISSED'}")
     print("PASS" if failures == 0 else f"FAIL: {failures} of the figures miss the echo target")
     return 0 if failures == 0 else 1
 

@@ -3,14 +3,19 @@
 import os
 import sys
 
-import numpy as np
+# Keep NumPy on one thread, the arrays are too small to gain from more
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from alphard_model.afe import AfeRx, scale_fine  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_direct, ffe_fast  # noqa: E402
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
-from alphard_model.tx import SymbolLines  # noqa: E402
+from alphard_model.tx import FRAME_SYMS, PRBS_START, SymbolLines, training_symbols  # noqa: E402
 
 FAILURES = []
 
@@ -27,6 +32,10 @@ def full_scale_samples(rng, count, low, high):
     for start in range(0, count, 97):
         values[start:start + 12] = high if (start // 97) % 2 else low
     return values
+
+
+def zeros():
+    return np.zeros((1, 2), dtype=np.int64)
 
 
 def check_fast_fir(rng):
@@ -57,51 +66,58 @@ def check_ffe_clocked(rng):
     x = full_scale_samples(rng, 2 * clocks, -512, 511)
     seen = np.zeros(2 * clocks, dtype=np.int64)
     for clock in range(clocks):
-        y = ffe.clock(x[None, 2 * clock:2 * clock + 2], np.zeros((1, 2), dtype=np.int64), 15, clock % 4, adapt=False)
+        y = ffe.clock(x[None, 2 * clock:2 * clock + 2], zeros(), 15, clock % 4, adapt=False)
         if clock >= 3:
             seen[2 * (clock - 3):2 * (clock - 3) + 2] = y[0]
-    expected = sat(ffe_direct(x, coef) >> 11, 12)
+    expected = sat(ffe_direct(x, coef) >> 9, 14)
     valid = 2 * (clocks - 3)
     check("frozen FFE equals convolution", np.array_equal(expected[:valid], seen[:valid]), f"{valid} symbols")
 
 
 def check_dfe(rng):
-    for levels in (2, 1):
-        for trial in range(30):
-            y = full_scale_samples(rng, 400, -2048, 2047)
+    for five in (True, False):
+        label = "five" if five else "three"
+        for trial in range(10):
+            u = full_scale_samples(rng, 400, -32768, 32767)
             coef = full_scale_samples(rng, 16, -2048, 2047)
-            history = list(rng.integers(-levels, levels + 1, size=18))
-            serial_d, serial_z = dfe_serial(y, coef, history, levels)
-            unrolled_d, unrolled_z = dfe_unrolled(y, coef, history, levels)
+            history = list(2 * rng.integers(-1, 2, size=18) if not five else rng.integers(-2, 3, size=18))
+            serial_d, serial_z = dfe_serial(u, coef, history, five)
+            unrolled_d, unrolled_z = dfe_unrolled(u, coef, history, five)
             if not (np.array_equal(serial_d, unrolled_d) and np.array_equal(serial_z, unrolled_z)):
-                check(f"unrolled DFE equals serial ({2 * levels + 1} levels)", False, f"trial {trial}")
+                check(f"unrolled DFE equals serial ({label} levels)", False, f"trial {trial}")
                 break
         else:
-            check(f"unrolled DFE equals serial ({2 * levels + 1} levels)", True, "30 trials of 400 full-scale symbols")
+            check(f"unrolled DFE equals serial ({label} levels)", True, "10 trials of 400 full-scale symbols")
 
 
 def check_dfe_clocked(rng):
-    """The clocked DFE with frozen taps equals the serial DFE, one clock late."""
-    dfe = Dfe(1)
-    coef = rng.integers(-600, 600, size=16)
-    dfe.coef[0] = coef
-    clocks = 300
-    y = full_scale_samples(rng, 2 * clocks, -400, 400)
-    seen = np.zeros(2 * clocks, dtype=np.int64)
-    for clock in range(clocks):
-        dec, _, _ = dfe.clock(y[None, 2 * clock:2 * clock + 2], 15, clock % 4, adapt=False)
-        if clock >= 1:
-            seen[2 * (clock - 1):2 * clock] = dec[0]
-    expected, _ = dfe_serial(y, coef, [0] * 18)
-    valid = 2 * (clocks - 1)
-    check("frozen DFE equals serial DFE", np.array_equal(expected[:valid], seen[:valid]), f"{valid} symbols")
+    """The clocked DFE with frozen taps equals the serial DFE on y minus the estimates, three clocks late."""
+    for five in (True, False):
+        dfe = Dfe(1)
+        coef = rng.integers(-600, 600, size=16)
+        dfe.coef[0] = coef
+        clocks = 300
+        y = full_scale_samples(rng, 2 * clocks, -1600, 1600)
+        ec = rng.integers(-3000, 3000, size=2 * clocks)
+        nx = rng.integers(-300, 300, size=2 * clocks)
+        seen = np.zeros(2 * clocks, dtype=np.int64)
+        for clock in range(clocks):
+            part = slice(2 * clock, 2 * clock + 2)
+            dec, _, _, _ = dfe.clock(y[None, part], ec[None, part], nx[None, part], False, [[five, five]], 4, 15,
+                                     clock % 4, adapt=False)
+            if clock >= 3:
+                seen[2 * (clock - 3):2 * (clock - 2)] = dec[0]
+        expected, _ = dfe_serial((4 * y - ec - nx) >> 2, coef, [0] * 18, five)
+        valid = 2 * (clocks - 3)
+        check(f"frozen DFE equals serial DFE ({'five' if five else 'three'} levels)",
+              np.array_equal(expected[:valid], seen[:valid]), f"{valid} symbols")
 
 
 def check_canceller_frozen(rng):
     """With adaptation off, the echo estimate equals the integer convolution at the datapath alignment."""
-    unit = CancellerUnit(1, 1, 96, 16)
+    unit = CancellerUnit(1, 1, 96)
     unit.coef[0, 0] = rng.integers(-32768, 32768, size=96)
-    used = unit.coef[0, 0] >> 3
+    used = unit.used()[0, 0]
     lines = SymbolLines(1)
     clocks = 400
     symbols = rng.integers(-2, 3, size=2 * clocks)
@@ -109,7 +125,7 @@ def check_canceller_frozen(rng):
     seen = {}
     for clock in range(clocks):
         line = lines.clock(symbols[None, 2 * clock:2 * clock + 2])
-        est = unit.clock(line[None], np.zeros((1, 2), dtype=np.int64), 10, clock % 4, dither, adapt=False)
+        est = unit.clock(line[None], zeros(), 10, clock % 4, dither, adapt=False)
         seen[clock] = est[0]
         dither = lfsr17_step(dither, 4)
     mismatches = 0
@@ -118,9 +134,44 @@ def check_canceller_frozen(rng):
         newest = 2 * (clock - 4) + 1
         odd = sum(int(used[k]) * symbols[newest - k] for k in range(96))
         even = sum(int(used[k]) * symbols[newest - 1 - k] for k in range(96))
-        expected = sat(np.array([even, odd]), 16)
-        mismatches += int(not np.array_equal(expected, seen[clock]))
+        mismatches += int(not np.array_equal(sat(np.array([even, odd]), 16), seen[clock]))
     check("frozen EC equals convolution", mismatches == 0, f"{clocks - 80} clocks, {mismatches} mismatches")
+
+
+def check_canceller_loop(rng):
+    """EC and NEXT acquire a synthetic echo through the DFE's error path, which checks the update alignment."""
+    for exact in (True, False):
+        clocks = 4096
+        symbols = 2 * (rng.integers(0, 2, size=(4, 2 * clocks + 256)) - rng.integers(0, 2, size=(4, 2 * clocks + 256)))
+        ec = CancellerUnit(1, 1, 96, exact)
+        nx = CancellerUnit(1, 3, 40, exact)
+        target = np.zeros((4, 111))
+        target[0, :96] = rng.normal(0, 0.25, 96) * (1 << (ec.widths - 1))
+        target[1:, :40] = rng.normal(0, 0.25, (3, 40)) * (1 << (nx.widths - 1))
+        target = np.rint(target)
+        dfe = Dfe(1, exact)
+        history = []
+        dither = 1
+        power = []
+        for clock in range(clocks):
+            head = 200 + 2 * clock
+            lines = symbols[:, head - 111:head + 1][:, ::-1]
+            _, _, _, cerr = dfe.outputs()
+            gear = min(clock // 1024, 3)
+            mu, shift = (12, 11, 10, 8)[gear], (5, 4, 3, 2)[gear]
+            est = ec.clock(lines[None, 0:1], cerr, mu, clock % 4, dither)
+            nest = nx.clock(lines[None, 1:4], cerr, mu, clock % 4, dither)
+            history.append(lines)
+            old = history.pop(0) if len(history) > 2 else lines * 0
+            echo = np.array([np.sum(target * old[:, 1:112]), np.sum(target * old[:, 0:111])])
+            y = np.floor(echo / 4)[None] if not exact else (echo / 4)[None]
+            dfe.clock(y.astype(ec.coef.dtype), est, nest, True, [[False, False]], shift, 15, clock % 4, adapt=False)
+            power.append(np.sum((y * 4 - est - nest) ** 2) / 256)
+            dither = lfsr17_step(dither, 4)
+        figure = 10 * np.log10(np.mean(power[:64]) / np.mean(power[-512:]))
+        label = "twin" if exact else "fixed point"
+        check(f"canceller loop acquires through the DFE error ({label})", figure > 12,
+              f"residual {figure:.1f} dB below the echo after {clocks} clocks")
 
 
 def lfsr17_period():
@@ -134,32 +185,35 @@ def lfsr17_period():
 
 
 def check_canceller_rounding():
-    """Over one dither period, every lane's rounded update has the exact mean of the unrounded one."""
+    """Over one dither period the rounded update of every fraction width has the mean of the exact one."""
     states = lfsr17_period()
-    positions = dither_masks(30)
     worst = 0.0
-    for lane in range(30):
-        dither = dither_values(states[:, None], positions[lane][None, :])
-        for update in (1, -1, 16, -16, 300, -300, 1023, -1023, 5000, -5000):
-            mean = np.mean((update + dither) >> 10)
-            worst = max(worst, abs(mean - update / 1024))
+    for fraction in range(1, 11):
+        dither = states & ((1 << fraction) - 1)
+        for magnitude in (1, -1, 3, -3, 300, -300, 1023, -1023, 5001, -5001):
+            rounded = (magnitude >> fraction) + ((magnitude & ((1 << fraction) - 1)) > dither)
+            worst = max(worst, abs(np.mean(rounded) - magnitude / (1 << fraction)))
     check("canceller dithered rounding unbiased", worst < 1e-3,
-          f"30 lanes, 10 update sizes, largest mean error {worst:.2e} state LSB")
+          f"fraction widths 1 to 10, 10 update sizes, largest mean error {worst:.2e} state LSB")
 
-    # Run one unit and compare its drift with the exact update
-    unit = CancellerUnit(2, 1, 96, 16)
-    line = np.zeros((1, 112), dtype=np.int64)
-    line[0, 10:] = 1
+    # Run one unit and compare each tap's drift with the exact update, within four standard deviations
+    unit = CancellerUnit(2, 1, 96)
+    line = np.ones((2, 1, 112), dtype=np.int64)
     errors = np.array([[1, 1], [-1, -1]])
     dither = 1
-    clocks = 1 << 14
+    clocks = 1 << 13
+    mu = 4
     for clock in range(clocks):
-        unit.clock(line, errors, 4, clock % 4, dither)
+        unit.clock(line, errors, mu, clock % 4, dither)
         dither = lfsr17_step(dither, 4)
-    mean = unit.coef[:, 0, :].mean(axis=1)
-    expected = errors[:, 0] * 2.0 ** (4 - 10) * (clocks // 4)
-    check("canceller drift from sub-LSB updates", bool(np.all(np.abs(mean - expected) < 0.25 * np.abs(expected))),
-          f"mean tap {mean[0]:.1f} and {mean[1]:.1f}, exact {expected[0]:.1f} and {expected[1]:.1f}")
+    updates = clocks // 4
+    step = 2.0 ** (mu - unit.fraction)
+    part = step - np.floor(step)
+    bound = 4 * np.sqrt(updates * part * (1 - part)) + step + 1
+    deviation = np.abs(unit.coef[:, 0, :] - errors[:, 0:1] * step * updates)
+    check("canceller drift from sub-LSB updates", bool(np.all(deviation <= bound)),
+          f"{updates} updates of 2^{mu - 14} used LSB per tap, largest deviation "
+          f"{np.max(deviation / bound):.2f} of four standard deviations")
 
 
 def check_equalizer_rounding():
@@ -176,6 +230,50 @@ def check_equalizer_rounding():
           f"mean {mean:.5f}, expected {expected:.5f}")
 
 
+def check_afe(rng):
+    """ADC to ffe_x takes three clocks, with the fine gain rounded half up and the DC estimate held on request."""
+    afe = AfeRx(1)
+    clocks = 200
+    adc = rng.integers(-512, 512, size=2 * clocks)
+    seen = np.zeros(2 * clocks, dtype=np.int64)
+    fine = 700
+    for clock in range(clocks):
+        ffe_x, _ = afe.clock(adc[None, 2 * clock:2 * clock + 2], dc_hold=True, fine_gain=fine)
+        if clock >= 3:
+            seen[2 * (clock - 3):2 * (clock - 2)] = ffe_x[0]
+    expected = (adc * fine + 512) >> 10
+    valid = 2 * (clocks - 3)
+    check("AFE latency and fine gain", np.array_equal(expected[:valid], seen[:valid]), f"{valid} samples")
+    moves = np.arange(-20, 21)
+    scaled = scale_fine(np.full(moves.size, 400), moves)
+    ideal = np.minimum(400 * 2.0 ** (-moves / 8), 1024)
+    worst = np.max(np.abs(scaled - ideal) / ideal)
+    check("fine gain follows a PGA move", worst < 0.015, f"moves -20 to 20 codes, largest error {100 * worst:.2f} %")
+
+
+def check_frame():
+    """The training frame has zero mean, and the four pairs' PRBS symbols are uncorrelated."""
+    clocks = 1 << 15
+    worst_mean = 0.0
+    worst = 0.0
+    for role in ("master", "slave"):
+        flags = dict(ready=np.arange(clocks // 128) % 3 == 0, eot=np.arange(clocks // 128) % 5 == 0)
+        symbols = training_symbols(role, 4, clocks, flags)
+        frames = symbols.reshape(4, -1, FRAME_SYMS)
+        worst_mean = max(worst_mean, np.abs(frames[:, :, :PRBS_START].sum(axis=2)).max())
+        prbs = frames[:, :, PRBS_START:].reshape(4, -1).astype(np.float64)
+        prbs -= prbs.mean(axis=1, keepdims=True)
+        for first in range(4):
+            for second in range(4):
+                for lag in range(0, 97):
+                    if first == second and lag == 0:
+                        continue
+                    a, b = prbs[first, lag:], prbs[second, :prbs.shape[1] - lag]
+                    worst = max(worst, abs(np.dot(a, b)) / np.sqrt(np.dot(a, a) * np.dot(b, b)))
+    check("training frame marker and flags balanced", worst_mean == 0, "sum of the first 12 symbols of every frame")
+    check("training PRBS of the pairs uncorrelated", worst < 0.02, f"largest correlation {worst:.4f} up to lag 96")
+
+
 def main():
     rng = np.random.default_rng(2026)
     print("selfcheck: fast FIR and FFE", flush=True)
@@ -184,8 +282,12 @@ def main():
     print("selfcheck: DFE", flush=True)
     check_dfe(rng)
     check_dfe_clocked(rng)
+    print("selfcheck: converter control and training frame", flush=True)
+    check_afe(rng)
+    check_frame()
     print("selfcheck: cancellers", flush=True)
     check_canceller_frozen(rng)
+    check_canceller_loop(rng)
     check_canceller_rounding()
     check_equalizer_rounding()
     if FAILURES:

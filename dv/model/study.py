@@ -1,129 +1,124 @@
 #!/usr/bin/env python3
-"""Canceller and equalizer fixed-point study."""
+"""Fixed-point study of the revised receiver on the gigabit channels."""
 import argparse
+import dataclasses
 import json
 import os
 import sys
 import time
 from multiprocessing import Pool
 
-import numpy as np
+# Keep NumPy on one thread, the arrays are too small to gain from more
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from alphard_model.channel import Case  # noqa: E402
-from alphard_model.receiver import run_echo, run_link  # noqa: E402
+from alphard_model.link import Link, Schedule  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-CASE = os.path.join(ROOT, "dv", "tests", "cases", "long_100m")
-HEAD_TAPS = 8
-
-# Effective step per gear: the tap moves by 2^exponent ADC LSB per ADC LSB of residual and unit symbol
-GEAR_EXPONENTS = (-6, -7, -9, -11)
-
-
-def format_row(name, canc_frac, use_shift, ec_bits, next_bits, err_shift, head_shift=0, gears=GEAR_EXPONENTS):
-    """One candidate format. The step exponent of each gear follows from the effective step."""
-    mu = [exponent + 10 + err_shift + use_shift for exponent in gears]
-    return dict(name=name, canc_frac=canc_frac, use_shift=use_shift, ec_bits=ec_bits, next_bits=next_bits,
-                err_shift=err_shift, head_shift=head_shift, ec_mu=mu, next_mu=mu)
+GIGABIT = ("short_5m", "long_100m", "long_100m_refl")
+SEGMENT = 8
+MARGIN_DB = 1.0
+TARGET_DB = 45.0
 
 
-def candidates():
-    rows = [format_row("specified", 3, 3, 13, 10, 3)]
-    rows.append(format_row("F5 S11 EC10 N8", 5, 6, 10, 8, 4, 3))
-    rows.append(format_row("F6 S12 EC10 N8", 6, 6, 10, 8, 4, 4))
-    rows.append(format_row("F6 S12 EC10 N7", 6, 6, 10, 7, 4, 4))
-    rows.append(format_row("F6 S12 EC9 N8", 6, 6, 9, 8, 4, 4))
-    rows.append(format_row("F6 S13 EC9 N7", 6, 7, 9, 7, 3, 5))
-    for gears in ((-6, -7, -9, -10), (-6, -7, -9, -12)):
-        rows.append(format_row(f"F6 S12 EC10 N8 G{-gears[3]}", 6, 6, 10, 8, 4, 4, gears))
-    return rows
+def run(job):
+    exact, ec_widths, next_widths, label = job
+    cases = [Case(os.path.join(ROOT, "dv", "tests", "cases", name)) for name in GIGABIT]
+    print(f"study: {label} link run on {', '.join(GIGABIT)}", flush=True)
+    link = Link(cases, Schedule(), exact=exact, ec_widths=ec_widths, next_widths=next_widths)
+    return label, link.run()
 
 
-def gear_candidates():
-    rows = []
-    for gears in ((-5, -6, -8, -11), (-6, -8, -10, -12), (-5, -7, -9, -12), (-6, -7, -8, -10), (-6, -7, -9, -13)):
-        name = "F6 S12 EC10 N8 G" + ",".join(str(-exponent) for exponent in gears)
-        rows.append(format_row(name, 6, 6, 10, 8, 4, 4, gears))
-    return rows
+def bits_for(value):
+    """Two's complement width that holds +-value."""
+    return int(np.ceil(np.log2(np.asarray(value) + 1))) + 1
 
 
-def settings_of(rows, exact):
-    keys = ("canc_frac", "use_shift", "ec_bits", "next_bits", "err_shift", "head_shift", "ec_mu", "next_mu")
-    settings = {key: np.array([row[key] for row in rows]) for key in keys}
-    settings["head_taps"] = HEAD_TAPS
-    if exact:
-        for key in ("ec_bits", "next_bits"):
-            settings[key] = settings[key] + 8
-    return settings
+def taper(results, taps, key):
+    """Used width per segment of SEGMENT taps from the largest used value over every run and channel."""
+    largest = np.max([result[key] for result in results], axis=0)
+    widths = []
+    for start in range(0, taps, SEGMENT):
+        widths.append(bits_for(largest[start:start + SEGMENT].max()))
+    return largest, widths
 
 
-def echo_job(job):
-    rows, exact, pga_code, symbols = job
-    label = "double" if exact else "fixed"
-    print(f"study: echo run, {label}, PGA code {pga_code}, {len(rows)} formats, {symbols} symbols", flush=True)
-    figures = run_echo(Case(CASE), settings_of(rows, exact), symbols=symbols, pga_code=pga_code, exact=exact,
-                       progress=1 << 15)
-    return label, pga_code, [float(value) for value in figures]
+def expand(widths, taps):
+    return np.repeat(widths, SEGMENT)[:taps]
 
 
-EQ_SCHEDULES = (
-    ("EQ default", (7, 9, 11, 13), (7, 9, 11, 13)),
-    ("EQ A", (4, 5, 6, 8), (5, 6, 7, 9)),
-    ("EQ B", (4, 5, 7, 10), (5, 6, 8, 11)),
-)
-SNR_FORMATS = ("specified", "F6 S12 EC10 N8")
-
-
-def snr_rows():
-    formats = {row["name"]: row for row in candidates()}
-    rows = []
-    for name in SNR_FORMATS:
-        for label, ffe_mu, dfe_mu in EQ_SCHEDULES:
-            rows.append(dict(formats[name], name=f"{name}, {label}", ffe_mu=list(ffe_mu), dfe_mu=list(dfe_mu)))
-    return rows
-
-
-def snr_job(job):
-    rows, exact, pga_code, symbols = job
-    label = "double" if exact else "fixed"
-    print(f"study: link run, {label}, PGA code {pga_code}, {len(rows)} rows, 2 x {symbols} symbols", flush=True)
-    settings = settings_of(rows, exact)
-    settings["ffe_mu"] = np.array([row["ffe_mu"] for row in rows])
-    settings["dfe_mu"] = np.array([row["dfe_mu"] for row in rows])
-    figures = run_link(Case(CASE), settings, exact, echo_symbols=symbols, eq_symbols=symbols, pga_code=pga_code,
-                       progress=1 << 15)
-    return label, pga_code, [float(value) for value in figures]
+def table(runs):
+    print("study: slicer SNR per pair in link (master A-D, slave A-D)")
+    for label, results in runs.items():
+        for result in results:
+            snr = " ".join(f"{value:5.1f}" for value in result["snr"])
+            print(f"  {label:14s} {result['case']:15s} {snr}   errors {sum(result['errors'])}")
+    print("study: echo cancellation at the end of each canceller window")
+    for label, results in runs.items():
+        for result in results:
+            master = " ".join(f"{value:5.1f}" for value in result["echo master W3 end"][:4])
+            slave = " ".join(f"{value:5.1f}" for value in result["echo slave W2 end"][4:])
+            print(f"  {label:14s} {result['case']:15s} master {master}   slave {slave}")
+    print("study: peaks over the run (twin, unsaturated)")
+    for result in runs.get("twin", []):
+        peaks = {key[5:]: max(result[key]) for key in result if key.startswith("peak ")}
+        print(f"  {result['case']:15s} " + ", ".join(f"{key} {value:.0f}" for key, value in peaks.items()))
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--symbols", type=int, default=1 << 18)
-    parser.add_argument("--pga", type=int, nargs="*", default=[17, 28])
+    parser.add_argument("--results", nargs="*", help="JSON files of link.py runs to use instead of new runs")
+    parser.add_argument("--no-taper-run", action="store_true", help="skip the fixed-point run with the taper")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "model", "study.json"))
-    parser.add_argument("--snr", action="store_true", help="run the slicer SNR study instead of the echo study")
-    parser.add_argument("--gears", action="store_true", help="run the echo study over gear schedules")
     args = parser.parse_args()
-
-    if args.snr:
-        rows = snr_rows()
-    else:
-        rows = gear_candidates() if args.gears else candidates()
-    jobs = [(rows, exact, pga, args.symbols) for pga in args.pga for exact in (False, True)]
     start = time.time()
-    with Pool(min(len(jobs), os.cpu_count() or 1)) as pool:
-        results = pool.map(snr_job if args.snr else echo_job, jobs)
 
-    # Print the table
-    print(f"study: {time.time() - start:.0f} s")
-    header = "format".ljust(32) + "".join(f"{label} {pga}".rjust(14) for label, pga, _ in results)
-    print(header)
-    for index, row in enumerate(rows):
-        print(row["name"].ljust(32) + "".join(f"{figures[index]:14.1f}" for _, _, figures in results))
+    # Run or load the twin and the fixed-point links
+    runs = {}
+    if args.results:
+        for path in args.results:
+            with open(path) as handle:
+                data = json.load(handle)
+            label = "twin" if data["results"][0]["exact"] else "fixed point"
+            runs[label] = data["results"]
+    else:
+        with Pool(2) as pool:
+            runs = dict(pool.map(run, ((False, None, None, "fixed point"), (True, None, None, "twin"))))
+    table(runs)
+
+    # Derive the taper from the fixed-point and twin coefficients
+    everything = [result for results in runs.values() for result in results]
+    ec_largest, ec_widths = taper(everything, 96, "ec used max")
+    next_largest, next_widths = taper(everything, 120, "next used max")
+    print("study: EC used width per segment of 8 taps, from the largest used value in 1/16 slicer unit")
+    print("  " + " ".join(f"{width:3d}" for width in ec_widths))
+    print("  " + " ".join(f"{ec_largest[s:s + SEGMENT].max():5.0f}" for s in range(0, 96, SEGMENT)))
+    print("study: NEXT used width per segment of 8 taps (canceller 0 to 2, 5 segments each)")
+    print("  " + " ".join(f"{width:3d}" for width in next_widths))
+    summary = dict(schedule=dataclasses.asdict(Schedule()), ec_widths=ec_widths, next_widths=next_widths,
+                   runs=runs)
+
+    # Check the echo target with the taper
+    if not args.no_taper_run:
+        next_taps = np.concatenate([expand(next_widths[5 * c:5 * c + 5], 40) for c in range(3)])
+        label, results = run((False, expand(ec_widths, 96), next_taps.reshape(3, 40).max(axis=0), "fixed, taper"))
+        runs[label] = results
+        figures = [value for result in results if result["case"] == "long_100m"
+                   for value in result["echo master W3 end"][:4] + result["echo slave W2 end"][4:]]
+        worst = min(figures)
+        print(f"study: echo on long_100m with the taper, worst pair {worst:.1f} dB, "
+              f"target {TARGET_DB:.0f} dB plus {MARGIN_DB:.0f} dB margin: "
+              f"{'met' if worst >= TARGET_DB + MARGIN_DB else 'MISSED'}")
+        table({label: results})
     os.makedirs(os.path.dirname(args.out), exist_ok=True)
     with open(args.out, "w") as handle:
-        json.dump(dict(rows=rows, results=results, symbols=args.symbols), handle, indent=1)
+        json.dump(summary, handle, indent=1)
+    print(f"study: {time.time() - start:.0f} s")
     return 0
 
 

@@ -1,64 +1,73 @@
 """Converter control receive path model."""
 import numpy as np
 
-from .fixed import sat
+from .fixed import per_row, sat
 
 ADC_BITS = 10
-CERR_BITS = 6
 DC_BITS = 23
 DC_FRAC = 13
-BLW_BITS = 24
-BLW_FRAC = 12
+# Fraction bits of the DC-removed sample, so the DC estimate moves the samples by less than one ADC LSB
+X_FRAC = 2
 FINE_ONE = 1024
-CANC_FRAC = 3
+FINE_BITS = 12
+FINE_FRAC = 10
+
+# Fine-gain scale of a PGA move of j codes below a multiple of eight, 2^(11 - j/8) rounded
+STEP_RATIO = (2048, 1878, 1722, 1579, 1448, 1328, 1218, 1117)
 
 
 class AfeRx:
-    """Receive path of alp_afe_ctl: DC removal, subtraction, canceller error, baseline wander, fine gain."""
+    """Receive path of alp_afe_ctl: input register, DC removal and fine gain, three clocks to ffe_x.
 
-    def __init__(self, batch, exact=False, mode_100tx=False, canc_frac=CANC_FRAC):
+    With exact set, the DC estimate and the fine-gain product are not rounded or saturated.
+    """
+
+    def __init__(self, batch, exact=False, dc_frac=DC_FRAC):
         dtype = np.float64 if exact else np.int64
-        self.canc_frac = np.broadcast_to(np.asarray(canc_frac, dtype=np.int64), (batch,))[:, None]
         self.exact = exact
-        self.blw_gain_log2 = 10 if mode_100tx else 8
-        self.in_reg = np.zeros((batch, 2), dtype=dtype)
-        self.r_reg = np.zeros((batch, 2), dtype=dtype)
-        self.cerr_reg = np.zeros((batch, 2), dtype=dtype)
-        self.b_reg = np.zeros((batch, 2), dtype=dtype)
+        self.dc_frac = dc_frac
+        self.dc_bits = DC_BITS + dc_frac - DC_FRAC + X_FRAC
+        self.in_reg = np.zeros((batch, 2), dtype=np.int64)
+        self.dc_reg = np.zeros((batch, 2), dtype=dtype)
         self.ffe_x_reg = np.zeros((batch, 2), dtype=dtype)
         self.dc_acc = np.zeros(batch, dtype=dtype)
-        self.blw_acc = np.zeros(batch, dtype=dtype)
 
-    def clock(self, adc, ec_est, next_est, eq_err, err_shift, blw_run=False, blw_mu=8, fine_gain=FINE_ONE):
-        """Return (canc_err, ffe_x) on the ports in this clock."""
-        canc_err, ffe_x = self.cerr_reg, self.ffe_x_reg
-        err_shift = np.broadcast_to(np.asarray(err_shift), (self.in_reg.shape[0],))[:, None]
+    def clock(self, adc, dc_hold=False, fine_gain=FINE_ONE):
+        """Return (ffe_x, rx_dc) on the ports in this clock; rx_dc is the DC-removed sample of this clock in ADC LSB."""
+        ffe_x = self.ffe_x_reg
+        batch = self.dc_acc.shape[0]
+        fine = per_row(fine_gain, batch, np.float64 if self.exact else np.int64)[:, None]
+        hold = per_row(dc_hold, batch, bool)
         if self.exact:
-            x_dc = self.in_reg - self.dc_acc[:, None] / (1 << DC_FRAC)
-            residual = x_dc * np.exp2(self.canc_frac.astype(np.float64)) - ec_est - next_est
-            cerr = self.r_reg * np.exp2(-err_shift.astype(np.float64))
-            b_new = (self.r_reg * np.exp2(CANC_FRAC - self.canc_frac.astype(np.float64))
-                     - self.blw_acc[:, None] / (1 << BLW_FRAC)) / 4
-            x_new = self.b_reg * fine_gain / 2048
-            self.dc_acc = self.dc_acc + x_dc.sum(axis=1)
-            if blw_run:
-                self.blw_acc = self.blw_acc + eq_err.sum(axis=1) * 2.0 ** (self.blw_gain_log2 - blw_mu)
+            x_dc = self.in_reg - self.dc_acc[:, None] / (1 << self.dc_frac)
+            x_new = self.dc_reg * fine / FINE_ONE
+            self.dc_acc = np.where(hold, self.dc_acc, self.dc_acc + x_dc[:, 0] + x_dc[:, 1])
+            rx_dc = x_dc
         else:
-            x_dc = self.in_reg - (self.dc_acc >> DC_FRAC)[:, None]
-            residual = (x_dc << self.canc_frac) - ec_est - next_est
-            cerr = sat(self.r_reg >> err_shift, CERR_BITS)
-            # Return to the 1/8 LSB of the baseline path when the study widens the canceller fraction
-            aligned = self.r_reg >> (self.canc_frac - CANC_FRAC)
-            b_new = sat((aligned - (self.blw_acc >> BLW_FRAC)[:, None]) >> 2, 12)
-            x_new = sat((self.b_reg * fine_gain + 1024) >> 11, ADC_BITS)
-            self.dc_acc = sat(self.dc_acc + x_dc.sum(axis=1), DC_BITS)
-            if blw_run:
-                self.blw_acc = sat(self.blw_acc + ((eq_err.sum(axis=1) << self.blw_gain_log2) >> blw_mu), BLW_BITS)
+            x_dc = (self.in_reg << X_FRAC) - (self.dc_acc >> self.dc_frac)[:, None]
+            shift = FINE_FRAC + X_FRAC
+            x_new = sat((self.dc_reg * fine + (1 << (shift - 1))) >> shift, ADC_BITS)
+            self.dc_acc = np.where(hold, self.dc_acc, sat(self.dc_acc + x_dc[:, 0] + x_dc[:, 1], self.dc_bits))
+            rx_dc = x_dc / (1 << X_FRAC)
 
         # Load the pipeline registers
-        self.in_reg = np.asarray(adc, dtype=self.in_reg.dtype)
-        self.r_reg = residual
-        self.cerr_reg = cerr
-        self.b_reg = b_new
+        self.in_reg = np.asarray(adc, dtype=np.int64)
+        self.dc_reg = x_dc
         self.ffe_x_reg = x_new
-        return canc_err, ffe_x
+        return ffe_x, rx_dc
+
+
+def pga_gain(code):
+    return 2.0 ** ((np.asarray(code) - 16) / 8)
+
+
+def scale_fine(fine, move, exact=False):
+    """Fine gain after a PGA move of the given codes, so the FFE input keeps its scale; never above 1.0."""
+    if exact:
+        return np.minimum(fine * 2.0 ** (-np.asarray(move) / 8), FINE_ONE)
+    move = np.asarray(move, dtype=np.int64)
+    whole = move >> 3
+    part = move - 8 * whole
+    scaled = (fine * np.asarray(STEP_RATIO)[part]) >> 11
+    raised = np.minimum(scaled << np.maximum(-whole, 0), (1 << FINE_BITS) - 1)
+    return np.minimum(np.where(whole < 0, raised, scaled >> np.maximum(whole, 0)), FINE_ONE)

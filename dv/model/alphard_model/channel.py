@@ -43,8 +43,15 @@ class Case:
         start, samples = self.paths[path]
         return np.concatenate([np.zeros(start), samples / self.scale])
 
-    def symbol_response(self, path, phase, length):
-        """Return the response sampled once per symbol at the given step offset."""
-        full = self.response(path)
-        taps = full[phase::OSR][:length]
+    def symbol_response(self, path, phase, length=None):
+        """Return the response sampled once per symbol at the given step offset, 0 to 127."""
+        taps = self.response(path)[phase::OSR]
+        if length is None:
+            return taps
+        taps = taps[:length]
         return np.pad(taps, (0, length - taps.size))
+
+    def best_phase(self, path):
+        """Sampling phase with the largest symbol-spaced energy."""
+        full = self.response(path)
+        return int(np.argmax([np.sum(full[phase::OSR] ** 2) for phase in range(OSR)]))

@@ -1,20 +1,28 @@
-"""FFE, DFE and slicer model."""
+"""FFE, DFE, subtraction point and slicer model."""
 import numpy as np
 
-from .fixed import lfsr16_step, sat
+from .fixed import lfsr16_step, per_row, sat
 
 GROUPS = 4
 FFE_TAPS = 12
 FFE_C_BITS = 14
-FFE_SHIFT = 11
+FFE_SHIFT = 9
+Y_BITS = 14
+FFE_LAT = 3
 EQ_BITS = 12
 DFE_TAPS = 16
 DFE_C_BITS = 12
+DFE_LAT = 3
+CANC_ERR_LAT = 4
 LEVEL_SHIFT = 7
 SOFT_BITS = 8
+U_BITS = 16
+CERR_BITS = 6
 FAST_WRAP_BITS = 27
 FFE_SEED = 0xACE1
 DFE_SEED = 0x1D0F
+# Decision history kept by the DFE: 16 taps plus the three clocks from the slice to the error
+HISTORY = DFE_TAPS + 8
 
 
 # Reference forms used by the self-checks
@@ -47,41 +55,47 @@ def ffe_fast(x, coef):
     return out
 
 
-def slice_symbol(z, levels=2):
-    return np.clip((z + 64) >> LEVEL_SHIFT, -levels, levels)
+def slice_symbol(z, five):
+    """Five-level decision, or the training decision -2, 0, +2 with thresholds at +-128."""
+    if not np.any(five):
+        return 2 * np.minimum(np.maximum((z + 128) >> 8, -1), 1)
+    if np.all(five):
+        return np.minimum(np.maximum((z + 64) >> LEVEL_SHIFT, -2), 2)
+    five_level = np.minimum(np.maximum((z + 64) >> LEVEL_SHIFT, -2), 2)
+    three_level = 2 * np.minimum(np.maximum((z + 128) >> 8, -1), 1)
+    return np.where(five, five_level, three_level)
 
 
-def dfe_serial(y, coef, history, levels=2):
-    """Serial DFE over a sequence y with fixed taps; history holds d[n-1], d[n-2], ... on entry."""
+def dfe_serial(u, coef, history, five=True):
+    """Serial DFE over DFE inputs u (quarter slicer units) with fixed taps; history holds d[n-1], d[n-2], ..."""
     decisions = list(history)
-    slicer = np.zeros(y.size, dtype=np.int64)
-    out = np.zeros(y.size, dtype=np.int64)
-    for n in range(y.size):
+    slicer = np.zeros(u.size, dtype=np.int64)
+    out = np.zeros(u.size, dtype=np.int64)
+    for n in range(u.size):
         feedback = int(np.dot(coef, decisions[:DFE_TAPS]))
-        slicer[n] = sat((4 * int(y[n]) - feedback) >> 2, EQ_BITS)
-        out[n] = slice_symbol(slicer[n], levels)
+        slicer[n] = sat((int(u[n]) - feedback) >> 2, EQ_BITS)
+        out[n] = slice_symbol(slicer[n], five)
         decisions.insert(0, int(out[n]))
     return out, slicer
 
 
-def dfe_unrolled(y, coef, history, levels=2):
+def dfe_unrolled(u, coef, history, five=True):
     """Unrolled DFE: five candidates per symbol, two symbols per clock."""
     decisions = list(history)
     candidates_d = np.arange(-2, 3)
-    slicer = np.zeros(y.size, dtype=np.int64)
-    out = np.zeros(y.size, dtype=np.int64)
-    for n in range(0, y.size, 2):
+    slicer = np.zeros(u.size, dtype=np.int64)
+    out = np.zeros(u.size, dtype=np.int64)
+    for n in range(0, u.size, 2):
         # Sum the taps that only see earlier clocks
         past_even = np.dot(coef[1:], decisions[1:DFE_TAPS])
         past_odd = np.dot(coef[1:], decisions[0:DFE_TAPS - 1])
 
         # Slice five candidates per symbol
-        cand_even = sat((4 * int(y[n]) - past_even - coef[0] * candidates_d) >> 2, EQ_BITS)
-        dec_even = slice_symbol(cand_even, levels)
-        choose_even = int(decisions[0]) + 2
-        z_even, d_even = cand_even[choose_even], dec_even[choose_even]
-        cand_odd = sat((4 * int(y[n + 1]) - past_odd - coef[0] * candidates_d) >> 2, EQ_BITS)
-        dec_odd = slice_symbol(cand_odd, levels)
+        cand_even = sat((int(u[n]) - past_even - coef[0] * candidates_d) >> 2, EQ_BITS)
+        dec_even = slice_symbol(cand_even, five)
+        z_even, d_even = cand_even[int(decisions[0]) + 2], dec_even[int(decisions[0]) + 2]
+        cand_odd = sat((int(u[n + 1]) - past_odd - coef[0] * candidates_d) >> 2, EQ_BITS)
+        dec_odd = slice_symbol(cand_odd, five)
         z_odd, d_odd = cand_odd[d_even + 2], dec_odd[d_even + 2]
         slicer[n], out[n], slicer[n + 1], out[n + 1] = z_even, d_even, z_odd, d_odd
         decisions = [int(d_odd), int(d_even)] + decisions
@@ -97,60 +111,72 @@ class Lfsr16:
         self.value = lfsr16_step(self.value)
 
 
+def dithered_step(error, mu, lfsr, exact):
+    mu = np.asarray(mu, dtype=np.int64)
+    if exact:
+        return error * np.exp2(-mu.astype(np.float64))
+    return (error + (lfsr & ((1 << mu) - 1))) >> mu
+
+
 class Ffe:
     """alp_ffe per batch row; exact selects the double-precision twin."""
 
-    def __init__(self, batch, cursor=2, init=2048, exact=False):
+    def __init__(self, batch, cursor=2, init=2048, exact=False, post=0):
         self.batch = batch
         self.exact = exact
         dtype = np.float64 if exact else np.int64
         self.coef = np.zeros((batch, FFE_TAPS), dtype=dtype)
         self.cursor = cursor
         self.init = init
+        self.post = post
         self.x_hist = np.zeros((batch, FFE_TAPS + 16), dtype=dtype)
         self.odd_sub = np.zeros(batch, dtype=dtype)
         self.pipe = [np.zeros((batch, 2), dtype=dtype) for _ in range(2)]
         self.lfsr = Lfsr16(FFE_SEED)
+        self.lanes_of_group = [GROUPS * np.arange(FFE_TAPS // GROUPS) + group for group in range(GROUPS)]
+        self.sign_of_group = [2 * (5 + lanes // 2) + 1 for lanes in self.lanes_of_group]
+
+    def output(self):
+        return self.pipe[0]
 
     def clock(self, x, eq_err, mu, group, adapt=True, clear=False):
         """x, eq_err: (batch, 2) port values of this clock. Returns y on the port in this clock."""
+        out = self.pipe[0]
+
         # Form the outputs from the samples of the previous clock (x_hist[:, 0] is the newest odd sample)
         hist = self.x_hist
         coef = self.coef
-        even_taps = coef[:, 0::2]
-        odd_taps = coef[:, 1::2]
-        sum_a = np.einsum("bi,bi->b", even_taps, hist[:, 1:13:2])
+        sum_a = np.einsum("bi,bi->b", coef[:, 0::2], hist[:, 1:13:2])
         even_total = sum_a + self.odd_sub
         odd_total = np.einsum("bk,bk->b", coef, hist[:, 0:12])
-        self.odd_sub = np.einsum("bi,bi->b", odd_taps, hist[:, 0:12:2])
+        self.odd_sub = np.einsum("bi,bi->b", coef[:, 1::2], hist[:, 0:12:2])
+        total = np.empty((self.batch, 2), dtype=coef.dtype)
+        total[:, 0] = even_total
+        total[:, 1] = odd_total
         if self.exact:
-            y = np.stack([even_total, odd_total], axis=1) / (1 << FFE_SHIFT)
+            y = total / (1 << FFE_SHIFT)
         else:
-            y = sat(np.stack([even_total, odd_total], axis=1) >> FFE_SHIFT, EQ_BITS)
-        out = self.pipe[0]
+            y = sat(total >> FFE_SHIFT, Y_BITS)
         self.pipe = [self.pipe[1], y]
 
-        # Update one group from the error of this clock
-        lanes = GROUPS * np.arange(FFE_TAPS // GROUPS) + group
-        error = eq_err[:, group & 1]
-        mu = np.broadcast_to(np.asarray(mu), (self.batch,))
-        if self.exact:
-            q = error * np.exp2(-mu.astype(np.float64))
-        else:
-            q = (error + (self.lfsr.value & ((1 << mu) - 1))) >> mu
-
-        # Take the sign of the even sample of clock T - 4 - floor(k / 2)
-        samples = hist[:, 2 * (3 + lanes // 2) + 1]
-        sign = np.where(samples < 0, -1, 1)
+        # Update one group from the error of this clock and the sign of the even sample of clock T - 6 - k // 2
+        lanes = self.lanes_of_group[group]
+        q = dithered_step(eq_err[:, group & 1], mu, self.lfsr.value, self.exact)
+        sign = np.where(hist[:, self.sign_of_group[group]] < 0, -1, 1)
         state = coef[:, lanes]
         adapted = state - sign * q[:, None]
         if not self.exact:
             adapted = sat(adapted, FFE_C_BITS)
-        adapt = np.broadcast_to(np.asarray(adapt, dtype=bool), (self.batch,))[:, None]
-        clear = np.broadcast_to(np.asarray(clear, dtype=bool), (self.batch,))[:, None]
-        cleared = np.where(lanes == self.cursor, self.init, 0)[None, :]
-        written = np.where(clear, cleared, np.where(adapt, adapted, coef[:, lanes]))
-        self.coef[:, lanes] = written
+        adapt = per_row(adapt, self.batch, bool)
+        clear = per_row(clear, self.batch, bool)
+        if clear.any():
+            init = per_row(self.init, self.batch, coef.dtype)[:, None]
+            post = per_row(self.post, self.batch, coef.dtype)[:, None]
+            cleared = np.where(lanes[None, :] == self.cursor, init, np.where(lanes[None, :] == self.cursor + 1, post, 0))
+            adapted = np.where(clear[:, None], cleared, np.where(adapt[:, None], adapted, state))
+        elif not adapt.all():
+            adapted = np.where(adapt[:, None], adapted, state)
+        self.coef[:, lanes] = adapted
 
         # Shift in this clock's samples and advance the dither
         self.x_hist = np.concatenate([x[:, ::-1].astype(hist.dtype), hist[:, :-2]], axis=1)
@@ -159,60 +185,119 @@ class Ffe:
 
 
 class Dfe:
-    """alp_dfe per batch row, computed in the serial form; exact selects the twin."""
+    """alp_dfe per batch row: subtraction point, DFE and slicer in the serial form; exact selects the twin.
 
-    def __init__(self, batch, levels=2, exact=False):
+    y and the canceller estimates on the inputs in clock t give dec_sym, dec_soft and eq_err in clock t + 3
+    and canc_err in clock t + 4. The symbols of clock t are sliced in clock t + 2 with b_0 and b_1 (and b_2 for
+    the odd symbol) of that clock and the other taps of clock t + 1.
+    """
+
+    def __init__(self, batch, exact=False, extra=0):
         self.batch = batch
-        self.levels = levels
         self.exact = exact
+        # Coefficient bits below the quarter slicer unit, 0 in the specified format
+        self.extra = extra
+        self.coef_bits = DFE_C_BITS + extra
         dtype = np.float64 if exact else np.int64
         self.coef = np.zeros((batch, DFE_TAPS), dtype=dtype)
-        self.decisions = np.zeros((batch, DFE_TAPS + 2), dtype=np.int64)
+        self.coef_before = self.coef.copy()
+        self.decisions = np.zeros((batch, HISTORY), dtype=np.int64)
         self.lfsr = Lfsr16(DFE_SEED)
-        self.out = (np.zeros((batch, 2), dtype=np.int64), np.zeros((batch, 2), dtype=dtype),
-                    np.zeros((batch, 2), dtype=dtype))
+        zero = np.zeros((batch, 2), dtype=dtype)
+        idle = (zero, np.zeros(batch, dtype=bool), np.zeros((batch, 2), dtype=bool))
+        self.inputs = [idle, idle]
+        self.out = (np.zeros((batch, 2), dtype=np.int64), zero, zero)
+        self.sliced = (zero, np.zeros((batch, 2), dtype=np.int64))
+        self.cerr_reg = zero
+        self.last = None
+        self.late_even = np.arange(DFE_TAPS) < 2
+        self.late_odd = np.arange(DFE_TAPS) < 3
+        self.lanes_of_group = [GROUPS * np.arange(DFE_TAPS // GROUPS) + group for group in range(GROUPS)]
+        self.back_of_group = [lanes + (2 if group % 2 == 0 else 1) for group, lanes in enumerate(self.lanes_of_group)]
 
-    def _slice(self, y, history):
-        feedback = np.einsum("bk,bk->b", self.coef, history[:, :DFE_TAPS])
-        if self.exact:
-            z = y - feedback / 4
-            d = np.clip(np.floor((z + 64) / 128), -self.levels, self.levels).astype(np.int64)
+    def outputs(self):
+        """(dec_sym, dec_soft, eq_err, canc_err) on the ports in this clock."""
+        dec, soft, err = self.out
+        return dec, soft, err, self.cerr_reg
+
+    def _slice(self, u, history, coef, far_silent, five):
+        feedback = np.einsum("bk,bk->b", coef, history[:, :DFE_TAPS])
+        silent = far_silent.any()
+        if silent:
+            feedback = np.where(far_silent, 0, feedback)
+        if self.extra and not self.exact:
+            z_q = ((u << self.extra) - feedback) >> self.extra
         else:
-            z = sat((4 * y - feedback) >> 2, EQ_BITS)
-            d = np.clip((z + 64) >> LEVEL_SHIFT, -self.levels, self.levels)
-        return z, d
+            z_q = u - feedback
+        if self.exact:
+            z = z_q / 4
+            d = slice_symbol(np.floor(z).astype(np.int64), five)
+        else:
+            z = sat(z_q >> 2, EQ_BITS)
+            d = slice_symbol(z, five)
+        if silent:
+            d = np.where(far_silent, 0, d)
+        return z_q, z, d
 
-    def clock(self, y, mu, group, adapt=True, clear=False):
-        """y: (batch, 2) on the port in this clock. Returns (dec_sym, dec_soft, eq_err) on the ports."""
-        dec_port, soft_port, err_port = self.out
+    def clock(self, y, ec_est, next_est, far_silent, five_level, err_shift, mu, group, adapt=True, clear=False):
+        """y, ec_est, next_est: (batch, 2) inputs of this clock; far_silent per row; five_level (batch, 2).
+
+        Returns (dec_sym, dec_soft, eq_err, canc_err) on the ports in this clock.
+        """
+        ports = self.outputs()
         history = self.decisions
+        far_silent = per_row(far_silent, self.batch, bool)
+        five = np.asarray(five_level, dtype=bool)
+        if five.shape != (self.batch, 2):
+            five = np.broadcast_to(five, (self.batch, 2))
+        shift = per_row(err_shift, self.batch, np.int64)
 
-        # Slice both symbols with this clock's coefficients
-        z_even, d_even = self._slice(y[:, 0], history)
-        shifted = np.concatenate([d_even[:, None], history[:, :-1]], axis=1)
-        z_odd, d_odd = self._slice(y[:, 1], shifted)
-        self.decisions = np.concatenate([d_odd[:, None], shifted[:, :-1]], axis=1)
-        z = np.stack([z_even, z_odd], axis=1)
-        dec = np.stack([d_even, d_odd], axis=1)
-        soft = z if self.exact else sat(z >> 2, SOFT_BITS)
-
-        # Update one group with the error on the port, from the decisions before this slice
-        lanes = GROUPS * np.arange(DFE_TAPS // GROUPS) + group
-        error = err_port[:, group & 1]
-        mu = np.broadcast_to(np.asarray(mu), (self.batch,))
+        # Quantize the canceller error of the symbols sliced in the previous clock
+        z_q, dec = self.sliced
         if self.exact:
-            q = error * np.exp2(-mu.astype(np.float64))
+            self.cerr_reg = (z_q - 512 * dec) * np.exp2(-shift.astype(np.float64))[:, None]
         else:
-            q = (error + (self.lfsr.value & ((1 << mu) - 1))) >> mu
-        back = lanes + (2 if group % 2 == 0 else 1)
-        adapted = self.coef[:, lanes] + history[:, back] * q[:, None]
-        if not self.exact:
-            adapted = sat(adapted, DFE_C_BITS)
-        adapt = np.broadcast_to(np.asarray(adapt, dtype=bool), (self.batch,))[:, None]
-        clear = np.broadcast_to(np.asarray(clear, dtype=bool), (self.batch,))[:, None]
-        written = np.where(clear, 0, np.where(adapt, adapted, self.coef[:, lanes]))
-        self.coef[:, lanes] = written
+            self.cerr_reg = sat((z_q - 512 * dec) >> shift[:, None], CERR_BITS)
 
+        # Subtract the estimates at 1/16 slicer unit and return to quarter units
+        residual = y * 4 - ec_est - next_est
+        u = residual / 4 if self.exact else sat(residual >> 2, U_BITS)
+        self.last = (residual, u)
+
+        # Slice the symbols of two clocks ago, the nearest taps with this clock's coefficients
+        u_old, silent_old, five_old = self.inputs[0]
+        self.inputs = [self.inputs[1], (u, far_silent, five)]
+        coef_even = np.where(self.late_even, self.coef, self.coef_before)
+        coef_odd = np.where(self.late_odd, self.coef, self.coef_before)
+        zq_even, z_even, d_even = self._slice(u_old[:, 0], history, coef_even, silent_old, five_old[:, 0])
+        shifted = np.concatenate([d_even[:, None], history[:, :-1]], axis=1)
+        zq_odd, z_odd, d_odd = self._slice(u_old[:, 1], shifted, coef_odd, silent_old, five_old[:, 1])
+        self.decisions = np.concatenate([d_odd[:, None], shifted[:, :-1]], axis=1)
+        z_q = np.empty((self.batch, 2), dtype=self.coef.dtype)
+        z = np.empty_like(z_q)
+        dec = np.empty((self.batch, 2), dtype=np.int64)
+        z_q[:, 0], z_q[:, 1] = zq_even, zq_odd
+        z[:, 0], z[:, 1] = z_even, z_odd
+        dec[:, 0], dec[:, 1] = d_even, d_odd
+        soft = z / 4 if self.exact else sat(z >> 2, SOFT_BITS)
+        self.sliced = (z_q, dec)
         self.out = (dec, soft, z - 128 * dec)
+
+        # Update one group with the error on the port, from the decisions before this clock's slice
+        self.coef_before = self.coef.copy()
+        lanes = self.lanes_of_group[group]
+        error = ports[2][:, group & 1]
+        q = dithered_step(error if self.exact else error << self.extra, mu, self.lfsr.value, self.exact)
+        state = self.coef[:, lanes]
+        adapted = state + history[:, self.back_of_group[group]] * q[:, None]
+        if not self.exact:
+            adapted = sat(adapted, self.coef_bits)
+        adapt = per_row(adapt, self.batch, bool)
+        clear = per_row(clear, self.batch, bool)
+        if clear.any():
+            adapted = np.where(clear[:, None], 0, np.where(adapt[:, None], adapted, state))
+        elif not adapt.all():
+            adapted = np.where(adapt[:, None], adapted, state)
+        self.coef[:, lanes] = adapted
         self.lfsr.advance()
-        return dec_port, soft_port, err_port
+        return ports

@@ -36,3 +36,10 @@ def dither_values(register, positions):
     """Return the dither of every lane from the 17-bit register."""
     bits = (register >> positions) & 1
     return (bits << np.arange(10)).sum(axis=-1)
+
+
+def per_row(value, batch, dtype):
+    """Return value as a (batch,) array, leaving an array of that shape as it is."""
+    if isinstance(value, np.ndarray) and value.shape == (batch,):
+        return value
+    return np.full(batch, value, dtype=dtype)

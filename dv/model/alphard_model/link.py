@@ -1,0 +1,526 @@
+"""Back-to-back link of a master and a slave through a channel case."""
+import dataclasses
+import time
+
+import numpy as np
+
+from .afe import FINE_ONE, pga_gain, scale_fine
+from .channel import OSR
+from .pairslice import Controls, PairSlice
+from .tx import FRAME_SYMS, LINE_SYMS, shape, training_symbols
+
+PAIRS = 4
+ENDS = 2
+ROWS = ENDS * PAIRS
+MASTER, SLAVE = 0, 1
+FRAME_CLKS = FRAME_SYMS // 2
+# Symbols from a chosen symbol to the ADC sample that holds its echo for a path of zero delay
+ADC_LAG = 10
+# Symbols from an ADC sample to the DFE input that carries it, through alp_afe_ctl and alp_ffe
+DFE_INPUT_LAG = 12
+PAD = 256
+CLASSES = ("ec", "next", "ffe", "dfe")
+SILENT, TRAIN, DATA = 0, 1, 2
+
+
+@dataclasses.dataclass
+class Schedule:
+    """Window timers, gears and AGC settings, in clocks."""
+
+    t_w1: int = 1 << 16
+    t_w2: int = 1 << 17
+    t_w3: int = 1 << 17
+    t_w4: int = 1 << 16
+    sub: int = 1 << 11
+    agc_steps: int = 4
+    energy_latency: int = 512
+    guard: int = 1024
+    settle: int = 64
+    ready_frames: int = 4
+    gear_timers: tuple = (8192, 16384, 16384)
+    slave_w3_gear: int = 2
+    w4_gear: int = 2
+    # Step exponents per class and gear: larger is a smaller step for FFE and DFE, a larger one for EC and NEXT
+    ec_mu: tuple = (13, 11, 9, 5)
+    next_mu: tuple = (13, 11, 9, 5)
+    ffe_mu: tuple = (1, 2, 4, 7)
+    dfe_mu: tuple = (4, 4, 6, 8)
+    err_shift: tuple = (6, 4, 2, 1)
+    agc_target: float = 14000.0
+    fine_init: int = 870
+    ffe_cursor: int = 2
+    ffe_init: int = 4608
+    ffe_post: int = -2304
+    dfe_extra: int = 0
+    bulk_delay: int = 14
+    dc_frac: int = 17
+
+
+def gear_at(schedule, start_gear, elapsed):
+    gear = start_gear
+    while gear < 3 and elapsed >= schedule.gear_timers[gear]:
+        elapsed -= schedule.gear_timers[gear]
+        gear += 1
+    return gear
+
+
+class Geometry:
+    """Sampling phases of both ends and the symbol-rate responses of every path."""
+
+    def __init__(self, case):
+        self.case = case
+        best = np.array([case.best_phase(f"through_{pair}") for pair in range(PAIRS)])
+        self.best = best
+        self.slave_clock = int(best[0])
+        self.slave_offset = (best - best[0]) % OSR
+        self.master_code = (best + self.slave_clock) % OSR
+
+    def offset(self, end, pair, transmitter_end):
+        """Steps from the transmitter's DAC instant to the receiver's sample of the same index."""
+        receive = self.master_code[pair] if end == MASTER else self.slave_clock + self.slave_offset[pair]
+        send = 0 if transmitter_end == MASTER else self.slave_clock
+        return int(receive - send)
+
+    def path(self, name, offset):
+        """(taps, lag): ADC sample n holds sum over j of taps[j] * dac[n - lag - j]."""
+        whole, phase = divmod(offset, OSR)
+        return self.case.symbol_response(name, phase), ADC_LAG - whole
+
+
+def convolve_at(taps, lag, dac, length):
+    full = np.convolve(dac, taps)[:length]
+    out = np.zeros(length)
+    if lag >= 0:
+        out[lag:] = full[:length - lag]
+    else:
+        out[:length + lag] = full[-lag:length]
+    return out
+
+
+class Timeline:
+    """Window boundaries of both ends, transmit modes and flags, in clocks from the start of training."""
+
+    def __init__(self, schedule, data_clocks):
+        s = schedule
+        self.s = s
+        # Master W1 and the slave's listening
+        self.m_w1 = (0, s.t_w1)
+        self.s_meas = (s.energy_latency, s.energy_latency + s.sub)
+        self.s_w1_train = self.s_meas[1] + s.settle
+        # Slave W2
+        s2 = s.t_w1 + s.energy_latency
+        self.s_tx2 = s2 + s.guard
+        self.s_echo = (self.s_tx2 + s.settle, self.s_tx2 + s.settle + s.sub)
+        self.s_w2_train = self.s_echo[1] + s.settle
+        self.s_w2_end = self.s_w2_train + s.t_w2
+        # Master W2
+        self.m_meas = (self.s_tx2 + s.energy_latency, self.s_tx2 + s.energy_latency + s.sub)
+        self.m_w2_train = self.m_meas[1] + s.settle
+        # W3
+        self.m_w3 = self.s_w2_end + s.energy_latency
+        self.m_w4 = self.m_w3 + s.t_w3
+        self.s_w4 = self.s_w2_end + s.t_w3 + s.guard
+        # Ready handshake and the end-of-training frame
+        self.m_ready = self.m_w4 + s.t_w4
+        self.s_ready = self.s_w4 + s.t_w4
+        self.burst = {MASTER: self.m_w3, SLAVE: self.s_w4}
+        ready = {MASTER: self.m_ready, SLAVE: self.s_ready}
+        self.eot = {}
+        for end in (MASTER, SLAVE):
+            far = 1 - end
+            heard = ready[far] + 3 * FRAME_CLKS
+            first = max(ready[end] + s.ready_frames * FRAME_CLKS, heard)
+            frames = -(-(first - self.burst[end]) // FRAME_CLKS)
+            self.eot[end] = self.burst[end] + frames * FRAME_CLKS
+        self.data = {end: self.eot[end] + FRAME_CLKS for end in (MASTER, SLAVE)}
+        self.ready = ready
+        self.clocks = max(self.data.values()) + data_clocks
+
+    def transmit(self, end):
+        """Mode per clock and the training bursts of one end."""
+        mode = np.full(self.clocks, SILENT, dtype=np.int8)
+        if end == MASTER:
+            bursts = [(0, self.m_w1[1]), (self.m_w3, self.data[end])]
+        else:
+            bursts = [(self.s_tx2, self.s_w2_end), (self.s_w4, self.data[end])]
+        for start, stop in bursts:
+            mode[start:stop] = TRAIN
+        mode[self.data[end]:] = DATA
+        return mode, bursts
+
+
+class Link:
+    """Both ends' four pairs, stepped one clock at a time through a channel case."""
+
+    def __init__(self, cases, schedule=None, exact=False, data_clocks=1 << 15, seed=1, ec_widths=None,
+                 next_widths=None, noise=True, progress=1 << 15):
+        self.cases = list(cases)
+        self.rows = ROWS * len(self.cases)
+        self.s = schedule or Schedule()
+        self.exact = exact
+        self.seed = seed
+        self.progress = progress
+        self.geometries = [Geometry(case) for case in self.cases]
+        self.timeline = Timeline(self.s, data_clocks)
+        self.clocks = self.timeline.clocks
+        self.rng = np.random.default_rng(seed)
+        self.end_of_row = (np.arange(self.rows) // PAIRS) % ENDS
+        self.pair_of_row = np.arange(self.rows) % PAIRS
+        self._transmit()
+        self._receive(noise)
+        self.slice = PairSlice(self.rows, exact, ec_widths, next_widths, self.s.ffe_cursor,
+                               self.s.ffe_init, self.s.dc_frac, self.s.ffe_post, self.s.dfe_extra)
+
+    # Stimulus
+
+    def _transmit(self):
+        """Symbols of every pair of both ends over the whole run: (ends, pairs, symbols)."""
+        t = self.timeline
+        count = 2 * self.clocks
+        self.symbols = np.zeros((ENDS, PAIRS, count), dtype=np.int64)
+        self.modes = []
+        for end, role in ((MASTER, "master"), (SLAVE, "slave")):
+            mode, bursts = t.transmit(end)
+            self.modes.append(mode)
+            for start, stop in bursts:
+                frames = -(-(stop - start) // FRAME_CLKS)
+                flags = dict(ready=np.zeros(frames, dtype=bool), eot=np.zeros(frames, dtype=bool))
+                if stop == t.data[end]:
+                    first_ready = max(0, (t.ready[end] - start) // FRAME_CLKS)
+                    flags["ready"][first_ready:] = True
+                    flags["eot"][(t.eot[end] - start) // FRAME_CLKS] = True
+                self.symbols[end, :, 2 * start:2 * stop] = training_symbols(role, PAIRS, stop - start, flags)
+            data = 2 * t.data[end]
+            self.symbols[end, :, data:] = self.rng.integers(-2, 3, size=(PAIRS, count - data))
+
+    def _receive(self, noise):
+        """Analog ADC input of every row at PGA gain 1.0, with and without the far end and noise."""
+        count = 2 * self.clocks
+        dac = np.zeros((ENDS, PAIRS, count))
+        for end in range(ENDS):
+            silent = np.repeat(self.modes[end] == SILENT, 2)
+            codes = shape(self.symbols[end])
+            codes[:, silent] = 0
+            dac[end] = codes
+        self.near = np.zeros((self.rows, count), dtype=np.float32)
+        self.analog = np.zeros((self.rows, count), dtype=np.float32)
+        for index, (case, geometry) in enumerate(zip(self.cases, self.geometries)):
+            for end in range(ENDS):
+                far = 1 - end
+                for pair in range(PAIRS):
+                    row = ROWS * index + PAIRS * end + pair
+                    offset = geometry.offset(end, pair, end)
+                    near = convolve_at(*geometry.path(f"echo_{pair}", offset), dac[end, pair], count)
+                    for aggressor in range(PAIRS):
+                        if aggressor != pair:
+                            near += convolve_at(*geometry.path(f"next_{pair}_{aggressor}", offset),
+                                                dac[end, aggressor], count)
+                    through = convolve_at(*geometry.path(f"through_{pair}", geometry.offset(end, pair, far)),
+                                          dac[far, pair], count)
+                    self.near[row] = near
+                    noise_samples = self.rng.normal(0.0, case.noise_rms, count) if noise else 0.0
+                    self.analog[row] = near + through + noise_samples
+
+        # Lines of every row: position i in clock t holds s[2t - 3 - b - i]
+        flat = np.tile(self.symbols.reshape(ROWS, count), (len(self.cases), 1))
+        self.padded = np.concatenate([np.zeros((self.rows, PAD), dtype=np.int64), flat], axis=1)
+        self.others = np.array([[PAIRS * (row // PAIRS) + q for q in range(PAIRS) if q != row % PAIRS]
+                                for row in range(self.rows)])
+
+    def lines(self, clock):
+        head = PAD + 2 * clock - 3 - self.s.bulk_delay
+        window = self.padded[:, head - LINE_SYMS + 1:head + 1][:, ::-1]
+        return window[:, None, :], window[self.others]
+
+    # Run
+
+    def _end_rows(self, end):
+        return self.end_of_row == end
+
+    def _windows(self, clock):
+        """Per end: (window name, gear start clock, start gear, adapting classes, far silent, dc hold)."""
+        t = self.timeline
+        s = self.s
+        states = []
+        # Master
+        if clock < t.m_w2_train:
+            states.append(("W1" if clock < t.m_w1[1] else "W2 gain", 0, 0, (), True, False))
+        elif clock < t.m_w3:
+            states.append(("W2 equalizers", t.m_w2_train, 0, ("ffe", "dfe"), False, False))
+        elif clock < t.m_w4:
+            states.append(("W3 cancellers", t.m_w3, 0, ("ec", "next"), True, True))
+        elif clock < t.data[MASTER]:
+            states.append(("W4", t.m_w4, s.w4_gear, CLASSES, False, False))
+        else:
+            states.append(("link", 0, 3, CLASSES, False, False))
+        # Slave
+        if clock < t.s_w1_train:
+            states.append(("W1 gain", 0, 0, (), False, False))
+        elif clock < t.s_tx2:
+            states.append(("W1 equalizers", t.s_w1_train, 0, ("ffe", "dfe"), False, False))
+        elif clock < t.s_w2_train:
+            states.append(("W2 gain", 0, 0, (), True, True))
+        elif clock < t.s_w2_end:
+            states.append(("W2 cancellers", t.s_w2_train, 0, ("ec", "next"), True, True))
+        elif clock < t.s_w4:
+            states.append(("W3 equalizers", t.s_w2_end, s.slave_w3_gear, ("ffe", "dfe"), False, False))
+        elif clock < t.data[SLAVE]:
+            states.append(("W4", t.s_w4, s.w4_gear, CLASSES, False, False))
+        else:
+            states.append(("link", 0, 3, CLASSES, False, False))
+        return states
+
+    def _boundaries(self):
+        t = self.timeline
+        edges = {0, t.m_w1[1], t.m_w2_train, t.m_w3, t.m_w4, t.data[MASTER], t.s_w1_train, t.s_tx2, t.s_w2_train,
+                 t.s_w2_end, t.s_w4, t.data[SLAVE]}
+        for start, first in ((t.m_w2_train, 0), (t.m_w3, 0), (t.m_w4, self.s.w4_gear), (t.s_w1_train, 0),
+                             (t.s_w2_train, 0), (t.s_w2_end, self.s.slave_w3_gear), (t.s_w4, self.s.w4_gear)):
+            elapsed = start
+            for gear in range(first, 3):
+                elapsed += self.s.gear_timers[gear]
+                edges.add(elapsed)
+        return edges
+
+    def _apply(self, clock, ctl):
+        s = self.s
+        self.state = self._windows(clock)
+        for end, (name, start, first, active, far_silent, dc_hold) in enumerate(self.state):
+            rows = self._end_rows(end)
+            gear = gear_at(s, first, clock - start)
+            self.gears[end] = gear
+            for cls in CLASSES:
+                getattr(ctl, cls + "_mu")[rows] = getattr(s, cls + "_mu")[gear]
+            ctl.err_shift[rows] = s.err_shift[gear]
+            ctl.canc_adapt[rows] = "ec" in active
+            ctl.ffe_adapt[rows] = "ffe" in active
+            ctl.dfe_adapt[rows] = "dfe" in active
+            ctl.far_silent[rows] = far_silent
+            ctl.dc_hold[rows] = dc_hold
+
+    def _agc(self, clock, rx_dc, adc):
+        """Power measurements and PGA steps of both ends."""
+        t = self.timeline
+        s = self.s
+        jobs = ((MASTER, "echo", t.m_w1[1] - s.sub, t.m_w1[1], 0, False),
+                (MASTER, "far", t.m_meas[0], t.m_meas[1], s.agc_steps, False),
+                (SLAVE, "far", t.s_meas[0], t.s_meas[1], s.agc_steps, False),
+                (SLAVE, "echo", t.s_echo[0], t.s_echo[1], 1, True))
+        if not any(start <= clock < stop for _, _, start, stop, _, _ in jobs):
+            return
+        for end, kind, start, stop, steps, compensate in jobs:
+            if not start <= clock < stop:
+                continue
+            rows = self._end_rows(end)
+            power = self.power[kind]
+            power[rows, 0] += np.sum(np.asarray(rx_dc[rows], dtype=np.float64) ** 2, axis=1)
+            power[rows, 1] += 2
+            self.clip_flag[rows] |= np.any((adc[rows] <= -512) | (adc[rows] >= 511), axis=1)
+            if (clock - start + 1) % ((stop - start) // max(steps, 1)):
+                continue
+            self.measured[kind][rows] = power[rows, 0] / power[rows, 1]
+            self.measured_code[kind][rows] = self.pga[rows]
+            power[rows] = 0
+            if steps:
+                self._set_pga(rows, compensate)
+
+    def _set_pga(self, rows, compensate):
+        code = self.pga[rows]
+        total = np.zeros(code.shape)
+        for kind in ("echo", "far"):
+            total += self.measured[kind][rows] * 2.0 ** ((code - self.measured_code[kind][rows]) / 4)
+        move = np.rint(4 * np.log2(self.s.agc_target / np.maximum(total, 1e-9))).astype(np.int64)
+        new = np.clip(code + move, 0, 31)
+        new = np.where(self.clip_flag[rows], np.minimum(new, np.maximum(code - 1, 0)), new)
+        self.clip_flag[rows] = False
+        if compensate:
+            fine = self.ctl.fine_gain[rows]
+            self.ctl.fine_gain[rows] = scale_fine(fine if self.exact else fine.astype(np.int64), new - code,
+                                                  self.exact)
+        self.pga[rows] = new
+        self.events.append((self.clock_now, np.flatnonzero(rows).tolist(), "pga", new.tolist(),
+                            self.ctl.fine_gain[rows].tolist()))
+
+    def _deskew(self, clock):
+        """Decision delay per row from the last training symbols, and the five-level switch per row."""
+        t = self.timeline
+        span = 1 << 12
+        stop = 2 * clock
+        delay = np.zeros(self.rows, dtype=np.int64)
+        for row in range(self.rows):
+            end, pair = self.end_of_row[row], self.pair_of_row[row]
+            far = self.symbols[1 - end, pair]
+            decisions = self.dec_log[row, stop - span:stop].astype(np.float64)
+            scores = [np.dot(decisions, far[stop - span - lag:stop - lag]) for lag in range(0, 400)]
+            delay[row] = int(np.argmax(scores))
+        self.delay = delay
+        self.switch = 2 * np.array([t.data[1 - end] for end in self.end_of_row]) + delay
+
+    def _reset(self):
+        s = self.s
+        ctl = Controls(self.rows)
+        self.ctl = ctl
+        ctl.fine_gain[:] = FINE_ONE
+        ctl.fine_gain[self._end_rows(SLAVE)] = s.fine_init
+        self.pga = np.full(self.rows, 16, dtype=np.int64)
+        self.power = {kind: np.zeros((self.rows, 2)) for kind in ("echo", "far")}
+        self.measured = {kind: np.zeros(self.rows) for kind in ("echo", "far")}
+        self.measured_code = {kind: np.full(self.rows, 16) for kind in ("echo", "far")}
+        self.clip_flag = np.zeros(self.rows, dtype=bool)
+        self.gears = [0, 0]
+        self.events = []
+        self.switch = np.full(self.rows, 1 << 40)
+        self.delay = None
+        count = 2 * self.clocks
+        self.dec_log = np.zeros((self.rows, count), dtype=np.int8)
+        self.err_log = np.zeros((self.rows, count), dtype=np.float32)
+        self.y_log = np.zeros((self.rows, count), dtype=np.float32)
+        self.res_log = np.zeros((self.rows, count), dtype=np.float32)
+        self.x_log = np.zeros((self.rows, count), dtype=np.float32)
+        self.clips = np.zeros((self.rows, count // FRAME_SYMS + 1), dtype=np.int64)
+        self.coef_marks = {}
+        self.peaks = {name: np.zeros(self.rows) for name in ("y", "ec_est", "next_est", "residual", "eq_err")}
+        self.canc_used = {name: np.zeros((self.rows, taps)) for name, taps in (("ec", 96), ("next", 120))}
+        self.cerr_count = np.zeros((self.rows, 4, 2))
+
+    def _record_coefficients(self):
+        self.canc_used["ec"] = np.maximum(self.canc_used["ec"], np.abs(self.slice.ec.used()[:, 0]))
+        used = np.abs(self.slice.next.used()).reshape(self.rows, -1)
+        self.canc_used["next"] = np.maximum(self.canc_used["next"], used)
+
+    def run(self, until=None, start=0):
+        """Run clocks start to until (the whole link by default); a run from clock 0 resets every record."""
+        s = self.s
+        t = self.timeline
+        if start == 0:
+            self._reset()
+        ctl = self.ctl
+        self._apply(start, ctl)
+        boundaries = self._boundaries()
+        deskew_clock = min(t.eot.values()) - 4 * FRAME_CLKS
+        clear_starts = {MASTER: (0, t.m_w2_train), SLAVE: (0, t.s_w1_train)}
+        clears = {end: set().union(*(range(first, first + 8) for first in clear_starts[end])) for end in clear_starts}
+        clear_edges = set().union(*clears.values())
+        marks = {t.m_w3 - 1: "master W2 end", t.m_w4 - 1: "master W3 end", t.s_w2_end - 1: "slave W2 end",
+                 t.s_w4 - 1: "slave W3 end"}
+        gains = pga_gain(np.arange(32))
+        started = time.time()
+        window_err = np.zeros(self.rows)
+        for clock in range(start, until or self.clocks):
+            self.clock_now = clock
+            if clock in boundaries:
+                self._apply(clock, ctl)
+            if clock == deskew_clock:
+                self._deskew(clock)
+            if clock in clear_edges or clock - 1 in clear_edges:
+                self._apply(clock, ctl)
+                for end in (MASTER, SLAVE):
+                    rows = self._end_rows(end)
+                    ctl.eq_clear[rows] = clock in clears[end]
+                    if clock in clears[end]:
+                        ctl.ffe_adapt[rows] = ctl.dfe_adapt[rows] = False
+            ctl.canc_clear[:] = clock < 8
+            ctl.five_level = (2 * clock + np.arange(2))[None, :] >= self.switch[:, None]
+
+            # Sample the ADC
+            index = 2 * clock
+            analog = self.analog[:, index:index + 2] * gains[self.pga][:, None]
+            adc = np.clip(np.rint(analog), -512, 511).astype(np.int64)
+            self.clips[:, index // FRAME_SYMS] += np.sum((adc <= -512) | (adc >= 511), axis=1)
+
+            # Step the pair slices
+            own, others = self.lines(clock)
+            ports = self.slice.clock(adc, own, others, ctl)
+            self._agc(clock, ports["rx_dc"], adc)
+            dec, _, err = self.slice.dfe.out
+            residual, _ = self.slice.dfe.last
+            if clock >= 2:
+                self.dec_log[:, index - 4:index - 2] = dec
+                self.err_log[:, index - 4:index - 2] = err
+            self.y_log[:, index:index + 2] = ports["y"]
+            self.res_log[:, index:index + 2] = residual
+            self.x_log[:, index:index + 2] = ports["ffe_x"]
+            window_err += np.sum(np.asarray(err, dtype=np.float64) ** 2, axis=1)
+            for name, value in (("y", ports["y"]), ("ec_est", ports["ec_est"]), ("next_est", ports["next_est"]),
+                                ("residual", residual), ("eq_err", err)):
+                self.peaks[name] = np.maximum(self.peaks[name], np.abs(value).max(axis=1))
+            adapting = ctl.canc_adapt
+            if adapting.any():
+                cerr = ports["canc_err"]
+                saturated = np.sum((cerr >= 31) | (cerr <= -32), axis=1) if not self.exact else np.zeros(self.rows)
+                gear = np.where(self.end_of_row == MASTER, self.gears[MASTER], self.gears[SLAVE])
+                self.cerr_count[adapting, gear[adapting], 0] += saturated[adapting]
+                self.cerr_count[adapting, gear[adapting], 1] += 2
+            if clock in marks or (clock % 4096 == 4095 and clock > min(t.data.values())):
+                self._record_coefficients()
+            if clock in marks:
+                self.coef_marks[marks[clock]] = (clock, self.slice.ffe.coef.copy(), ctl.fine_gain.copy(),
+                                                 self.pga.copy())
+            if self.progress and (clock + 1) % self.progress == 0:
+                snr = 10 * np.log10(2 * 128.0 ** 2 * 2 * self.progress / np.maximum(window_err, 1e-9))
+                names = " / ".join(f"{state[0]} g{gear}" for state, gear in zip(self.state, self.gears))
+                print(f"  {'twin' if self.exact else 'fixed'} clock {clock + 1} of {self.clocks}, {names}, "
+                      f"SNR {np.array2string(snr, precision=1)} dB, {time.time() - started:.0f} s", flush=True)
+                window_err[:] = 0
+        return None if until else self.results()
+
+    # Figures
+
+    def echo_figure(self, name, clocks=1 << 13):
+        """Echo cancellation at the end of a canceller window, noise excluded, for the rows of the training end."""
+        clock, coef, fine, pga = self.coef_marks[name]
+        end = MASTER if name.startswith("master") else SLAVE
+        stop = 2 * (clock + 1)
+        samples = np.arange(stop - 2 * clocks, stop)
+        figures = np.full(self.rows, np.nan)
+        for row in np.flatnonzero(self.end_of_row == end):
+            ffe = coef[row] / 2048.0
+            x = self.near[row].astype(np.float64) * pga_gain(pga[row]) * fine[row] / FINE_ONE
+            y_clean = sum(ffe[k] * x[samples - DFE_INPUT_LAG - k] for k in range(ffe.size))
+            noise = self.y_log[row, samples] / 4 - y_clean
+            residual = self.res_log[row, samples] / 16 - noise
+            figures[row] = 10 * np.log10(np.mean(y_clean ** 2) / np.mean(residual ** 2))
+        return figures
+
+    def results(self):
+        """Figures per case, with one list entry per end and pair (master pairs A to D, then slave)."""
+        t = self.timeline
+        per_row = dict(pga=self.pga.astype(float), fine=self.ctl.fine_gain.astype(float))
+        for name in ("master W3 end", "slave W2 end"):
+            if name in self.coef_marks:
+                per_row["echo " + name] = self.echo_figure(name)
+        if self.delay is not None:
+            snr = np.zeros(self.rows)
+            errors = np.zeros(self.rows, dtype=np.int64)
+            counted = np.zeros(self.rows, dtype=np.int64)
+            stop = 2 * self.clocks - 4
+            for row in range(self.rows):
+                end, pair = self.end_of_row[row], self.pair_of_row[row]
+                first = int(self.switch[row]) + 2 * 1024
+                decided = self.dec_log[row, first:stop]
+                sent = self.symbols[1 - end, pair, first - self.delay[row]:stop - self.delay[row]]
+                errors[row] = np.sum(decided != sent)
+                counted[row] = decided.size
+                mse = np.mean(self.err_log[row, first:stop].astype(np.float64) ** 2)
+                snr[row] = 10 * np.log10(2 * 128.0 ** 2 / mse)
+            per_row.update(snr=snr, errors=errors, counted=counted, delay=self.delay)
+            first_frame = 2 * min(t.data.values()) // FRAME_SYMS + 1
+            per_row["clips_in_link"] = self.clips[:, first_frame:].sum(axis=1)
+        for name, value in self.peaks.items():
+            per_row["peak " + name] = value
+        with np.errstate(invalid="ignore"):
+            per_row["canc_err saturated per gear"] = self.cerr_count[:, :, 0] / self.cerr_count[:, :, 1]
+        out = []
+        for index, case in enumerate(self.cases):
+            rows = slice(ROWS * index, ROWS * index + ROWS)
+            entry = dict(case=case.name, exact=self.exact, clocks=self.clocks,
+                         link_symbols=[int(2 * t.data[end]) for end in (MASTER, SLAVE)],
+                         switch_symbols=None if self.delay is None else self.switch[rows].tolist())
+            for key, value in per_row.items():
+                entry[key] = np.asarray(value[rows]).tolist()
+            entry["ec used max"] = self.canc_used["ec"][rows].max(axis=0).tolist()
+            entry["next used max"] = self.canc_used["next"][rows].max(axis=0).tolist()
+            entry["linked"] = bool(self.delay is not None and sum(entry["errors"]) == 0 and
+                                   min(entry["counted"]) >= 1 << 16)
+            out.append(entry)
+        return out

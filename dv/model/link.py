@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Back-to-back link run of the reference model."""
+import argparse
+import dataclasses
+import json
+import os
+import sys
+import time
+
+# Keep NumPy on one thread, the arrays are too small to gain from more
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np  # noqa: E402
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from alphard_model.channel import Case  # noqa: E402
+from alphard_model.link import Link, Schedule  # noqa: E402
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+GIGABIT = ("short_5m", "long_100m", "long_100m_refl")
+
+
+def parse_schedule(pairs):
+    schedule = Schedule()
+    for pair in pairs or []:
+        key, value = pair.split("=", 1)
+        current = getattr(schedule, key)
+        if isinstance(current, tuple):
+            value = tuple(type(current[0])(item) for item in value.split(","))
+        else:
+            value = type(current)(value)
+        setattr(schedule, key, value)
+    return schedule
+
+
+def case_folder(name):
+    return name if os.path.isdir(name) else os.path.join(ROOT, "dv", "tests", "cases", name)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("cases", nargs="*", default=list(GIGABIT), help="channel case names or folders")
+    parser.add_argument("--twin", action="store_true", help="run the double-precision twin")
+    parser.add_argument("--set", nargs="*", metavar="KEY=VALUE", help="schedule fields to change")
+    parser.add_argument("--data", type=int, default=(1 << 15) + 2048,
+                        help="clocks of PCS data after the later switch")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", help="JSON result file")
+    args = parser.parse_args()
+
+    schedule = parse_schedule(args.set)
+    start = time.time()
+    link = Link([Case(case_folder(name)) for name in args.cases], schedule, exact=args.twin,
+                data_clocks=args.data, seed=args.seed)
+    label = "twin" if args.twin else "fixed point"
+    print(f"link: {', '.join(args.cases)}, {label}, {link.clocks} clocks", flush=True)
+    results = link.run()
+    elapsed = time.time() - start
+    failures = 0
+    for result in results:
+        print(f"link: {result['case']} ({label}), rows master A-D then slave A-D")
+        for key, value in result.items():
+            if key in ("case", "exact"):
+                continue
+            shown = np.round(value, 1).tolist() if isinstance(value, list) and value and \
+                isinstance(value[0], float) else value
+            print(f"link:   {key} = {shown}")
+        failures += not result["linked"]
+        print(f"link: {result['case']}: {'linked' if result['linked'] else 'NOT LINKED'}")
+    print(f"link: {elapsed:.0f} s")
+    if args.out:
+        os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+        with open(args.out, "w") as handle:
+            json.dump(dict(schedule=dataclasses.asdict(schedule), results=results, seconds=elapsed), handle,
+                      indent=1)
+    print("PASS" if failures == 0 else f"FAIL: {failures} of {len(results)} cases did not link")
+    return 0 if failures == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
