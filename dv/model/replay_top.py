@@ -276,6 +276,7 @@ def main():
     parser.add_argument("log", help="probe log of a top-level run")
     parser.add_argument("--chained", action="store_true", help="feed the units from each other, not from the log")
     parser.add_argument("--clocks", type=int, default=None, help="compare at most this many clocks per end")
+    parser.add_argument("--end", type=int, choices=(0, 1), default=None, help="replay one end only")
     parser.add_argument("--skip", action="append", default=[], choices=UNITS,
                         help="leave one unit output out of the comparison (repeatable)")
     args = parser.parse_args()
@@ -283,6 +284,8 @@ def main():
         log = ProbeLog(args.log)
         total = 0
         for end in sorted(log.clocks):
+            if args.end is not None and end != args.end:
+                continue
             replay = EndReplay(log, end, args.chained, args.skip)
             replay.run(args.clocks)
             total += replay.compared

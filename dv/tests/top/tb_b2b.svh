@@ -4,6 +4,27 @@ localparam longint LINK_BUDGET_CLOCKS = (longint'(1) << 19) + 32768;
 localparam longint LINK_TARGET_SYMBOLS = longint'(1) << 20;
 localparam int DATA_CLOCKS = 34000;
 
+// Snapshot one bank per end every +snapshot_every= clocks, so that the probe log holds every bank at intervals
+int snapshot_filter_next = 0;
+longint snapshot_last = 0;
+
+task automatic snapshot_tick();
+  int every;
+  logic error;
+  logic [31:0] command;
+  if (!$value$plusargs("snapshot_every=%d", every) || every <= 0) begin
+    return;
+  end
+  if (cycles[MASTER] - snapshot_last < every) begin
+    return;
+  end
+  snapshot_last = cycles[MASTER];
+  command = 32'h80000000 | (32'(OP_SNAPSHOT) << 8) | 32'(snapshot_filter_next);
+  g_end[MASTER].u_apb.write(REG_COEF_CMD, command, error);
+  g_end[SLAVE].u_apb.write(REG_COEF_CMD, command, error);
+  snapshot_filter_next = (snapshot_filter_next + 1) % `ALP_FILTERS;
+endtask
+
 // Require the probe points, which these tests read
 task automatic require_probe();
   check(alp_probe_pkg::bound, "probe points are not bound, build with dv/tb/run.sh probe");
@@ -34,6 +55,7 @@ task automatic wait_link(input longint budget, output bit reached, output longin
   reached = 1'b0;
   while (!reached && cycles[MASTER] - start < budget) begin
     wait_clocks(MASTER, 512);
+    snapshot_tick();
     reached = link_up[MASTER] && link_up[SLAVE];
     if (cycles[MASTER] - last_report >= 32768 || reached) begin
       last_report = cycles[MASTER];
@@ -85,7 +107,10 @@ task automatic run_data(input int clocks, input string phase);
       alp_probe_pkg::stat_err_count[e][p] = 0;
     end
   end
-  wait_clocks(MASTER, clocks);
+  for (int waited = 0; waited < clocks; waited += 512) begin
+    wait_clocks(MASTER, (clocks - waited < 512) ? clocks - waited : 512);
+    snapshot_tick();
+  end
   compared[MASTER] = g_end[MASTER].u_pcs_checker.compared - compared[MASTER];
   compared[SLAVE] = g_end[SLAVE].u_pcs_checker.compared - compared[SLAVE];
   symbol_errors[MASTER] = g_end[MASTER].u_pcs_checker.symbol_errors - symbol_errors[MASTER];
