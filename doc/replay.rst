@@ -60,7 +60,10 @@ coefficients from the snapshot capture bus instead: in every clock in which a
 pair slice raises ``cap_valid``, it records ``cap_group`` and the 24 words of
 ``cap_data``. A test that snapshots a bank at intervals thus logs the full
 coefficient set of that bank at those intervals, as consistent as *Datapath
-timing and coefficient transfer*, Snapshot, defines.
+timing and coefficient transfer*, Snapshot, defines. The back-to-back tests
+take one snapshot per end every ``+snapshot_every=`` clocks, one bank after
+the other, so that a log of a link holds every bank of both ends at
+intervals.
 
 Log format
 ----------
