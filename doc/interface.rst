@@ -399,13 +399,13 @@ MSE_THRESH    15:0    MSE_THRESH      RW     0x0400     link monitor MSE thresho
 ENERGY_THRESH 15:0    ED_LO           RW     0x000C     energy detect release threshold
 ENERGY_THRESH 31:16   ED_HI           RW     0x0010     energy detect assert threshold
 SNR_REQ       7:0     SNR_REQ         RW     0x50       required SNR, quarter dB (20 dB)
-AGC           15:0    TARGET          RW     0x4000     AGC target mean square, ADC LSB^2
+AGC           15:0    TARGET          RW     0x36B0     AGC target mean square, ADC LSB^2
 AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
 AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
-FFE_INIT      13:0    INIT            RW     0x0800     FFE cursor tap after a clear (unity)
+FFE_INIT      13:0    INIT            RW     0x1200     FFE cursor tap after a clear (2.25)
 FFE_INIT      19:16   CURSOR          RW     2          FFE cursor tap
-CANC          4n+3:4n ERR_SHIFTn      RW     4          canceller error shift in gear n
-FINE_INIT     11:0    FINE_INIT       RW     0x2AB      fine gain at the start of W1, 1024/r_max
+CANC          4n+3:4n ERR_SHIFTn      RW     see below  canceller error shift in gear n
+FINE_INIT     11:0    FINE_INIT       RW     0x366      fine gain at the start of W1, 1024/r_max
 ============= ======= =============== ====== ========== ======================================
 
 *Startup sequencer* defines how each timer and threshold is used, including
@@ -426,8 +426,9 @@ CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*
 to the 6-bit canceller error, as *Number formats* gives it. FINE_INIT is the
 fine gain (1024 is 1.0) with which *Converter control* starts W1. It is 1024
 divided by r_max, the largest ratio of summed echo and far-end amplitude to
-far-end amplitude that the PGA must absorb. The default of 0x2AB is r_max of
-1.5, which covers the gigabit channel cases with margin.
+far-end amplitude that the PGA must absorb. The default of 0x366 is r_max of
+1.18. The CANC reset value 0x1246 gives the shifts 6, 4, 2 and 1 for gears 0
+to 3.
 
 Gears and force
 ~~~~~~~~~~~~~~~
@@ -459,19 +460,20 @@ CLIP_THRESH 15:0   CLIP_THRESH  RW     0x0010       clips of one pair in an MSE 
 ========  ============  ========  ==========
 Gear n    GEARn reset   GEAR_Tn   reset
 ========  ============  ========  ==========
-0         0x156854FF    GEAR_T0   0x0100
-1         0x267965EE    GEAR_T1   0x0400
-2         0x378A76CC    GEAR_T2   0x1000
-3         0x58AA9899
+0         0x156841DD    GEAR_T0   0x0200
+1         0x267942BB    GEAR_T1   0x0400
+2         0x378A6499    GEAR_T2   0x0400
+3         0x58AA8755
 ========  ============  ========  ==========
 
-The canceller exponents (15, 14, 12 and 9) give the effective steps 2^-5,
-2^-6, 2^-8 and 2^-11 of *Number formats*, Step exponents per gear, with
-CANC.ERR_SHIFT at 4. The
-equalizer exponents follow schedule A of that study, the AGC exponents the
-range that *Converter control* recommends, and the timing gains the values of
-*Timing recovery*. They are starting values, and the study has not yet shown a
-converged link with them. FORCE holds the sequencer in the chosen window with
+The defaults are the schedule with which the reference model's
+double-precision twin links on the three gigabit channel cases (*Number
+formats*, Link schedule). The canceller exponents 13, 11, 9 and 5 with the
+error shifts 6, 4, 2 and 1 give effective steps of 2^-9, 2^-9, 2^-9 and
+2^-12, the FFE exponents are 1, 2, 4 and 7 and the DFE exponents 4, 4, 6 and
+8. The AGC, baseline and timing fields are unchanged starting values. The
+sequencer starts W4 and the slave's W3 in gear 2. No back-to-back link of the
+RTL has been shown with these defaults yet. FORCE holds the sequencer in the chosen window with
 that window's settings and no timeouts, for bring-up and tests. CLIP_THRESH
 counts clipped ADC samples of each pair over one MSE window of *Link
 diagnostics*. A count above it in link is a cause of link loss.

@@ -130,7 +130,7 @@
 #define ALP_MSE_THRESH_RW_MASK          0x0000FFFFu
 
 #define ALP_REG_ENERGY_THRESH           0x068u
-#define ALP_ENERGY_THRESH_RESET         0x00100008u
+#define ALP_ENERGY_THRESH_RESET         0x0010000Cu
 #define ALP_ENERGY_THRESH_RW_MASK       0xFFFFFFFFu
 #define ALP_ENERGY_THRESH_ED_LO_SHIFT   0
 #define ALP_ENERGY_THRESH_ED_LO_MASK    0x0000FFFFu
@@ -142,7 +142,7 @@
 #define ALP_SNR_REQ_RW_MASK             0x000000FFu
 
 #define ALP_REG_AGC                     0x070u
-#define ALP_AGC_RESET                   0x00104000u
+#define ALP_AGC_RESET                   0x001036B0u
 #define ALP_AGC_RW_MASK                 0x011FFFFFu
 #define ALP_AGC_TARGET_SHIFT            0
 #define ALP_AGC_TARGET_MASK             0x0000FFFFu
@@ -152,7 +152,7 @@
 #define ALP_AGC_PGA_MANUAL_EN_MASK      0x01000000u
 
 #define ALP_REG_FFE_INIT                0x074u
-#define ALP_FFE_INIT_RESET              0x00020800u
+#define ALP_FFE_INIT_RESET              0x00021200u
 #define ALP_FFE_INIT_RW_MASK            0x000F3FFFu
 #define ALP_FFE_INIT_INIT_SHIFT         0
 #define ALP_FFE_INIT_INIT_MASK          0x00003FFFu
@@ -160,7 +160,7 @@
 #define ALP_FFE_INIT_CURSOR_MASK        0x000F0000u
 
 #define ALP_REG_CANC                    0x078u
-#define ALP_CANC_RESET                  0x00004444u
+#define ALP_CANC_RESET                  0x00001246u
 #define ALP_CANC_RW_MASK                0x0000FFFFu
 #define ALP_CANC_ERR_SHIFT0_SHIFT       0
 #define ALP_CANC_ERR_SHIFT0_MASK        0x0000000Fu
@@ -173,26 +173,26 @@
 
 /* Fine gain at the start of W1, 1024 / r_max */
 #define ALP_REG_FINE_INIT               0x07Cu
-#define ALP_FINE_INIT_RESET             0x000002ABu
+#define ALP_FINE_INIT_RESET             0x00000366u
 #define ALP_FINE_INIT_RW_MASK           0x00000FFFu
 #define ALP_FINE_INIT_FINE_INIT_SHIFT   0
 #define ALP_FINE_INIT_FINE_INIT_MASK    0x00000FFFu
 
 /* Gears: step exponents of one gear per word */
 #define ALP_REG_GEAR0                   0x080u
-#define ALP_GEAR0_RESET                 0x156854FFu
+#define ALP_GEAR0_RESET                 0x156841DDu
 #define ALP_GEAR0_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR1                   0x084u
-#define ALP_GEAR1_RESET                 0x267965EEu
+#define ALP_GEAR1_RESET                 0x267942BBu
 #define ALP_GEAR1_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR2                   0x088u
-#define ALP_GEAR2_RESET                 0x378A76CCu
+#define ALP_GEAR2_RESET                 0x378A6499u
 #define ALP_GEAR2_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR3                   0x08Cu
-#define ALP_GEAR3_RESET                 0x58AA9899u
+#define ALP_GEAR3_RESET                 0x58AA8755u
 #define ALP_GEAR3_RW_MASK               0xFFFFFFFFu
 
 #define ALP_GEAR_EC_SHIFT               0
@@ -213,7 +213,7 @@
 #define ALP_GEAR_KI_MASK                0xF0000000u
 
 #define ALP_REG_GEAR_T0                 0x090u
-#define ALP_GEAR_T0_RESET               0x00000100u
+#define ALP_GEAR_T0_RESET               0x00000200u
 #define ALP_GEAR_T0_RW_MASK             0x0000FFFFu
 
 #define ALP_REG_GEAR_T1                 0x094u
@@ -221,7 +221,7 @@
 #define ALP_GEAR_T1_RW_MASK             0x0000FFFFu
 
 #define ALP_REG_GEAR_T2                 0x098u
-#define ALP_GEAR_T2_RESET               0x00001000u
+#define ALP_GEAR_T2_RESET               0x00000400u
 #define ALP_GEAR_T2_RW_MASK             0x0000FFFFu
 
 #define ALP_REG_GEAR_CTRL               0x09Cu
