@@ -438,24 +438,24 @@ as its unit page defines. For the echo and NEXT cancellers a larger exponent
 is a larger step, and for the other classes it is a smaller step or gain. Gear
 0 is acquisition and gear 3 is tracking, which is also the gear of the link.
 
-========== ======= ============ ====== ============ ========================================
-Register   Bits    Field        Access Reset        Meaning
-========== ======= ============ ====== ============ ========================================
-GEARn      3:0     EC           RW     see below    echo canceller
-GEARn      7:4     NEXT         RW     see below    NEXT cancellers
-GEARn      11:8    FFE          RW     see below    FFE
-GEARn      15:12   DFE          RW     see below    DFE
-GEARn      19:16   AGC          RW     see below    AGC loop
-GEARn      23:20   BLW          RW     see below    baseline wander
-GEARn      27:24   KP           RW     see below    timing loop proportional gain
-GEARn      31:28   KI           RW     see below    timing loop integral gain
-GEAR_Tn    15:0    TIME         RW     see below    time in gear n, timer units
-GEAR_CTRL  0       MANUAL       RW     0            use GEAR_CTRL.GEAR instead of the timers
-GEAR_CTRL  5:4     GEAR         RW     0            manual gear
-FORCE      0       FORCE_EN     RW     0            hold the sequencer in one window
-FORCE      6:4     WINDOW       RW     0            1 to 4 for W1 to W4, 5 for link
-CLIP_THRESH 15:0   CLIP_THRESH  RW     0x0010       clips of one pair in an MSE window that lose the link
-========== ======= ============ ====== ============ ========================================
+=========== ======= ============ ====== ============ ========================================
+Register    Bits    Field        Access Reset        Meaning
+=========== ======= ============ ====== ============ ========================================
+GEARn       3:0     EC           RW     see below    echo canceller
+GEARn       7:4     NEXT         RW     see below    NEXT cancellers
+GEARn       11:8    FFE          RW     see below    FFE
+GEARn       15:12   DFE          RW     see below    DFE
+GEARn       19:16   AGC          RW     see below    AGC loop
+GEARn       23:20   BLW          RW     see below    baseline wander
+GEARn       27:24   KP           RW     see below    timing loop proportional gain
+GEARn       31:28   KI           RW     see below    timing loop integral gain
+GEAR_Tn     15:0    TIME         RW     see below    time in gear n, timer units
+GEAR_CTRL   0       MANUAL       RW     0            use GEAR_CTRL.GEAR instead of the timers
+GEAR_CTRL   5:4     GEAR         RW     0            manual gear
+FORCE       0       FORCE_EN     RW     0            hold the sequencer in one window
+FORCE       6:4     WINDOW       RW     0            1 to 4 for W1 to W4, 5 for link
+CLIP_THRESH 15:0    CLIP_THRESH  RW     0x0010       clips of one pair in an MSE window that lose the link
+=========== ======= ============ ====== ============ ========================================
 
 ========  ============  ========  ==========
 Gear n    GEARn reset   GEAR_Tn   reset
