@@ -11,7 +11,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
-STA        ?= sta
+OPENROAD   ?= openroad
 
 .PHONY: all lint test test-long elab synth synth-units coverage formal mutants pnr gls xreset help clean
 
@@ -64,7 +64,7 @@ synth:
 	done
 	@echo "sta: build G, slow corner, 16 ns"
 	@ALP_NETLIST=$(BUILD_DIR)/synth/alp_top_g.v ALP_LIBERTY_SLOW=$(LIB_SLOW) \
-	  $(STA) -no_init -exit syn/sta_top.tcl > $(BUILD_DIR)/synth/sta_top_g.log 2>&1
+	  $(OPENROAD) -no_init -exit syn/sta_top.tcl > $(BUILD_DIR)/synth/sta_top_g.log 2>&1
 	@$(PYTHON) syn/slack_report.py $(BUILD_DIR)/synth/sta_top_g.log
 
 synth-units:

@@ -8,7 +8,7 @@ def main():
     if len(sys.argv) != 2:
         sys.exit("usage: slack_report.py STA_LOG")
     text = open(sys.argv[1]).read()
-    match = re.findall(r"^worst slack (-?[0-9.]+)", text, re.MULTILINE)
+    match = re.findall(r"^worst slack (?:max )?(-?[0-9.]+)", text, re.MULTILINE)
     if not match:
         print(f"sta: no worst slack found in {sys.argv[1]}")
         sys.exit(1)
