@@ -85,6 +85,8 @@ module alp_ec (
     reg  [        SUM_W-1:0] sum_odd_reg;
     reg  [2*`ALP_CANC_W-1:0] est_reg;
     reg                      sat_reg;
+    reg  [  `ALP_GROUPS-1:0] loaded_reg;
+    reg  [              2:0] settled_reg;
     reg                      cap_valid_reg;
     reg  [ `ALP_GROUP_W-1:0] cap_group_reg;
 
@@ -170,11 +172,25 @@ module alp_ec (
         end
     end
 
+    // Count estimate saturation only once every bank group has been cleared or preloaded since reset and
+    // the estimate pipeline has refilled, so uninitialized latches never raise the status after power-up.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            loaded_reg  <= {`ALP_GROUPS{1'b0}};
+            settled_reg <= 3'b000;
+        end else begin
+            if (clear || (op_sel && op_preload)) begin
+                loaded_reg[grp_phase] <= 1'b1;
+            end
+            settled_reg <= {settled_reg[1:0], &loaded_reg};
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             sat_reg <= 1'b0;
         end else begin
-            sat_reg <= coef_saturated || (!canc_off && (over_even || over_odd));
+            sat_reg <= coef_saturated || (settled_reg[2] && !canc_off && (over_even || over_odd));
         end
     end
 

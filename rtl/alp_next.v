@@ -90,6 +90,9 @@ module alp_next (
     reg  [                   SUM_W-1:0] sum_odd_reg;
     reg  [           2*`ALP_CANC_W-1:0] est_reg;
     reg                                 sat_reg;
+    wire [3*`ALP_GROUPS-1:0]             loaded;
+    wire [  `ALP_GROUPS-1:0]             slot_group;
+    reg  [                 2:0]             settled_reg;
     reg  [              CANCELLERS-1:0] cap_sel_reg;
     reg  [            `ALP_GROUP_W-1:0] cap_group_reg;
 
@@ -200,11 +203,41 @@ module alp_next (
         end
     end
 
+    // Count estimate saturation only once every bank group of all three cancellers has been cleared or
+    // preloaded since reset and the estimate pipeline has refilled, so uninitialized latches never raise the
+    // status after power-up.
+    assign slot_group = {{(`ALP_GROUPS - 1) {1'b0}}, 1'b1} << grp_phase;
+
+    genvar loaded_index;
+    generate
+        for (loaded_index = 0; loaded_index < 3; loaded_index = loaded_index + 1) begin : g_loaded
+            reg [`ALP_GROUPS-1:0] loaded_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    loaded_reg <= {`ALP_GROUPS{1'b0}};
+                end else if (clear[loaded_index] || (op_sel[loaded_index] && op_preload)) begin
+                    loaded_reg <= loaded_reg | slot_group;
+                end
+            end
+
+            assign loaded[loaded_index*`ALP_GROUPS+:`ALP_GROUPS] = loaded_reg;
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            settled_reg <= 3'b000;
+        end else begin
+            settled_reg <= {settled_reg[1:0], &loaded};
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             sat_reg <= 1'b0;
         end else begin
-            sat_reg <= (|coef_saturated) || (!canc_off && (over_even || over_odd));
+            sat_reg <= (|coef_saturated) || (settled_reg[2] && !canc_off && (over_even || over_odd));
         end
     end
 
