@@ -57,174 +57,198 @@ LFSR period both have no bias for any update size, which
 Fixed-point study
 -----------------
 
-The study runs one receive pair of the reference model on ``long_100m`` in the
-fixed-point format and in the double-precision twin, with the same tap counts,
-partial update, delays and gear schedule. The cancellers train for 2^18
-symbols with the far end silent, on random three-level symbols with the
-statistics of the training pattern on all four pairs. The gears follow the
-default gear timers (4,096, 16,384 and 65,536 clocks for gears 0 to 2). The
-AFE latency is that of the testbench, so the first echo reaches tap 4 with a
-bulk delay of 0.
+The study runs the back-to-back link of the reference model (``link.py``, see
+*Reference model and channels*) on ``short_5m``, ``long_100m`` and
+``long_100m_refl``, once in the fixed-point formats of the table above and once
+in the double-precision twin. Both ends have four pairs, the slave samples at a
+fixed phase per pair, and the frequency offset is 0 ppm. Training starts at
+symbol 0 with the master's W1, and PCS data (uniform PAM-5) follows the
+end-of-training frames. The figures below come from these commands, each about
+15 minutes on this machine::
 
-The echo figure is the power of the noise-free echo and NEXT at the ADC input,
-after the PGA, divided by the power of that signal minus both estimates, over
-the last 2^14 clocks. ADC noise and quantization are in the adaptation but not
-in the figure. PGA code 28 is the manual code of the testbench's echo test, one
-code below what the AGC chooses on this channel with its default target of
-16384. Code 17 shows how the figures fall at a gain 3.4 times lower.
+   python3 dv/model/link.py --twin
+   python3 dv/model/link.py
+   python3 dv/model/link.py --set dfe_extra=2 --ec-widths 12,10,10,7,6,6,6,5,5,5,5,5 --next-widths 7,6,6,5,5
 
-The formats below are named by the estimate LSB (F, 2^-F ADC LSB), the
-coefficient state LSB (S, 2^-S ADC LSB), and the used widths of the EC taps
-from tap 8 on and of the NEXT taps. The proposed formats keep every state at 16
-bits for EC and give taps 0 to 7 of the echo canceller a state LSB 16 times
-coarser, so that the hybrid echo fits. The effective step of a gear is the tap
-move in ADC LSB per ADC LSB of residual and unit symbol, 2^-6, 2^-7, 2^-9 and
-2^-11 for gears 0 to 3 unless the name gives another gear-3 exponent.
+Schedule
+~~~~~~~~
 
-The figures were produced by ``python3 dv/model/study.py`` (264 s on this
-machine).
+These are the model's defaults (``Schedule`` in ``link.py``). Timers are in
+clocks of two symbols.
 
-=============================  ===========  ===========  ===========  ===========
-Format                         Fixed, 17    Double, 17   Fixed, 28    Double, 28
-=============================  ===========  ===========  ===========  ===========
-starting (F3 S6 EC13 N10)     27.1 dB      45.1 dB      34.4 dB      46.1 dB
-F5 S11 EC10 N8                 41.4 dB      45.1 dB      45.0 dB      46.1 dB
-F6 S12 EC10 N8                 43.5 dB      45.1 dB      45.6 dB      46.1 dB
-F6 S12 EC10 N7                 43.5 dB      45.1 dB      45.6 dB      46.1 dB
-F6 S12 EC9 N8                  43.5 dB      45.1 dB      18.3 dB      46.1 dB
-F6 S13 EC9 N7                  43.5 dB      45.1 dB      45.7 dB      46.1 dB
-F6 S12 EC10 N8, gear 3 2^-10   42.1 dB      43.7 dB      44.8 dB      45.2 dB
-F6 S12 EC10 N8, gear 3 2^-12   43.2 dB      45.5 dB      45.7 dB      46.3 dB
-=============================  ===========  ===========  ===========  ===========
+=====================================  ============================  ==========================================
+Setting                                Value                         Note
+=====================================  ============================  ==========================================
+W1 (master)                            65,536 clocks (2^17 symbols)  the slave follows on energy loss
+AGC sub-window                         2,048 clocks (2^12 symbols)   far end in four steps of 512 clocks with a
+                                                                     PGA move after each, slave echo in one
+slave W2 canceller training            131,072 clocks                after the sub-window
+W3                                     131,072 clocks                the slave's W3 is longer by the guard
+W4                                     65,536 clocks
+guard, energy-detect latency           1,024 and 512 clocks
+ready frames before the end of         4 frames
+training
+gear timers 0, 1, 2                    8,192, 16,384, 16,384 clocks  gear 3 is tracking
+start gear                             0 in the first training of    W4 and the slave's W3 start at gear 2
+                                       each class
+EC and NEXT ``mu`` per gear            13, 11, 9, 5                  steps 2^-9, 2^-9, 2^-9, 2^-12
+``ERR_SHIFT`` per gear                 6, 4, 2, 1
+FFE ``mu`` per gear                    1, 2, 4, 7
+DFE ``mu`` per gear                    4, 4, 6, 8
+FFE clear                              tap 2 = 4608, tap 3 = -2304   see below
+``FINE_INIT``                          870                           r_max of 1.18
+AGC target                             14,000 ADC LSB^2              118 ADC LSB rms
+bulk delay                             14
+DC loop                                17 fraction bits              see below
+=====================================  ============================  ==========================================
 
-The starting format misses the echo target by 18 dB at PGA code 17 and by 11
-dB at code 28, whatever the step. The cause is the dithered rounding itself.
-Once the updates are below one state LSB, each update moves a tap by a whole
-LSB with a probability equal to its size, so every tap performs a random walk
-whose variance does not shrink with the step. With a state LSB of 1/64 ADC LSB
-over 216 taps this noise alone is about 1 ADC LSB rms at the subtraction
-point. A finer state and a finer estimate LSB remove it: format F5 S11 gains 14
-dB at code 17 over the starting format, and F6 S12 another 2 dB.
+The effective canceller step, in slicer units of tap move per slicer unit of
+error and unit symbol, is 2^(mu - ERR_SHIFT - 16). A step of 2^-9 is close to
+the fastest acquisition of 216 taps with partial update, and 2^-8 already
+diverges in the twin. The FFE and DFE steps are large in gear 0 because the
+100 m-class channel gives the joint FFE and DFE problem a large eigenvalue
+spread. With the earlier steps (FFE 4, 6, 8, 10) the slave's equalizers stayed
+near 20 dB, 24 dB below the least-squares solution on the same data.
 
-Nine used EC bits are too few at code 28, because the tail taps saturate. The
-NEXT taps stay below one ADC LSB, so seven used bits at 1/64 ADC LSB are
-enough, and eight keep 1 dB of range margin.
-
-Proposed canceller formats
---------------------------
-
-The study proposes format F6 S12 EC10 N8. It reaches 45.6 dB at PGA code 28,
-0.5 dB below the twin. That is 0.6 dB of margin over the echo target, not the
-1 dB the study aims at, and the twin itself has only 1.1 dB. More margin needs
-a longer canceller window or gear schedule than the default timers give, which
-the specification must decide. The RTL implements this format, with the head
-taps and the register defaults of the canceller page.
-
-=========================  ==================  ======================================
-Quantity                   Starting            Proposed and implemented
-=========================  ==================  ======================================
-canceller estimate         16 bits, 1/8 LSB    16 bits, 1/64 ADC LSB
-EC state                   16 bits, 1/64 LSB   16 bits, 1/4096 ADC LSB from tap 8 on,
-                                               1/256 ADC LSB for taps 0 to 7
-EC used                    13 bits             10 bits (state ``>>> 6``) from tap 8 on,
-                                               14 bits (state ``>>> 2``) for taps 0 to 7
-NEXT state                 13 bits, 1/64 LSB   14 bits, 1/4096 ADC LSB
-NEXT used                  10 bits             8 bits (state ``>>> 6``)
-residual *r*               18 bits             19 bits, 1/64 ADC LSB
-canceller error shift      3 to 4              4 (error LSB 1/4 ADC LSB)
-=========================  ==================  ======================================
-
-The proposed format narrows the used EC width by 3 bits on 88 of 96 taps and
-the used NEXT width by 2 bits. At the architecture's 0.055 mm^2 per EC bit and
-0.069 mm^2 per NEXT bit that saves about 0.15 mm^2 and 0.14 mm^2. The NEXT
-state grows by one bit, about 0.014 mm^2 of latches. A coarser state on taps 0
-to 7 needs its lane to round at 14 bits instead of 10, which is one shift in
-the lane of each of those taps.
-
-Step exponents per gear
------------------------
-
-The step exponent ``mu`` of a canceller scales the error by 2^mu, as on the
-canceller page. For an effective step 2^g it is *g* + 10 + ERR_SHIFT + the state
-bits below the used LSB.
-
-=====  ==============  ================================  ================================
-Gear   Effective step  EC and NEXT ``mu``, starting     EC and NEXT ``mu``, proposed
-=====  ==============  ================================  ================================
-0      2^-6            10                                14
-1      2^-7            9                                 13
-2      2^-9            7                                 11
-3      2^-11           5                                 9
-=====  ==============  ================================  ================================
-
-The starting format uses ERR_SHIFT 3 and the proposed one ERR_SHIFT 4. A gear
-0 of 2^-5 is at the stability limit of delayed LMS over 216 taps. The twin
-diverged with it in one run of the SNR flow, while the 6-bit error saturation
-keeps the fixed-point model stable, so the study uses 2^-6.
-
-Other schedules for the proposed format were run with
-``python3 dv/model/study.py --gears`` (263 s). The gears are given by the
-exponents *g* of their effective steps, and the first row is from the table
-above.
-
-=======================  ===========  ===========  ===========  ===========
-Gears 0 to 3             Fixed, 17    Double, 17   Fixed, 28    Double, 28
-=======================  ===========  ===========  ===========  ===========
--6, -7, -9, -11          43.5 dB      45.1 dB      45.6 dB      46.1 dB
--5, -6, -8, -11          43.4 dB      45.0 dB      45.6 dB      46.0 dB
--6, -8, -10, -12         43.2 dB      45.7 dB      45.7 dB      46.4 dB
--5, -7, -9, -12          43.5 dB      45.5 dB      45.7 dB      46.3 dB
--6, -7, -8, -10          42.2 dB      43.7 dB      44.8 dB      45.2 dB
--6, -7, -9, -13          42.9 dB      44.8 dB      45.1 dB      46.0 dB
-=======================  ===========  ===========  ===========  ===========
-
-The other schedules gain at most 0.1 dB at code 28, and a larger last step
-loses 0.8 dB, so the table above keeps 2^-6, 2^-7, 2^-9 and 2^-11.
+The last ``ERR_SHIFT`` of 1 puts the 6-bit error range at +-16 slicer units.
+In the fixed-point run the error saturated in fewer than 0.3 % of the gear-3
+updates on ``short_5m`` and ``long_100m``, and in 25 % on ``long_100m_refl``,
+where the uncancelled echo beyond the span stays in the error.
 
 Slicer SNR
-----------
+~~~~~~~~~~
 
-The SNR part of the study is not finished, and no SNR loss of the formats
-against the twin can be given yet. Run it with
-``python3 dv/model/study.py --snr --pga 22``. It trains the cancellers as
-above, then the FFE and DFE for 2^18 symbols while both ends send three-level
-training symbols and the cancellers stay in gear 3, and then runs 2^16 symbols
-of PAM-5 data in gear 3. It reports the slicer SNR over the last 2^14 clocks,
-relative to the PAM-5 signal power. PGA code 22 keeps the data below ADC
-clipping. Because the fine-gain loop is not modelled yet, the fine gain puts
-one level step of the far-end cursor at 64 on ``ffe_x``, and the FFE cursor is
-cleared to 4096.
+The slicer SNR is the PAM-5 power (2 x 128^2) over the mean square of
+``eq_err`` from 2,048 symbols after the five-level switch to the end of the
+run, at least 2^16 symbols per pair. Errors count wrong decisions of all eight
+pairs over the same symbols.
 
-The command gave these figures (375 s), none of them a converged link.
+==================  ==================  ==============================  ==============================  ========
+Channel             Model               Master A to D (dB)              Slave A to D (dB)               Errors
+==================  ==================  ==============================  ==============================  ========
+``short_5m``        twin                49.5 50.2 49.1 47.8             49.2 48.9 49.3 50.0             0
+\                   fixed point         33.6 34.6 35.2 34.5             34.7 34.2 34.4 33.5             0
+``long_100m``       twin                40.1 38.5 41.1 40.0             39.5 38.8 40.9 28.4             54,157
+\                   fixed point         31.3 31.9 31.6 33.0             31.6 30.7 32.0 31.8             0
+``long_100m_refl``  twin                26.8 26.6 27.4 26.8             26.5 26.6 27.1 27.1             0
+\                   fixed point         22.9 24.0 24.6 24.4             24.4 24.6 24.6 22.1             0
+==================  ==================  ==============================  ==============================  ========
 
-=================================  ===========  ===========
-Canceller format, equalizer gears  Fixed, 22    Double, 22
-=================================  ===========  ===========
-starting, default                 7.2 dB       6.9 dB
-starting, A                       11.2 dB      11.1 dB
-starting, B                       8.8 dB       8.2 dB
-F6 S12 EC10 N8, default            7.8 dB       6.9 dB
-F6 S12 EC10 N8, A                  11.6 dB      11.1 dB
-F6 S12 EC10 N8, B                  8.8 dB       8.2 dB
-=================================  ===========  ===========
+The twin links on ``short_5m`` and ``long_100m_refl``. On ``long_100m`` the
+slave's pair D locked its decision-directed start in W1 onto a wrong solution
+and never left it, so that case did not link in this run. A run with the
+earlier DFE coefficient timing (slicing with the coefficients of the input
+clock) linked all three cases with every pair between 38.1 and 41.2 dB on
+``long_100m``. Of 24 further W1 starts of the slave on the two 100 m-class
+cases with other noise, none locked wrongly. Without the second FFE init tap,
+the slave's start stayed near 8 dB on most pairs of ``long_100m``.
 
-Schedule A uses FFE steps 4, 5, 6 and 8 and DFE steps 5, 6, 7 and 9, and
-schedule B FFE steps 4, 5, 7 and 10 and DFE steps 5, 6, 8 and 11 (exponents
-of the equalizer page, larger is smaller). The runs show three effects that
-block a meaningful comparison.
+The fixed-point model in the specified formats loses 8 dB against the twin on
+``long_100m`` and 15 dB on ``short_5m``, so it misses the target of 1 dB. The
+causes, largest first:
 
-* The equalizers adapt decision-directed with the five-level slicer while the
-  far end sends three levels. Such a signal has false solutions with no slicer
-  error, for example an output equal to the sum of two successive symbols,
-  which is again a PAM-5 level. In these runs the error falls to 15 to 25 dB
-  below the PAM-5 power over the last 2^14 clocks of training symbols and
-  rises to the figures above when PAM-5 data starts.
-* With the far end present, the far-end signal at the subtraction point is
-  about eight times the range of the 6-bit canceller error at ERR_SHIFT 4, so
-  a canceller update in gear 3 becomes a fixed-size step driven by the far-end
-  signal. One gear-3 step cannot serve both phases. The echo target with the
-  far end silent needs about 2^-11, while the usual LMS misadjustment estimate
-  puts the step that keeps the far-end gradient noise 30 dB below the far-end
-  signal near 2^-18 for 216 taps.
-* The default equalizer gears (7, 9, 11 and 13 for FFE and DFE) adapt too
-  slowly to open the eye of ``long_100m`` within W4.
+* The DFE coefficient LSB of 1/4 slicer unit. Under dithered updates every tap
+  wanders by about 1.4 LSB rms whatever the step, which alone limits the SNR
+  to about 39 dB. Two more coefficient bits (``dfe_extra`` 2, a 14-bit
+  coefficient at 1/16 slicer unit with the same range) raise the slave's SNR at
+  the end of W1 from 35 to 42 dB on ``short_5m`` and from 33 to 37 dB on
+  ``long_100m``.
+* The slave's fine gain below 1 re-quantizes the 10-bit FFE input, which adds
+  about 1 slicer unit squared of noise behind the FFE gain of the 100 m-class
+  channel. The master, whose fine gain is 1, has no such loss.
+* The floor of *z* to the slicer unit adds 1/12 plus a bias of 1/2 slicer unit
+  to ``eq_err``, which limits the measured SNR to about 50 dB.
+
+Echo cancellation
+~~~~~~~~~~~~~~~~~
+
+The echo figure is taken at the end of each end's canceller window (the
+master's W3 and the slave's W2, 2^18 symbols with the far end silent) over the
+last 2^14 symbols. It is the power of the noise-free echo and NEXT at the DFE
+input through the held FFE, divided by the power of the residual without the
+noise that passed the FFE.
+
+==================  ==================  ==============================  ==============================
+Channel             Model               Master A to D (dB)              Slave A to D (dB)
+==================  ==================  ==============================  ==============================
+``short_5m``        twin                46.0 44.8 45.8 42.6             47.7 48.9 42.8 48.5
+\                   fixed point         35.8 38.6 39.6 34.7             39.5 39.1 34.4 37.6
+``long_100m``       twin                42.5 43.3 51.3 49.6             46.4 40.2 54.0 38.4
+\                   fixed point         40.9 42.0 40.1 43.4             41.9 39.4 46.6 37.8
+``long_100m_refl``  twin                23.0 25.9 23.6 26.3             26.0 23.8 26.8 22.3
+\                   fixed point         20.1 24.3 22.3 25.9             25.1 23.8 26.2 18.1
+==================  ==================  ==============================  ==============================
+
+The echo target of 45 dB is missed on some pairs of ``long_100m`` even by the
+twin. On ``long_100m_refl`` the echo beyond the 96-tap span limits every pair
+to about 26 dB, as the channel page expects. In the fixed-point model with
+the taper of the canceller page, nearly every segment from tap 24 on and every
+NEXT segment reached its range during training and in link.
+
+Formats that move
+~~~~~~~~~~~~~~~~~
+
+The peaks are the largest magnitudes over the whole run of the twin, which
+neither rounds nor saturates, on the three channels.
+
+==========================  =====================  ==================  ==============================
+Quantity                    Largest value          Format              Result
+==========================  =====================  ==================  ==============================
+FFE output *y*              3,584 quarter units    14 bits, 1/4 unit   confirmed, 7 dB of headroom
+canceller estimate          16,004 (EC), 15,713    16 bits, 1/16 unit  confirmed, 0.2 dB of headroom
+                            (NEXT) in 1/16 unit                        in the twin, which is reached
+                                                                       only in acquisition
+residual *r*                22,760 in 1/16 unit    18 bits             confirmed
+slicer error ``eq_err``     1,422 slicer units     12 bits             confirmed
+canceller error shift       see the schedule       6, 4, 2, 1          proposed
+DFE coefficient             see Slicer SNR         14 bits, 1/16 unit  proposed (12 bits, 1/4 unit)
+DC loop                     held estimate off by   17 fraction bits,   proposed (13 bits, integer
+                            about 2 ADC LSB        DC-removed sample   subtraction)
+                                                   in 1/4 ADC LSB
+==========================  =====================  ==================  ==============================
+
+The estimate peaks of the twin (EC and NEXT near 16,000) come from the first
+clocks of canceller acquisition, and the fixed-point estimate never exceeded
+8,492.
+
+Tap taper
+~~~~~~~~~
+
+The used width of a segment is the number of bits that the largest used
+value of that segment needs, in the twin, over the three channels, at the end
+of each canceller window and every 4,096 clocks in link. Values are in 1/16
+slicer unit.
+
+================  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+EC segment        0     1     2     3     4     5     6     7     8     9     10    11
+================  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+largest value     1596  401   350   44    20    19    16    14    13    10    9     8
+width, study      12    10    10    7     6     6     6     5     5     5     5     5
+width, unit page  12    9     9     5     5     5     5     5     4     4     4     3
+================  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+================  ====  ====  ====  ====  ====
+NEXT segment      0     1     2     3     4
+================  ====  ====  ====  ====  ====
+largest value     35    16    24    14    11
+width, study      7     6     6     5     5
+width, unit page  6     5     5     4     4
+================  ====  ====  ====  ====  ====
+
+Segment 2 of the echo canceller needs 10 bits only for the 12 m connector of
+``long_100m_refl``, and 8 bits on the other two channels. The tail segments
+hold mostly the tracking noise of the taps, which is below 1 slicer unit.
+The third command above runs the fixed-point link with this taper and the
+proposed DFE coefficient, and its figures are the ``proposed formats`` rows.
+
+Differences between fixed point and twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both models take the same ADC samples, symbols, schedule and AGC moves. The
+fixed-point model differs in these points only: the DC estimate and the fine
+gain product are rounded and saturated, the FFE, DFE and canceller states
+round with their dithers and saturate, the FFE output, the DFE input and the
+slicer input are floored and saturated, the canceller error is quantized to 6
+bits, and the used canceller values are truncated to their segment widths and
+saturate there. The twin keeps the fine gain ratio of a PGA move exact, while
+the fixed-point model uses the step table of alp_afe_ctl.

@@ -29,6 +29,22 @@ Failing tests
        the integer sample, so ``ffe_x`` differs by one LSB once the DC
        estimate is negative. Every other unit output and every captured bank
        of the run matches the model.
+   * - ``model_echo_target``
+     - On ``long_100m`` the master's cancellers reach 40.6, 42.4, 42.4 and
+       43.7 dB in fixed point and 42.5, 43.4, 51.9 and 50.3 dB in the twin
+       after the 2^18-symbol W3, against the 45 dB target. The twin misses
+       on two pairs as well, so the schedule and the spans (the echo through
+       the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
+       the formats.
+   * - ``model_replay_selftest``
+     - ``replay.py`` still drives the earlier unit interfaces (subtraction
+       and canceller error in alp_afe_ctl), which the revised model replaced
+       with the pair-slice interfaces of *Reference model and channels*.
+   * - ``model_link_twin`` (long list, not in CI)
+     - On ``long_100m`` the slave's pair D locks its decision-directed start
+       in W1 onto a wrong solution in this noise realization (28.4 dB, most
+       symbols wrong). The other cases and pairs link, and 24 further W1
+       starts of the 100 m-class cases with other noise locked correctly.
    * - ``top_b2b_*`` (long list, not in CI)
      - No back-to-back run reaches link. On ``long_100m`` with a fixed slave
        phase, the slave's FFE collapses in W1: from clock 18,748 it adapts on
@@ -60,19 +76,24 @@ Targets
        be revisited (narrower FFE multipliers or fewer FFE taps, a cheaper
        fine gain, tap-tapered canceller range, a shared AGC measurement).
    * - Echo cancellation of 45 dB after 2^18 symbols
-     - met in the model and in the unit test, not yet at the top level
-     - The model reaches 45.6 dB on the 100 m-class channel at PGA code 28
-       with the implemented formats (``model_echo_target``), 0.6 dB above the
-       target. ``canc_ec_echo`` reaches 52.0 dB on its synthetic echo. The
-       top-level measurement is ``tb_echo_target``.
+     - missed in the model
+     - In the back-to-back model on the 100 m-class channel the cancellers
+       reach 37.8 to 46.6 dB in fixed point and 38.4 to 54.0 dB in the twin
+       at the end of each end's canceller window (doc/formats.rst,
+       Fixed-point study). ``canc_ec_echo`` reaches 52.0 dB on its synthetic
+       echo. The top-level measurement is ``tb_echo_target``.
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
-     - not measured
-     - In the model, the equalizers do not converge on the 100 m-class
-       channel within W4 with the default gears, in fixed point or in the
-       twin (doc/formats.rst, Slicer SNR).
+     - missed in the model at 0 ppm
+     - On the 100 m-class channel the fixed-point model in the specified
+       formats reaches 30.7 to 33.0 dB and the twin 38.5 to 41.1 dB. Most of
+       the loss comes from the DFE coefficient LSB of 1/4 slicer unit and from
+       the slave's fine gain re-quantizing the FFE input (doc/formats.rst,
+       Slicer SNR). The timing loop and the 200 ppm offset are not modelled.
    * - Link-up within 2^20 symbols
-     - not measured
-     - No back-to-back link-up has been shown at the top level.
+     - met in the model at 0 ppm, not measured at the top level
+     - Both ends of the fixed-point model switch to five levels between
+       symbols 796,956 and 797,279 on the three gigabit channels, with the
+       default timers and a fixed slave phase.
 
 Not built yet
 -------------
@@ -88,8 +109,9 @@ Not built yet
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
 * The replay of a top-level run through the model feeds every unit from the
-  logged values of its inputs and takes the fine gain from the log, because
-  the model has no AGC, fine-gain steps or baseline wander yet.
+  logged values of its inputs and takes the fine gain from the log. The
+  model's link driver has an AGC and the fine-gain steps, but no baseline
+  wander, timing loop or sequencer handshake.
 
 Weaknesses
 ----------
@@ -98,24 +120,23 @@ Weaknesses
   datapath registers without reset saturate before the pipelines are flushed.
   The interface page gives 0.
 
-* The AGC measures the power of the three-level training pattern, which
-  carries about a quarter of the power of PAM-5 data. With the default target
-  the PGA is set so high on the 100 m-class channel that PAM-5 data would
-  clip the ADC.
-* With the far end transmitting, the 6-bit canceller error is at its limit in
-  most clocks, so a tracking-gear update is a fixed-size step driven by the
-  far-end signal. One gear-3 step cannot serve both the echo target and the
-  30 dB noise rule of the architecture.
-* Training on a three-level pattern with a five-level slicer lets
-  decision-directed adaptation settle on false solutions.
-* The echo target margin of the implemented formats is 0.6 dB in the model,
-  below the 1 dB the study aims at.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a
   Gaussian residual), which is still below the default MSE limit. The silent
   level behind the thresholds takes the trained FFE as a flat gain, and the
   residual at the slicer input of a top-level link has not been measured.
+* The slave's decision-directed start in W1 needs the FFE clear to load a
+  second tap (the model loads -init / 2 after the cursor). With the single
+  cursor tap of the specification the slave stays near 8 dB on the 100
+  m-class channel. Even with it, one pair in one noise realization locked
+  onto a wrong solution, which only a restart would clear.
+* The DC loop of *Converter control* (13 fraction bits, integer subtraction)
+  leaves the held DC estimate about 2 ADC LSB off in the canceller windows and
+  toggles the FFE input by one LSB. The model's link uses 17 fraction bits and
+  a DC-removed sample in quarter LSB instead.
+* The bulk delay that aligns the echo through FFE tap 0 with canceller tap 0
+  is 14 in the model with the testbench AFE latency, not the default of 10.
 * Snapshot and preload words of echo-canceller taps 0 to 7 are in units 16
   times coarser than those of the other taps.
 * One alp_dfe with its subtraction point synthesizes to 0.082 mm^2, so the

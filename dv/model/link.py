@@ -15,6 +15,7 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from alphard_model.canceller import tap_widths  # noqa: E402
 from alphard_model.channel import Case  # noqa: E402
 from alphard_model.link import Link, Schedule  # noqa: E402
 
@@ -47,13 +48,17 @@ def main():
     parser.add_argument("--data", type=int, default=(1 << 15) + 2048,
                         help="clocks of PCS data after the later switch")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ec-widths", help="used widths of the 12 EC segments, comma separated")
+    parser.add_argument("--next-widths", help="used widths of the 5 NEXT segments, comma separated")
     parser.add_argument("--out", help="JSON result file")
     args = parser.parse_args()
 
     schedule = parse_schedule(args.set)
     start = time.time()
+    widths = [None if text is None else tap_widths([int(item) for item in text.split(",")], taps)
+              for text, taps in ((args.ec_widths, 96), (args.next_widths, 40))]
     link = Link([Case(case_folder(name)) for name in args.cases], schedule, exact=args.twin,
-                data_clocks=args.data, seed=args.seed)
+                data_clocks=args.data, seed=args.seed, ec_widths=widths[0], next_widths=widths[1])
     label = "twin" if args.twin else "fixed point"
     print(f"link: {', '.join(args.cases)}, {label}, {link.clocks} clocks", flush=True)
     results = link.run()

@@ -6,8 +6,6 @@ from .fixed import per_row, sat
 ADC_BITS = 10
 DC_BITS = 23
 DC_FRAC = 13
-# Fraction bits of the DC-removed sample, so the DC estimate moves the samples by less than one ADC LSB
-X_FRAC = 2
 FINE_ONE = 1024
 FINE_BITS = 12
 FINE_FRAC = 10
@@ -22,11 +20,13 @@ class AfeRx:
     With exact set, the DC estimate and the fine-gain product are not rounded or saturated.
     """
 
-    def __init__(self, batch, exact=False, dc_frac=DC_FRAC):
+    def __init__(self, batch, exact=False, dc_frac=DC_FRAC, x_frac=0):
         dtype = np.float64 if exact else np.int64
         self.exact = exact
         self.dc_frac = dc_frac
-        self.dc_bits = DC_BITS + dc_frac - DC_FRAC + X_FRAC
+        # Fraction bits of the DC-removed sample, so the DC estimate can move the samples by less than one LSB
+        self.x_frac = x_frac
+        self.dc_bits = DC_BITS + dc_frac - DC_FRAC + x_frac
         self.in_reg = np.zeros((batch, 2), dtype=np.int64)
         self.dc_reg = np.zeros((batch, 2), dtype=dtype)
         self.ffe_x_reg = np.zeros((batch, 2), dtype=dtype)
@@ -44,11 +44,11 @@ class AfeRx:
             self.dc_acc = np.where(hold, self.dc_acc, self.dc_acc + x_dc[:, 0] + x_dc[:, 1])
             rx_dc = x_dc
         else:
-            x_dc = (self.in_reg << X_FRAC) - (self.dc_acc >> self.dc_frac)[:, None]
-            shift = FINE_FRAC + X_FRAC
+            x_dc = (self.in_reg << self.x_frac) - (self.dc_acc >> self.dc_frac)[:, None]
+            shift = FINE_FRAC + self.x_frac
             x_new = sat((self.dc_reg * fine + (1 << (shift - 1))) >> shift, ADC_BITS)
             self.dc_acc = np.where(hold, self.dc_acc, sat(self.dc_acc + x_dc[:, 0] + x_dc[:, 1], self.dc_bits))
-            rx_dc = x_dc / (1 << X_FRAC)
+            rx_dc = x_dc / (1 << self.x_frac)
 
         # Load the pipeline registers
         self.in_reg = np.asarray(adc, dtype=np.int64)

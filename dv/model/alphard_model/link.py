@@ -54,6 +54,7 @@ class Schedule:
     dfe_extra: int = 0
     bulk_delay: int = 14
     dc_frac: int = 17
+    x_frac: int = 2
 
 
 def gear_at(schedule, start_gear, elapsed):
@@ -169,7 +170,8 @@ class Link:
         self._transmit()
         self._receive(noise)
         self.slice = PairSlice(self.rows, exact, ec_widths, next_widths, self.s.ffe_cursor,
-                               self.s.ffe_init, self.s.dc_frac, self.s.ffe_post, self.s.dfe_extra)
+                               self.s.ffe_init, self.s.dc_frac, self.s.ffe_post, self.s.dfe_extra,
+                               self.s.x_frac)
 
     # Stimulus
 

@@ -30,10 +30,10 @@ class PairSlice:
     """The receive units of every row, stepped one clock per call."""
 
     def __init__(self, rows, exact=False, ec_widths=None, next_widths=None,
-                 ffe_cursor=2, ffe_init=2048, dc_frac=13, ffe_post=0, dfe_extra=0):
+                 ffe_cursor=2, ffe_init=2048, dc_frac=13, ffe_post=0, dfe_extra=0, x_frac=0):
         self.rows = rows
         self.exact = exact
-        self.afe = AfeRx(rows, exact, dc_frac)
+        self.afe = AfeRx(rows, exact, dc_frac, x_frac)
         self.ffe = Ffe(rows, ffe_cursor, ffe_init, exact, ffe_post)
         self.dfe = Dfe(rows, exact, dfe_extra)
         self.ec = CancellerUnit(rows, 1, EC_TAPS, exact, ec_widths)
