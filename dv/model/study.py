@@ -27,10 +27,10 @@ TARGET_DB = 45.0
 
 
 def run(job):
-    exact, ec_widths, next_widths, label = job
+    exact, ec_widths, next_widths, dfe_extra, label = job
     cases = [Case(os.path.join(ROOT, "dv", "tests", "cases", name)) for name in GIGABIT]
     print(f"study: {label} link run on {', '.join(GIGABIT)}", flush=True)
-    link = Link(cases, Schedule(), exact=exact, ec_widths=ec_widths, next_widths=next_widths)
+    link = Link(cases, Schedule(dfe_extra=dfe_extra), exact=exact, ec_widths=ec_widths, next_widths=next_widths)
     return label, link.run()
 
 
@@ -40,8 +40,8 @@ def bits_for(value):
 
 
 def taper(results, taps, key):
-    """Used width per segment of SEGMENT taps from the largest used value over every run and channel."""
-    largest = np.max([result[key] for result in results], axis=0)
+    """Used width per segment of SEGMENT taps from the largest used value over the channels of the twin."""
+    largest = np.max([np.reshape(result[key], (-1, taps)).max(axis=0) for result in results], axis=0)
     widths = []
     for start in range(0, taps, SEGMENT):
         widths.append(bits_for(largest[start:start + SEGMENT].max()))
@@ -88,25 +88,24 @@ def main():
             runs[label] = data["results"]
     else:
         with Pool(2) as pool:
-            runs = dict(pool.map(run, ((False, None, None, "fixed point"), (True, None, None, "twin"))))
+            runs = dict(pool.map(run, ((False, None, None, 0, "fixed point"), (True, None, None, 0, "twin"))))
     table(runs)
 
-    # Derive the taper from the fixed-point and twin coefficients
-    everything = [result for results in runs.values() for result in results]
-    ec_largest, ec_widths = taper(everything, 96, "ec used max")
-    next_largest, next_widths = taper(everything, 120, "next used max")
+    # Derive the taper from the twin, which neither rounds nor saturates
+    ec_largest, ec_widths = taper(runs["twin"], 96, "ec used max")
+    next_largest, next_widths = taper(runs["twin"], 40, "next used max")
     print("study: EC used width per segment of 8 taps, from the largest used value in 1/16 slicer unit")
     print("  " + " ".join(f"{width:3d}" for width in ec_widths))
     print("  " + " ".join(f"{ec_largest[s:s + SEGMENT].max():5.0f}" for s in range(0, 96, SEGMENT)))
-    print("study: NEXT used width per segment of 8 taps (canceller 0 to 2, 5 segments each)")
+    print("study: NEXT used width per segment of 8 taps, over the three cancellers")
     print("  " + " ".join(f"{width:3d}" for width in next_widths))
+    print("  " + " ".join(f"{next_largest[s:s + SEGMENT].max():5.0f}" for s in range(0, 40, SEGMENT)))
     summary = dict(schedule=dataclasses.asdict(Schedule()), ec_widths=ec_widths, next_widths=next_widths,
                    runs=runs)
 
     # Check the echo target with the taper
     if not args.no_taper_run:
-        next_taps = np.concatenate([expand(next_widths[5 * c:5 * c + 5], 40) for c in range(3)])
-        label, results = run((False, expand(ec_widths, 96), next_taps.reshape(3, 40).max(axis=0), "fixed, taper"))
+        label, results = run((False, expand(ec_widths, 96), expand(next_widths, 40), 2, "proposed formats"))
         runs[label] = results
         figures = [value for result in results if result["case"] == "long_100m"
                    for value in result["echo master W3 end"][:4] + result["echo slave W2 end"][4:]]

@@ -349,13 +349,18 @@ class Link:
         span = 1 << 12
         stop = 2 * clock
         delay = np.zeros(self.rows, dtype=np.int64)
+        polarity = np.ones(self.rows, dtype=np.int64)
         for row in range(self.rows):
             end, pair = self.end_of_row[row], self.pair_of_row[row]
             far = self.symbols[1 - end, pair]
             decisions = self.dec_log[row, stop - span:stop].astype(np.float64)
-            scores = [np.dot(decisions, far[stop - span - lag:stop - lag]) for lag in range(0, 400)]
-            delay[row] = int(np.argmax(scores))
+            scores = np.array([np.dot(decisions, far[stop - span - lag:stop - lag]) for lag in range(0, 400)])
+
+            # Take an inverted pair as it is, the slicer and the equalizers are symmetric
+            delay[row] = int(np.argmax(np.abs(scores)))
+            polarity[row] = 1 if scores[delay[row]] > 0 else -1
         self.delay = delay
+        self.polarity = polarity
         self.switch = 2 * np.array([t.data[1 - end] for end in self.end_of_row]) + delay
 
     def _reset(self):
@@ -499,13 +504,13 @@ class Link:
             for row in range(self.rows):
                 end, pair = self.end_of_row[row], self.pair_of_row[row]
                 first = int(self.switch[row]) + 2 * 1024
-                decided = self.dec_log[row, first:stop]
+                decided = self.dec_log[row, first:stop] * self.polarity[row]
                 sent = self.symbols[1 - end, pair, first - self.delay[row]:stop - self.delay[row]]
                 errors[row] = np.sum(decided != sent)
                 counted[row] = decided.size
                 mse = np.mean(self.err_log[row, first:stop].astype(np.float64) ** 2)
                 snr[row] = 10 * np.log10(2 * 128.0 ** 2 / mse)
-            per_row.update(snr=snr, errors=errors, counted=counted, delay=self.delay)
+            per_row.update(snr=snr, errors=errors, counted=counted, delay=self.delay, polarity=self.polarity)
             first_frame = 2 * min(t.data.values()) // FRAME_SYMS + 1
             per_row["clips_in_link"] = self.clips[:, first_frame:].sum(axis=1)
         for name, value in self.peaks.items():
