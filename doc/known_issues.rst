@@ -53,6 +53,14 @@ Failing tests
        is decoded. When the master goes silent for W2 the slave restarts on
        its W1 timeout, and the master's W2 then times out. Each run takes 10
        to 40 minutes, so the long list is outside ``make test``.
+   * - ``mutants_eq``
+     - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
+       of which widen a sign extension that the assignment cuts back. Yosys
+       ``read_verilog`` stops on an internal assertion while reading
+       ``alp_dfe.v`` (m42). For m43 the ``sat`` strategy proves the changed
+       partition at once but does not finish the unchanged slicer partition
+       ``s_even`` of ``alp_dfe_core`` within the time limit, so the entry also
+       runs past its CI share.
 
 Targets
 -------

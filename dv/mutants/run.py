@@ -19,6 +19,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"
 COPY_FOLDERS = ["rtl", "dv", "sw"]
 BUILD_FAILED = re.compile(r"build failed|: build$|FAIL \(build\)|^%Error: Exiting due to", re.MULTILINE)
 MAX_WAIVERS = 2
+BLACKBOXES = ["rtl/alp_clock_gate.v", "rtl/alp_coef_bank.v"]
 WORK = os.path.join(ROOT, "build", "mutants")
 
 
@@ -102,13 +103,19 @@ def prove_equivalent(row, copy, log, timeout):
             for child in re.findall(r"^\s*(alp_\w+)\s+(?:#|u_|\w+\s*\()", handle.read(), re.MULTILINE):
                 if os.path.exists(os.path.join(ROOT, "rtl", child + ".v")):
                     pending.append(f"rtl/{child}.v")
+    # Read the clock gate and the latch bank as black boxes, because yosys cannot read their
+    # simulation models and both designs hold the same instances
+    boxes = [path for path in files if path in BLACKBOXES and path != row["file"]]
+    files = [path for path in files if path not in boxes]
+    read_boxes = f"read_verilog -sv -lib -I rtl {' '.join(boxes)}\n" if boxes else ""
     gold_files = " ".join(f"gold/{name}" if path == row["file"] else path for path in files)
     gate_files = " ".join(files)
     with open(os.path.join(copy, "mutant.eqy"), "w") as config:
-        config.write(f"[gold]\nread_verilog -sv -I rtl {gold_files}\nprep -flatten -top {module}\nopt_clean -purge\n\n"
-                     f"[gate]\nread_verilog -sv -I rtl {gate_files}\nprep -flatten -top {module}\nopt_clean -purge\n\n"
-                     "[strategy simple]\nuse sat\n\n"
-                     "[partition *]\nmerge *\n")
+        config.write(f"[gold]\n{read_boxes}read_verilog -sv -I rtl {gold_files}\n"
+                     f"prep -flatten -top {module}\nopt_clean -purge\n\n"
+                     f"[gate]\n{read_boxes}read_verilog -sv -I rtl {gate_files}\n"
+                     f"prep -flatten -top {module}\nopt_clean -purge\n\n"
+                     "[strategy simple]\nuse sat\n")
     log.write(f"run: proving {row['file']} equal to the original with eqy\n")
     log.flush()
     try:

@@ -151,6 +151,45 @@ module tb_seq_mutants;
         end
     endtask
 
+    // Give the slave's next MSE window a bad or a good value
+    task automatic slave_window(input bit bad);
+        begin
+            u_s.mse_force_bad = bad;
+            @(posedge clk);
+            while (!u_s.mse_valid) @(posedge clk);
+            repeat (2) @(posedge clk);
+            $display("[%0d] slave MSE window %s", u_m.cycle, bad ? "bad" : "good");
+        end
+    endtask
+
+    // Slave in link keeps it when a good MSE window separates two bad ones
+    task automatic test_slave_mse_recover;
+        integer count;
+        integer s_downs;
+        integer s_restarts;
+        begin
+            u_s.cfg_mse_windows = 4'd2;
+            start_both();
+            count = 0;
+            while (!(u_m.link_up && u_s.link_up) && count < 60000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            expect_equal("both ends in link", u_m.link_up && u_s.link_up, 1);
+            repeat (8000) @(posedge clk);
+            s_downs = u_s.link_downs;
+            s_restarts = u_s.restarts;
+            slave_window(1'b1);
+            slave_window(1'b0);
+            slave_window(1'b1);
+            slave_window(1'b0);
+            slave_window(1'b0);
+            expect_equal("slave link drops", u_s.link_downs - s_downs, 0);
+            expect_equal("slave restarts", u_s.restarts - s_restarts, 0);
+            expect_equal("slave in link", u_s.link_up, 1);
+        end
+    endtask
+
     initial begin
         if (!$value$plusargs("test=%s", test_name)) begin
             test_name = "slave_no_frame";
@@ -160,6 +199,7 @@ module tb_seq_mutants;
         case (test_name)
             "slave_no_frame":     test_slave_no_frame();
             "slave_force_loaded": test_slave_force_loaded();
+            "slave_mse_recover":  test_slave_mse_recover();
             default:              fail($sformatf("unknown test %s", test_name));
         endcase
         errors = errors + u_m.control_errors + u_s.control_errors + u_m.quiet_errors + u_s.quiet_errors +
