@@ -128,20 +128,30 @@ Channel             Model               Master A to D (dB)              Slave A 
 ==================  ==================  ==============================  ==============================  ========
 ``short_5m``        twin                49.5 50.2 49.1 47.8             49.2 48.9 49.3 50.0             0
 \                   fixed point         33.6 34.6 35.2 34.5             34.7 34.2 34.4 33.5             0
+\                   proposed formats    41.5 41.7 41.4 42.5             39.9 39.5 40.0 40.0             0
 ``long_100m``       twin                40.1 38.5 41.1 40.0             39.5 38.8 40.9 28.4             54,157
 \                   fixed point         31.3 31.9 31.6 33.0             31.6 30.7 32.0 31.8             0
+\                   proposed formats    36.6 36.2 37.0 37.7             36.4 35.3 36.6 35.4             0
 ``long_100m_refl``  twin                26.8 26.6 27.4 26.8             26.5 26.6 27.1 27.1             0
 \                   fixed point         22.9 24.0 24.6 24.4             24.4 24.6 24.6 22.1             0
+\                   proposed formats    26.2 26.2 26.8 26.4             26.0 26.0 26.6 38.2             54,157
 ==================  ==================  ==============================  ==============================  ========
 
-The twin links on ``short_5m`` and ``long_100m_refl``. On ``long_100m`` the
-slave's pair D locked its decision-directed start in W1 onto a wrong solution
-and never left it, so that case did not link in this run. A run with the
-earlier DFE coefficient timing (slicing with the coefficients of the input
-clock) linked all three cases with every pair between 38.1 and 41.2 dB on
-``long_100m``. Of 24 further W1 starts of the slave on the two 100 m-class
-cases with other noise, none locked wrongly. Without the second FFE init tap,
-the slave's start stayed near 8 dB on most pairs of ``long_100m``.
+The fixed-point model links on all three channels, in the specified formats
+and in the proposed ones except for one pair. The twin links on ``short_5m``
+and ``long_100m_refl``. In the twin on ``long_100m`` and in the proposed
+formats on ``long_100m_refl``, the slave's pair D collapsed during its
+decision-directed start in W1: its decisions went to 0 and its equalizer
+gain toward 0, so ``eq_err`` is small (the SNR column shows 28.4 and 38.2 dB)
+while every nonzero symbol is wrong. The three-level alphabet sends 0 half the
+time, so the all-zero output is an attractor of decision-directed adaptation.
+In the real link, deskew would find no marker on that pair and restart
+training, which the model does not do. A run with the earlier DFE coefficient
+timing (slicing with the coefficients of the input clock) linked all three
+cases with every pair between 38.1 and 41.2 dB on ``long_100m``, and 24
+further W1 starts of the slave on the two 100 m-class cases with other noise
+did not collapse. Without the second FFE init tap, the slave's start stayed
+near 8 dB on most pairs of ``long_100m``.
 
 The fixed-point model in the specified formats loses 8 dB against the twin on
 ``long_100m`` and 15 dB on ``short_5m``, so it misses the target of 1 dB. The
@@ -159,6 +169,10 @@ causes, largest first:
 * The floor of *z* to the slicer unit adds 1/12 plus a bias of 1/2 slicer unit
   to ``eq_err``, which limits the measured SNR to about 50 dB.
 
+With the proposed DFE coefficient and taper (the ``proposed formats`` rows),
+the fixed-point model comes within 2.3 to 4.3 dB of the twin on the pairs of
+``long_100m`` that did not collapse, so the 1 dB target is still missed there.
+
 Echo cancellation
 ~~~~~~~~~~~~~~~~~
 
@@ -173,10 +187,13 @@ Channel             Model               Master A to D (dB)              Slave A 
 ==================  ==================  ==============================  ==============================
 ``short_5m``        twin                46.0 44.8 45.8 42.6             47.7 48.9 42.8 48.5
 \                   fixed point         35.8 38.6 39.6 34.7             39.5 39.1 34.4 37.6
+\                   proposed formats    36.3 38.2 39.6 37.1             39.4 38.5 34.0 37.9
 ``long_100m``       twin                42.5 43.3 51.3 49.6             46.4 40.2 54.0 38.4
 \                   fixed point         40.9 42.0 40.1 43.4             41.9 39.4 46.6 37.8
+\                   proposed formats    40.9 42.0 45.0 47.5             42.1 39.3 46.3 38.8
 ``long_100m_refl``  twin                23.0 25.9 23.6 26.3             26.0 23.8 26.8 22.3
 \                   fixed point         20.1 24.3 22.3 25.9             25.1 23.8 26.2 18.1
+\                   proposed formats    23.1 26.0 23.6 26.3             26.1 23.9 27.0 28.7
 ==================  ==================  ==============================  ==============================
 
 The echo target of 45 dB is missed on some pairs of ``long_100m`` even by the
@@ -240,6 +257,11 @@ Segment 2 of the echo canceller needs 10 bits only for the 12 m connector of
 hold mostly the tracking noise of the taps, which is below 1 slicer unit.
 The third command above runs the fixed-point link with this taper and the
 proposed DFE coefficient, and its figures are the ``proposed formats`` rows.
+Against the taper of the canceller page, its echo figures on ``long_100m``
+are the same within 1 dB on most pairs and up to 4.9 dB better on master
+pairs C and D. Because the model misses the echo target on some pairs with
+either taper, the study cannot show the 1 dB margin that the table was meant
+to keep, and the widths above are the least that hold every converged value.
 
 Differences between fixed point and twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -41,10 +41,12 @@ Failing tests
        and canceller error in alp_afe_ctl), which the revised model replaced
        with the pair-slice interfaces of *Reference model and channels*.
    * - ``model_link_twin`` (long list, not in CI)
-     - On ``long_100m`` the slave's pair D locks its decision-directed start
-       in W1 onto a wrong solution in this noise realization (28.4 dB, most
-       symbols wrong). The other cases and pairs link, and 24 further W1
-       starts of the 100 m-class cases with other noise locked correctly.
+     - On ``long_100m`` the slave's pair D collapses during its
+       decision-directed start in W1: its decisions go to 0 and its equalizer
+       gain toward 0, so every nonzero symbol is wrong while ``eq_err`` stays
+       small. The other cases and pairs link. The fixed-point run with the
+       proposed formats shows the same on one pair of ``long_100m_refl``. The
+       model has no restart, which deskew's marker timeout would trigger.
    * - ``top_b2b_*`` (long list, not in CI)
      - No back-to-back run reaches link. On ``long_100m`` with a fixed slave
        phase, the slave's FFE collapses in W1: from clock 18,748 it adapts on
@@ -137,8 +139,9 @@ Weaknesses
 * The slave's decision-directed start in W1 needs the FFE clear to load a
   second tap (the model loads -init / 2 after the cursor). With the single
   cursor tap of the specification the slave stays near 8 dB on the 100
-  m-class channel. Even with it, one pair in one noise realization locked
-  onto a wrong solution, which only a restart would clear.
+  m-class channel. Even with it, 3 of 84 slave pair starts run collapsed to an
+  all-zero output (the three-level alphabet sends 0 half the time), which
+  only a restart clears.
 * The DC loop of *Converter control* (13 fraction bits, integer subtraction)
   leaves the held DC estimate about 2 ADC LSB off in the canceller windows and
   toggles the FFE input by one LSB. The model's link uses 17 fraction bits and
