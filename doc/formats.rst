@@ -31,7 +31,7 @@ NEXT coefficient used       W_s    1/16 slicer unit          state ``>>> (16 - W
 canceller estimate          16     1/16 slicer unit          exact sum                       16 bits, once
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
 baseline-corrected *b*      12     1/2 ADC LSB               ``>>> 3``, then ``>>> 2``       12 bits
-fine gain                   12     unsigned, 1.0 is 1024     top of the 20-bit ``fine_acc``  clamped
+fine gain                   8      unsigned, 1.0 is 128      table ratio per PGA step        at most 1.0
 FFE input ``ffe_x``         10     ADC LSB                   half up                         10 bits
 FFE coefficient             14     2^-11, 2048 is 1.0        dithered floor                  14 bits
 FFE sum                     27     2^-11 ADC LSB             exact                           none needed

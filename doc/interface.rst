@@ -399,7 +399,7 @@ MSE_THRESH    15:0    MSE_THRESH      RW     0x0400     link monitor MSE thresho
 ENERGY_THRESH 15:0    ED_LO           RW     0x000C     energy detect release threshold
 ENERGY_THRESH 31:16   ED_HI           RW     0x0010     energy detect assert threshold
 SNR_REQ       7:0     SNR_REQ         RW     0x50       required SNR, quarter dB (20 dB)
-AGC           15:0    TARGET          RW     0x36B0     AGC target mean square, ADC LSB^2
+AGC           15:0    TARGET          RW     0x2000     AGC target, square of the mean magnitude, ADC LSB^2
 AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
 AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
 FFE_INIT      13:0    INIT            RW     0x1200     FFE cursor tap after a clear (2.25)
@@ -417,9 +417,11 @@ is in quarter dB, as *Link diagnostics* defines. A far end seen through a
 cleared FFE gives at least 27 slicer units on the channel cases, through a
 trained FFE about 130, and a silent far end in link leaves the residual echo,
 NEXT and noise, so the defaults of 16 and 12 lie between with margin.
-AGC.TARGET is the mean square that *Converter control* aims at, and
-FFE_INIT uses the FFE coefficient format of *Equalizers*, in which 2048 is
-unity. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
+AGC.TARGET is the square of the mean magnitude of the ADC samples that
+*Converter control* aims at, and the default of 0x2000 leaves PAM-5 data
+1.2 dB below ADC clipping on the 100 m-class channel. FFE_INIT uses the FFE
+coefficient format of *Equalizers*, in which 2048 is unity, so the default is
+2.25. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
 which is left out when CURSOR is the last tap.
 
 CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*

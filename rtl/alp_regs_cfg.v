@@ -84,7 +84,7 @@ module alp_regs_cfg #(
     localparam [15:0] ED_LO_RESET = 16'h000C;
     localparam [15:0] ED_HI_RESET = 16'h0010;
     localparam [`ALP_SNR_W-1:0] SNR_REQ_RESET = 8'h50;
-    localparam [15:0] AGC_TARGET_RESET = 16'h36B0;
+    localparam [15:0] AGC_TARGET_RESET = 16'h2000;
     localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h1200;
     localparam [3:0] FFE_CURSOR_RESET = 4'd2;
     localparam [`ALP_GEARS*4-1:0] ERR_SHIFT_RESET = 16'h1246;

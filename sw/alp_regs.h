@@ -142,7 +142,7 @@
 #define ALP_SNR_REQ_RW_MASK             0x000000FFu
 
 #define ALP_REG_AGC                     0x070u
-#define ALP_AGC_RESET                   0x001036B0u
+#define ALP_AGC_RESET                   0x00102000u
 #define ALP_AGC_RW_MASK                 0x011FFFFFu
 #define ALP_AGC_TARGET_SHIFT            0
 #define ALP_AGC_TARGET_MASK             0x0000FFFFu
