@@ -33,15 +33,20 @@ design by eqy on every run instead of being tested. A ``waived`` row may
 survive, and at most two rows may be waived.
 
 A row leaves the table only if its mutant does not build or its line is gone.
-Later draws only add rows.
+A comment line (``# m05 left the table: ...``) then records the row, and its id
+is never given out again. Later draws only add rows.
 
 Drawing
 -------
 
 ``dv/mutants/draw.py`` draws the lines once with ``shuf``. Its random source is
 a byte stream hashed from a draw label, so the same label and the same RTL give
-the same table. The script refuses to overwrite the table. To add a later draw,
-run it with ``--add --label draw2``.
+the same rows. The script refuses to overwrite the table. A later draw is run
+with ``--add``, a new label and ``--share GROUP:CONTROL:DATAPATH`` for each
+group that has lost rows. ``--rev`` draws from the RTL of a commit instead of
+the work tree, which you should use while others are editing. Every later draw
+writes a comment line into the table with its command and the commit it drew
+from, so you can repeat it on a checkout of that commit.
 
 The candidate lines are the logic lines of every unit file. Comments,
 declarations, blank lines, generated tables, table entries, generate-block
@@ -74,9 +79,9 @@ The share of each unit group is fixed in the script and gives 15 control and
 Unit group                                                               Control  Datapath
 =======================================================================  =======  ========
 transmitter (``alp_tx``)                                                 2        2
-deskew (``alp_deskew``)                                                  2        2
-sequencer (``alp_seq``, ``alp_seq_out``)                                 3        1
-diagnostics (``alp_diag``)                                               1        3
+deskew (``alp_deskew*``)                                                 2        2
+sequencer (``alp_seq*``)                                                 3        1
+diagnostics (``alp_diag*``)                                              1        3
 cancellers (``alp_ec``, ``alp_next``, ``alp_canc_*``, ``alp_sum_tree``)  1        3
 equalizers (``alp_ffe*``, ``alp_dfe*``)                                  1        3
 converter control and timing (``alp_afe_*``, ``alp_timing*``)            2        1
@@ -84,9 +89,9 @@ registers (``alp_regs*``, ``alp_coef_ctl``)                              3      
 =======================================================================  =======  ========
 
 The script fills the test column with the main test of each file. The column
-was then set by hand to the unit test that exercises the line, before the
-row's first run. A row that survived its first test names the test that was
-added for it.
+is then set by hand to the unit test that exercises the line, before the row's
+first run. A row that survived its first test names the test that was added
+for it.
 
 Running
 -------
@@ -100,10 +105,16 @@ Run the mutants of some units, four at a time:
 
 ``--ids`` selects rows by id, and without ``--units`` or ``--ids`` every row
 that is not pending runs. ``--baseline`` first runs each test once without a
-mutant, because a kill means nothing if the test fails anyway. The copy holds
-``rtl/``, ``dv/`` and ``sw/``. The runner checks the old text before it
-changes the line. If the line has moved, the nearest line with the same text
-is used, and if none is left, or two are equally near, the line is gone.
+mutant, because a kill means nothing if the test fails anyway. ``--jobs`` sets
+the number of mutants run at once, and ``--work`` moves the copies and logs
+out of ``build/mutants/``.
+
+The copy holds ``rtl/``, ``dv/`` and ``sw/`` of the work tree. The test runs in
+the copy with every ``*_BUILD_DIR`` variable and ``ALP_REGS_FLIST`` removed
+from its environment, so that it builds inside the copy and never in a folder
+that another run shares. The runner checks the old text before it changes the
+line. If the line has moved, the nearest line with the same text is used, and
+if none is left, or two are equally near, the line is gone.
 
 ==============  ========================================================  ============
 Outcome         Meaning                                                   Run passes
@@ -123,87 +134,131 @@ mutant wait for each other, because they share its copy.
 
 For an ``equivalent`` row, eqy reads the mutated file and the files of the
 modules below it, with the original file in the gold design, and proves the
-file's module with the ``sat`` strategy in one merged partition. The proof
-uses the module's default parameters.
+file's module with the ``sat`` strategy. Both designs are flattened
+(``prep -flatten``) and cleaned with ``opt_clean -purge``, because the
+partition step of eqy crashes on the unflattened deskew. ``alp_clock_gate`` and
+``alp_coef_bank`` are read as black boxes, because yosys cannot read the
+two-edge process of the clock gate model and both designs hold the same
+instances. The proof uses the module's default parameters.
 
 Continuous integration
 ----------------------
 
 Each unit group joins CI in ``dv/tests/mutants.tests`` once its own tests pass.
-The register rows (``alp_regs``, ``alp_regs_shadow``, ``alp_coef_ctl``) stay
-pending until the register units land. The run times below were measured one
-entry after the other, four mutants at a time.
+The test runner runs every entry that calls ``dv/mutants/run.py`` one after
+the other, so the entries add up. The times below were measured on a shared
+machine with a load of 10 to 20, two mutants at a time (``--jobs 2``), so CI
+at four at a time on free cores should need well under half of them.
 
-==========================  ===============================================  ========
-Entry                       Rows                                             Time (s)
-==========================  ===============================================  ========
-``mutants_tx_deskew``       m01 to m08                                       85
-``mutants_seq_diag``        m09 to m16                                       50
-``mutants_eq``              m21 to m24                                       35
-``mutants_afe_timing``      m25 to m27                                       38
-``mutants_canc``            m18 to m20, m31                                  53
-``seq_slave_no_frame``      added sequencer test, with its build             17
-``seq_slave_force_loaded``  added sequencer test                             0.1
-==========================  ===============================================  ========
+==========================  ==============================================  ========================================
+Entry                       Rows run                                        Time
+==========================  ==============================================  ========================================
+``mutants_tx_deskew``       m01 to m04, m06 to m08, m32                     15 min 30 s with ``--baseline``
+``mutants_canc``            m37 to m40                                      9 min 14 s with ``--baseline``
+``mutants_seq_diag``        m13 to m16, m33 to m36                          6 min 38 s
+``mutants_eq``              m21, m41 to m43                                 not measured as one entry
+``mutants_afe_timing``      m25 to m27                                      not measured as one entry
+``mutants_regs``            m44 to m46                                      not measured as one entry
+``seq_slave_mse_recover``   added sequencer test, with its build            38 s
+==========================  ==============================================  ========================================
+
+The proof of m39 alone takes 226 s, and the ``mutants_eq`` entry runs into the
+600 s limit on m43 (see the known issues).
 
 Results
 -------
 
-The table below gives the last run of every row, each test having first
-passed without its mutant (``--baseline``). The rows of the register units
-were run on the register file of the work tree, which was still changing.
+The table below gives the last run of every row. The rows of the transmitter,
+deskew and cancellers ran after their tests passed without a mutant
+(``--baseline``). The others ran without that check, and their kills were read
+in the logs. The converter, timing, register and diagnostics files were still
+being edited in the work tree during the runs, so those rows were run on the
+files as they stood then.
 
-======  =============  ========  ======================  =================
+======  =============  ========  ======================  ==============================
 Mutant  Unit           Class     Test                    Outcome
-======  =============  ========  ======================  =================
+======  =============  ========  ======================  ==============================
 m01     alp_tx         control   tx_frame_flags          killed
 m02     alp_tx         control   tx_frame_flags          killed
 m03     alp_tx         datapath  tx_handshake_illegal    killed
 m04     alp_tx         datapath  tx_frame_flags          killed
-m05     alp_deskew     control   deskew_frames_flags     killed
 m06     alp_deskew     control   deskew_timeout          killed
 m07     alp_deskew     datapath  deskew_skew_limit       proved equivalent
 m08     alp_deskew     datapath  deskew_order_max_skew   killed
-m09     alp_seq        control   seq_link                killed
-m10     alp_seq        control   seq_slave_force_loaded  killed
-m11     alp_seq        control   seq_slave_no_frame      killed
-m12     alp_seq        datapath  seq_timeout_w2          killed
 m13     alp_diag       control   diag_unit_scan          killed
 m14     alp_diag       datapath  diag_unit_energy        killed
 m15     alp_diag       datapath  diag_unit_scan          killed
-m16     alp_diag       datapath  diag_unit_energy        killed
-m18     alp_sum_tree   datapath  canc_ec_frozen          killed
-m19     alp_canc_core  datapath  canc_ec_frozen          killed
-m20     alp_canc_lane  datapath  canc_ec_adapt           proved equivalent
 m21     alp_dfe        control   eq_lanes                killed
-m22     alp_ffe        datapath  eq_ffe_frozen           killed
-m23     alp_dfe_core   datapath  eq_dfe_serial           killed
-m24     alp_dfe_core   datapath  eq_dfe_serial           killed
 m25     alp_timing     control   timing_search           killed
 m26     alp_timing     control   timing_search           survived, waived
 m27     alp_afe_agc    datapath  afe_agc_set             killed
-m28     alp_regs       control   regs_header_g           killed
-m29     alp_regs       control   regs_header_g           killed
-m30     alp_regs       control   regs_apb_reset          killed
-m31     alp_canc_lane  control   canc_ec_adapt           killed
-======  =============  ========  ======================  =================
+m32     alp_deskew     control   deskew_frames_flags     killed
+m33     alp_seq        control   seq_link                killed
+m34     alp_seq        control   seq_link                killed
+m35     alp_seq        control   seq_link                killed
+m36     alp_seq        datapath  seq_slave_mse_recover   killed
+m37     alp_canc_lane  control   canc_ec_adapt           killed
+m38     alp_sum_tree   datapath  canc_ec_frozen          killed
+m39     alp_canc_core  datapath  canc_ec_adapt           proved equivalent
+m40     alp_canc_lane  datapath  canc_ec_adapt           killed
+m41     alp_ffe_tree   datapath  eq_ffe_frozen           proved equivalent
+m42     alp_dfe        datapath  eq_adapt                survived, eqy not proved
+m43     alp_dfe_core   datapath  eq_dfe_serial           survived, eqy did not finish
+m44     alp_coef_ctl   control   regs_snapshot_preload   killed
+m45     alp_regs       control   regs_snapshot_preload   killed
+m46     alp_coef_ctl   control   regs_snapshot_preload   killed
+m47     alp_diag       datapath  diag_unit_energy        killed
+======  =============  ========  ======================  ==============================
 
-Of the 30 rows, 27 are killed, two are proved equivalent and one is waived.
+Of the 30 rows, 15 are control and 15 datapath. 24 are killed, three are
+proved equivalent, one is waived, and two are equivalent rows that eqy has not
+proved.
 
-* ``m10`` and ``m11`` survived ``seq_force`` and ``seq_ready_master_last``.
-  Two sequencer tests were added for them in ``dv/mutants/tests/``.
-  ``seq_slave_force_loaded`` forces a slave with preloaded coefficients into
-  W1 and expects a deskew start there. ``seq_slave_no_frame`` lets the slave
-  hear markers but never a valid frame and expects a W1 timeout without W2.
+* ``m36`` sets the count of bad MSE windows to one instead of zero after a
+  good window, so the link drops one window early. It survived ``seq_link``.
+  ``seq_slave_mse_recover`` in ``dv/mutants/tests/`` gives the slave in link a
+  bad, a good and a bad window with two windows needed, and expects the link
+  to hold.
+* ``m10`` and ``m11`` of the first draw were killed by two sequencer tests
+  added in ``dv/mutants/tests/``, ``seq_slave_force_loaded`` and
+  ``seq_slave_no_frame``. Both rows left the table with the sequencer split,
+  and the tests stay in CI.
 * ``m07`` takes the minimum of two lags with ``<=`` instead of ``<``, which
   gives the same value when the lags are equal.
-* ``m20`` widens a sign extension that the assignment cuts back to the width
-  of ``base``. The proof holds at the default parameters.
+* ``m39`` gives the count tree of inverted rows two more terms. The
+  connection is narrower than the port, so both new terms are zero.
+* ``m41``, ``m42`` and ``m43`` widen a sign extension that the assignment
+  cuts back. eqy proves ``m41``. It cannot read ``alp_dfe.v`` for ``m42``
+  (an internal assertion of ``read_verilog``), and for ``m43`` it proves the
+  changed partition ``r_odd`` at once but does not finish the unchanged
+  partition ``s_even``. Both rows stay ``equivalent`` and ``mutants_eq`` is a
+  known failure.
 * ``m26`` changes the reset value of ``search_count_reg`` in ``alp_timing``.
   The value is never read, because ``search_start`` loads zero before the
-  search leaves its idle state. eqy with the ``sat`` strategy leaves the
-  partition of ``search_count_reg`` unproved, because it matches the two
-  registers by name and their reset values differ, so the row is waived.
-* ``m17`` left the table because its line in ``alp_next.v`` was removed. A
-  later draw (``--add --label draw2 --share canc:1:0``) added ``m31`` in its
-  place.
+  search leaves its idle state, so the row is waived.
+
+Rows that left the table
+------------------------
+
+=====================  ====================================  =====================================
+Rows                   File                                  Replaced by
+=====================  ====================================  =====================================
+m09 to m12             ``alp_seq.v``, split into four files  m33 to m36 (draw3)
+m17                    ``alp_next.v``                        m31 (draw2)
+m05                    ``alp_deskew.v``                      m32 (draw3)
+m18 to m20, m31        canceller files                       m37 to m40 (draw3)
+m22 to m24             ``alp_ffe.v``, ``alp_dfe_core.v``     m41 to m43 (draw3)
+m28 to m30             ``alp_regs.v``, split into three      m44 to m46 (draw3)
+m16                    ``alp_diag.v``                        m47 (draw4)
+=====================  ====================================  =====================================
+
+Every one of them left because its line is gone. The later draws were run as
+follows, and the table records each command with its commit.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --add --label draw2 --share canc:1:0
+   python3 dv/mutants/draw.py --add --label draw3 --rev c37d173 --share deskew:1:0 \
+       --share seq:3:1 --share canc:1:3 --share eq:0:3 --share regs:3:0
+   # HEAD was d19c07f
+   python3 dv/mutants/draw.py --add --label draw4 --rev HEAD --share diag:0:1
