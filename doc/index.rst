@@ -20,6 +20,7 @@ guide.
    units/seq
    units/diag
    model
+   replay
    verification
    mutants
    design_review

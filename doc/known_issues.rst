@@ -75,35 +75,53 @@ Targets
      - Status
      - Figure and reason
    * - Build G area at most 3.5 mm^2
-     - missed
-     - ``make synth`` gives 4.64 mm^2 for build G, 1.14 mm^2 over. By unit,
-       the four echo cancellers take 1.31 mm^2 and the four NEXT units 1.45,
-       about 0.26 mm^2 over their bottom-up budget after the formats of the
-       fixed-point study and the write-register snapshot. The FFEs take 0.77
-       mm^2 against 0.53, the DFEs 0.29 against 0.19 and the four
-       alp_afe_ctl 0.29 against 0.07. The architecture's rule applies: with
-       every lever the estimate stays above 3.4 mm^2, so the architecture must
-       be revisited (narrower FFE multipliers or fewer FFE taps, a cheaper
-       fine gain, tap-tapered canceller range, a shared AGC measurement).
+     - missed, second attempt
+     - ``make synth`` gives 3.781 mm^2 for build G (4.636 before the
+       receiver revision). Against the budget per unit: alp_ec 0.972 of
+       1.05, alp_next 1.129 of 1.10, alp_ffe 0.658 of 0.60, alp_dfe 0.328 of
+       0.20, alp_afe_ctl 0.167 of 0.08, and the control and register units
+       0.528 of 0.42 mm^2. The levers that remain are a taper of the FFE
+       taps far from the cursor (about 0.019 mm^2 per pair), a taper of DFE
+       taps 4 to 15 like the canceller rows, one AGC measurement and log
+       block shared by the four pairs in place of one per alp_afe_ctl (about
+       0.016 mm^2 per pair), merged DC and baseline integrators, and in
+       alp_tx the 1,344 line flip-flops as latches. The first three change
+       formats that the specification fixes today.
+   * - No negative setup slack at 16 ns, slow corner (synthesized build G,
+       before placement)
+     - missed, second attempt
+     - ``make synth`` (OpenROAD with high-fanout buffering) reports -8.10 ns.
+       The path starts at the group phase register of alp_coef_ctl, whose
+       two bits reach 1,008 and 456 lane and bank loads that the buffering
+       step leaves alone, and ends in the DFE, NEXT and echo lane registers.
+       The fix is a registered copy of the next group phase in every filter.
+       The first attempt removed a -59.8 ns path through the shadow buffer
+       by registering the preload words. The configuration path through the
+       sequencer's gear multiplexer into the DFE has 0.78 ns of slack.
    * - Echo cancellation of 45 dB after 2^18 symbols
-     - missed in the model
+     - missed
      - In the back-to-back model on the 100 m-class channel the cancellers
        reach 37.8 to 46.6 dB in fixed point and 38.4 to 54.0 dB in the twin
-       at the end of each end's canceller window (doc/formats.rst,
-       Fixed-point study). ``canc_ec_echo`` reaches 52.0 dB on its synthetic
-       echo. The top-level measurement is ``tb_echo_target``.
+       at the end of each end's canceller window (*Number formats*,
+       Fixed-point study). At the top level ``tb_echo_target`` gives 35.3 to
+       36.6 dB. ``canc_ec_echo`` reaches 45.1 dB on its synthetic echo with
+       its registered seed and 44.3 to 44.9 dB with nine other seeds, limited
+       by the 1/16 slicer-unit coefficient LSB.
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
      - missed in the model at 0 ppm
      - On the 100 m-class channel the fixed-point model in the specified
        formats reaches 30.7 to 33.0 dB and the twin 38.5 to 41.1 dB. Most of
        the loss comes from the DFE coefficient LSB of 1/4 slicer unit and from
-       the slave's fine gain re-quantizing the FFE input (doc/formats.rst,
-       Slicer SNR). The timing loop and the 200 ppm offset are not modelled.
+       the slave's fine gain re-quantizing the FFE input. The study proposes
+       DFE coefficients of 14 bits at 1/16 slicer unit and a wider taper,
+       which reach 35.3 to 37.7 dB. The timing loop and the 200 ppm offset
+       are not modelled.
    * - Link-up within 2^20 symbols
-     - met in the model at 0 ppm, not measured at the top level
+     - met in the model at 0 ppm, not at the top level
      - Both ends of the fixed-point model switch to five levels between
        symbols 796,956 and 797,279 on the three gigabit channels, with the
-       default timers and a fixed slave phase.
+       default timers and a fixed slave phase. No back-to-back run of the RTL
+       reaches link (``top_b2b_*`` above).
 
 Not built yet
 -------------
@@ -113,22 +131,18 @@ Not built yet
   proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
   also run in ``make test``. Bounded sequencer progress and snapshot
   consistency are not proved yet.
-* The reduced top for ``make pnr`` and the OpenROAD configuration.
 * Cable fault location: the second pass with the 48-symbol extension is left
-  to software, and no test locates a fault on the open and short channels.
+  to software, no test locates a fault on the open and short channels, and
+  the scan does not yet compare magnitudes across the tapered segments or run
+  at the reduced PGA code that the taper needs.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
-* The replay of a top-level run through the model feeds every unit from the
-  logged values of its inputs and takes the fine gain from the log. The
-  model's link driver has an AGC and the fine-gain steps, but no baseline
-  wander, timing loop or sequencer handshake.
+* The model has no snapshot or preload operation, no per-canceller clear, no
+  baseline wander, timing loop or restart, so the replay sets coefficients and
+  decision history from the log.
 
 Weaknesses
 ----------
-
-* IRQ_STATUS reads 0x40 (saturation) right after power-up, because the
-  datapath registers without reset saturate before the pipelines are flushed.
-  The interface page gives 0.
 
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
@@ -136,28 +150,32 @@ Weaknesses
   Gaussian residual), which is still below the default MSE limit. The silent
   level behind the thresholds takes the trained FFE as a flat gain, and the
   residual at the slicer input of a top-level link has not been measured.
-* The slave's decision-directed start in W1 needs the FFE clear to load a
-  second tap (the model loads -init / 2 after the cursor). With the single
-  cursor tap of the specification the slave stays near 8 dB on the 100
-  m-class channel. Even with it, 3 of 84 slave pair starts run collapsed to an
-  all-zero output (the three-level alphabet sends 0 half the time), which
-  only a restart clears.
+* In 3 of 84 slave pair starts of the model the decision-directed start in W1
+  collapses to an all-zero output (the three-level alphabet sends 0 half the
+  time), which only a restart clears. The sequencer does not detect it before
+  the W1 timeout.
 * The DC loop of *Converter control* (13 fraction bits, integer subtraction)
   leaves the held DC estimate about 2 ADC LSB off in the canceller windows and
   toggles the FFE input by one LSB. The model's link uses 17 fraction bits and
-  a DC-removed sample in quarter LSB instead.
-* The bulk delay that aligns the echo through FFE tap 0 with canceller tap 0
-  is 14 in the model with the testbench AFE latency, not the default of 10.
-* Snapshot and preload words of echo-canceller taps 0 to 7 are in units 16
-  times coarser than those of the other taps.
-* One alp_dfe with its subtraction point synthesizes to 0.082 mm^2, so the
-  four take 0.33 mm^2 against their budget of 0.20 mm^2 (``syn/synth.tcl``
-  with ``ALP_TOP=alp_dfe``, typical library). The two compressor trees of the
-  taps summed a clock early take about 0.029 mm^2, the feedback stage with its
-  ten candidates about 0.010 mm^2, the subtraction 0.0035 mm^2, the 295
-  flip-flops 0.014 mm^2 and the bank 0.005 mm^2. Each product is already one
-  select and one inversion inside a single tree per symbol, so the trees cost
-  about one full adder per row bit. Closing the gap needs fewer row bits, for
-  example taps 4 to 15 fed to the filter from fewer bits of their state like
-  the canceller taper, or fewer taps, which the specification would have to
-  decide.
+  a DC-removed sample in quarter LSB instead, which is why
+  ``replay_frozen_model`` differs on ``ffe_x``.
+* The model and the RTL still differ in three sequencer details: the model
+  compensates only the slave's echo-window PGA step in the fine gain while
+  alp_afe_ctl scales it on every step after the first, the model also raises
+  the far-silent mode in master W1 and in master W2 before equalizer
+  training, and the model holds the slave's DC estimate from the start of its
+  W2 transmission rather than from its canceller training.
+* The canceller taper table was derived with a unit FFE cursor and 6 dB of
+  margin. With the trained FFE gain (about 1.7 on ``short_5m`` and 2.45 on
+  ``long_100m``) most segments from tap 24 on and every NEXT segment reach
+  their range in the fixed-point model, and the reflection of
+  ``long_100m_refl`` at taps 8 to 23 needs about 310 used LSB against 256.
+  The study proposes EC widths 12, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT
+  widths 7, 6, 6, 5, 5, at about 0.1 mm^2 more.
+* The training pattern maps two PRBS bits to 2(b0 - b1), so 0 has
+  probability one half and the training power equals that of PAM-5 data,
+  not the 1.25 dB above it that the architecture names. A PGA set on it still
+  does not clip on data, because both have the same peak.
+* The timing loop holds its frequency in the slave's W2 by state, not on
+  energy detect, so a far end that goes silent in link reaches the loop only
+  through the restart.

@@ -135,10 +135,8 @@ line per APB write at its setup phase.
    w END CLOCK ADDRESS DATA
 
 The buses are in hexadecimal as they appear on the ports, and END is 0 for
-the master. The replay log of the model page (Replay log) also needs the
-symbols entering the lines, the control inputs of the pair slices and the
-unit outputs, which are not ports of ``alp_top``. The testbench does not write
-them yet, so no replay test is registered.
+the master. The probe log of *Probe log and replay* adds the internal
+interfaces that a model replay needs.
 
 Test plan
 ---------
@@ -199,25 +197,19 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - 1 s
    * - ``tb_echo_target``
      - Master forced into W3 on ``long_100m`` with the far end absent, a
-       single-tap shape (TX_SHAPE 0x40, so every DAC code is 32 times its
-       symbol), PGA code 28 fixed, 2^18 symbols of training. Every canceller
-       is then read by snapshot and the residual at the subtraction point is
-       computed from a window of 4,096 port samples, with the used values
-       and the estimate unit of the cancellers page and the alignment of the
-       datapath page. The noise floor of the channel and the ADC
-       ((0.1 g)^2 + 1/12 LSB^2) is taken off the residual power before the
-       ratio, because with this channel it alone limits the raw figure to
-       about 45 dB. Requires 45 dB on every pair. It also prints the
-       least-squares scale of the estimate and checks that no other
-       alignment within four symbols gives a smaller residual.
+       single-tap shape (TX_SHAPE 0x40), PGA code 28 fixed, 2^18 symbols of
+       training on the probe build. The residual at the subtraction point is
+       taken from the probe log against the echo through the FFE, with the
+       known noise floor of the channel and the ADC removed. Requires 45 dB
+       on every pair.
      - requirements (targets), review finding 2
-     - 27 s
+     - 1 min
    * - ``top_b2b_short_5m``, ``top_b2b_long_100m``, ``top_b2b_long_100m_refl``
-     - Master and slave at 0 ppm with the default gears and timers and
-       ENERGY_THRESH 0x00100008 (see the open cases) reach link within 2^20
-       symbols, then PCS data both ways with 10 % source stalls for 20,000
-       clocks with zero symbol errors. Variants with fixed step exponents
-       and a fixed slave phase are not written yet.
+     - Master and slave at 0 ppm with every register at its default and a
+       fixed slave phase reach link within 2^20 symbols, then PCS data both
+       ways with 10 % source stalls for at least 2^16 symbols with zero
+       symbol errors. Each prints its link-up time and the slicer SNR of
+       every pair.
      - requirements (back-to-back link-up and the link-up target)
      - 6 to 14 min
    * - ``top_b2b_master_last``, ``top_b2b_slave_last``
@@ -235,8 +227,8 @@ Long runs
 ---------
 
 The tests of ``dv/tests/long.list`` run past the CI aim of ten minutes for the
-whole suite, so ``make test`` does not read that list. Run one with the same
-command as the list gives. Two ends simulate at about 2,500 clocks per second
+whole suite, so ``make test`` does not read that list. ``make test-long`` runs
+them all, and ``make test-long TESTS=name`` runs one. Two ends simulate at about 2,500 clocks per second
 of CPU time on this machine and one end at about 6,500. A back-to-back run
 with its budget of 2^19 clocks plus the quiet time therefore takes about four
 minutes of CPU time, and 6 to 14 minutes on a machine loaded by other builds.
@@ -266,82 +258,25 @@ samples.
 Results
 -------
 
-The last runs of the tests. The CI tests ran on the RTL with the canceller
-formats of the fixed-point study, and the back-to-back runs on the RTL just
-before it.
+The last runs of the tests, on the revised receiver. The failing tests of the
+CI list are in ``dv/tests/known_failures.txt`` and on the known-issues page.
 
 =============================  =========  ==================================================
 Test                           Result     Figure or reason
 =============================  =========  ==================================================
-``tb_afe_contract``            pass       95,928 samples, 14 wraps each way, no error
+``tb_afe_contract``            pass
 ``tb_regs``                    pass
-``tb_reset_core_traffic``      pass
-``tb_reset_apb_traffic``       pass
-``tb_reset_during_snapshot``   pass
-``tb_reset_during_preload``    pass
-``tb_echo_target``             fail       29.4 dB worst pair (target 45 dB), scale 1.00
-``top_b2b_*`` (six runs)       fail       no link, see the open cases
+``tb_reset_*`` (four tests)    pass       with the gain-hold assertion bound
+``replay_selftest``            pass
+``replay_frozen``              pass       every frozen filter output equals the integer
+                                          convolution on full-scale inputs
+``replay_frozen_model``        fail       ``ffe_x`` differs from the model by one LSB,
+                                          every other output and bank matches
+``tb_echo_target``             fail       35.3 dB worst pair (target 45 dB); the model
+                                          replay of the run matches
+``top_b2b_long_100m``          fail       the slave's FFE collapses in W1, no link; the
+                                          model replay of the run matches
 =============================  =========  ==================================================
 
-The failing tests of the CI list are in ``dv/tests/known_failures.txt``.
-
-Open cases
-----------
-
-Each case gives the stimulus, what the specification expects and what was
-seen. The specification decides which side is changed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 34 25 25
-
-   * - Test
-     - Stimulus
-     - Expected
-     - Seen
-   * - every top-level test
-     - Power-up from random initial state with both resets low from time 0.
-     - Checkers hold from the first reset edge on.
-     - ``alp_canc_core_check`` and ``alp_coef_ctl_check`` fail at the first
-       clock edges, before any reset edge, because they sample state that
-       is still random. The testbench now enables assertions from the third
-       reset clock, so these no longer stop the tests.
-   * - ``tb_regs``
-     - Read IRQ_STATUS right after power-up, with the core idle and nothing
-       transmitted.
-     - 0, the reset value of the interface page.
-     - 0x40 (SATURATION), raised by the idle datapath. The test masks bits
-       6 and 7 of this read.
-   * - ``top_b2b_*`` with the default ENERGY_THRESH
-     - Both ends from power-up with every register at its default, CTRL
-       0x43 (master) and 0x41 (slave), ``long_100m`` at 0 ppm.
-     - Link within 2^20 symbols.
-     - The slave stays in state 2 and restarts with reason 1 (energy), the
-       master runs W1 and W2 and restarts with reason 3 (W2 timeout), for
-       the whole budget. The slave receives 45 LSB rms (a mean magnitude of
-       about 36 LSB) at PGA code 16, but the diagnostics page defines the
-       energy level as the mean magnitude in ADC LSB and the interface page
-       sets ED_HI to 0x100 (256 LSB), above any far-end level of the three
-       channels. The interface page now gives 0x00100008 as the default,
-       the value that the long-list commands set.
-   * - ``top_b2b_short_5m``
-     - As above with ENERGY_THRESH 0x00100008 on ``short_5m``.
-     - Link within 2^20 symbols and zero symbol errors.
-     - Both ends pass W1 to W4 and enter the ready state near clock 400,000,
-       then both restart with reason 8 (deskew marker timeout) and repeat.
-   * - ``top_b2b_long_100m``, ``top_b2b_long_100m_refl``, ``top_b2b_*_last``,
-       ``top_b2b_short_reset``
-     - As above on ``long_100m`` and ``long_100m_refl``.
-     - Link within 2^20 symbols.
-     - The slave enters W1 and its gears, but restarts with reason 2 (W1
-       timeout) when the master goes silent for W2. The master then ends W2
-       with reason 3 (W2 timeout). No run reaches the ready state, so the
-       ready-order and short-reset tests end at their first wait.
-   * - ``tb_echo_target``
-     - The echo paths of ``long_100m`` with TX_SHAPE 0x40 and training
-       symbols.
-     - 45 dB of cancellation measured from the residual.
-     - The echo is 18.4 LSB rms at gain 1.0 and the channel noise 0.1 LSB,
-       so the noise alone bounds the raw figure at 45.3 dB, and the ADC at
-       PGA code 28 lowers it to about 44 dB. The test therefore removes the
-       known floor before the ratio.
+The other back-to-back runs of the long list were not run on the revised
+receiver.
