@@ -470,7 +470,7 @@ Gear n    GEARn reset   GEAR_Tn   reset
 
 The defaults are the schedule with which the reference model's
 double-precision twin links on the three gigabit channel cases (*Number
-formats*, Link schedule). The canceller exponents 13, 11, 9 and 5 with the
+formats*, Schedule). The canceller exponents 13, 11, 9 and 5 with the
 error shifts 6, 4, 2 and 1 give effective steps of 2^-9, 2^-9, 2^-9 and
 2^-12, the FFE exponents are 1, 2, 4 and 7 and the DFE exponents 4, 4, 6 and
 8. The AGC, baseline and timing fields are unchanged starting values. The
