@@ -147,20 +147,20 @@ Continuous integration
 Each unit group joins CI in ``dv/tests/mutants.tests`` once its own tests pass.
 The test runner runs every entry that calls ``dv/mutants/run.py`` one after
 the other, so the entries add up. The times below were measured on a shared
-machine with a load of 10 to 20, two mutants at a time (``--jobs 2``), so CI
+machine with a load of 9 to 22, two mutants at a time (``--jobs 2``), so CI
 at four at a time on free cores should need well under half of them.
 
-==========================  ==============================================  ========================================
-Entry                       Rows run                                        Time
-==========================  ==============================================  ========================================
-``mutants_tx_deskew``       m01 to m04, m06 to m08, m32                     15 min 30 s with ``--baseline``
-``mutants_canc``            m37 to m40                                      9 min 14 s with ``--baseline``
-``mutants_seq_diag``        m13 to m16, m33 to m36                          6 min 38 s
-``mutants_eq``              m21, m41 to m43                                 not measured as one entry
-``mutants_afe_timing``      m25 to m27                                      not measured as one entry
-``mutants_regs``            m44 to m46                                      not measured as one entry
-``seq_slave_mse_recover``   added sequencer test, with its build            38 s
-==========================  ==============================================  ========================================
+==========================  ====================================  ==============================================
+Entry                       Rows run                              Time
+==========================  ====================================  ==============================================
+``mutants_tx_deskew``       m01 to m04, m06 to m08, m32           15 min 30 s, with ``--baseline``
+``mutants_canc``            m37 to m40                            9 min 14 s with ``--baseline``, m39 as a test
+``mutants_seq_diag``        m13 to m15, m33 to m36, m47           2 min 49 s
+``mutants_eq``              m21, m41 to m43                       not measured as one entry
+``mutants_afe_timing``      m25 to m27                            2 min 17 s
+``mutants_regs``            m44 to m46                            2 min 35 s
+``seq_slave_mse_recover``   added sequencer test, with its build  38 s
+==========================  ====================================  ==============================================
 
 The proof of m39 alone takes 226 s, and the ``mutants_eq`` entry runs into the
 600 s limit on m43 (see the known issues).
@@ -171,9 +171,9 @@ Results
 The table below gives the last run of every row. The rows of the transmitter,
 deskew and cancellers ran after their tests passed without a mutant
 (``--baseline``). The others ran without that check, and their kills were read
-in the logs. The converter, timing, register and diagnostics files were still
-being edited in the work tree during the runs, so those rows were run on the
-files as they stood then.
+in the logs. Several RTL files were still being edited during the runs, and
+every row ran on the work tree as it stood then. After the last run, every
+row's old text was still in its file.
 
 ======  =============  ========  ======================  ==============================
 Mutant  Unit           Class     Test                    Outcome
