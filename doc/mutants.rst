@@ -154,7 +154,7 @@ at four at a time on free cores should need well under half of them.
 Entry                       Rows run                              Time
 ==========================  ====================================  ==============================================
 ``mutants_tx_deskew``       m01 to m04, m06 to m08, m32           15 min 30 s, with ``--baseline``
-``mutants_canc``            m37 to m40                            9 min 14 s with ``--baseline``, m39 as a test
+``mutants_canc``            m37 to m40                            5 min 50 s
 ``mutants_seq_diag``        m13 to m15, m33 to m36, m47           2 min 49 s
 ``mutants_eq``              m21, m41 to m43                       not measured as one entry
 ``mutants_afe_timing``      m25 to m27                            2 min 17 s
@@ -162,7 +162,7 @@ Entry                       Rows run                              Time
 ``seq_slave_mse_recover``   added sequencer test, with its build  38 s
 ==========================  ====================================  ==============================================
 
-The proof of m39 alone takes 226 s, and the ``mutants_eq`` entry runs into the
+The proof of m39 alone takes 226 to 247 s, and the ``mutants_eq`` entry runs into the
 600 s limit on m43 (see the known issues).
 
 Results
