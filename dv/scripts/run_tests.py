@@ -54,6 +54,9 @@ def read_known(root):
 def group_key(command):
     words = shlex.split(command)
     for word in words:
+        # Each mutant group builds its copies in folders of its own, so the groups run in parallel
+        if word == "dv/mutants/run.py":
+            return command
         if word.endswith((".sh", ".py")):
             return word
     return command
