@@ -13,24 +13,29 @@ SG13G2 with least standard-cell area as the design goal.
               +---+----+                                             +-----^------+
                   | symbol lines (4 pairs)                                 |
    pair slice +---v----------------------------------------------------------------+
-   (x4)       | ADC (2 x 10b) -> alp_afe_ctl -(-)-> baseline, fine gain -> alp_ffe -> alp_dfe
-              |                               ^                                    |
+   (x4)       | ADC (2 x 10b) -> alp_afe_ctl -> alp_ffe --(-)--> alp_dfe, slicer   |
+              |   DC, baseline, fine gain              ^             |             |
               |              alp_ec (96 taps) + alp_next (3 x 40 taps)             |
+              |   slicer error to every filter and loop <------------+             |
               +--------------------------------------------------------------------+
                 PGA, phase codes <- alp_timing      alp_seq    alp_diag    alp_regs (APB)
 ```
 
 ## Features
 
-- Four 96-tap echo cancellers and twelve 40-tap NEXT cancellers with
-  delayed-LMS partial update, 16-bit coefficient state in latch banks and
+- Four 96-tap echo cancellers and twelve 40-tap NEXT cancellers that subtract
+  after the FFE and adapt on the slicer error, with delayed-LMS partial
+  update, 16-bit coefficient state in latch banks, tap-tapered rows and
   dithered rounding.
-- Four 12-tap 2-parallel FFEs built as fast FIRs, four 16-tap DFEs with the
-  first tap unrolled, five-level slicers and 8-bit soft values.
+- Four 12-tap 2-parallel FFEs built as fast FIRs with one compressor tree per
+  subfilter, four 16-tap DFEs with the first tap unrolled, three-level
+  training and five-level data slicers, and 8-bit soft values.
 - Master phase search and slave Mueller-Muller timing loop, AGC with a PGA set
-  once for summed echo and far-end power, DC and baseline-wander correction.
-- Training pattern with per-role PRBS, deskew of up to 8 symbols, startup
-  sequencer for master and slave with gears, retrain and held state.
+  once for summed echo and far-end power and a fine gain of at most 1, DC and
+  baseline-wander correction.
+- Zero-mean training frame with balanced marker and flags (ready, short
+  retrain, end of training), deskew of up to 8 symbols, startup sequencer for
+  master and slave with gears, retrain and held state.
 - APB register file with interrupts, coefficient snapshot and preload through
   a shadow buffer, and a C register header in `sw/alp_regs.h`.
 - Builds G and T from one RTL (`rtl/alp_build_g.f`, `rtl/alp_build_t.f`).
@@ -38,16 +43,18 @@ SG13G2 with least standard-cell area as the design goal.
 ## Using it
 
 You need the tools of the rtl-flow machine image (Verilator 5, slang, Yosys
-with read_slang, SymbiYosys with Yices, the IHP SG13G2 kit in `$PDK_ROOT`) and
-Python 3 with the packages in `dv/requirements.txt`.
+with read_slang, SymbiYosys with Yices and Bitwuzla, eqy, OpenROAD, the IHP
+SG13G2 kit in `$PDK_ROOT`) and Python 3 with the packages in
+`dv/requirements.txt`.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys elaboration of both builds: no latch outside the coefficient banks, no loop, no undriven or multiply driven net |
 | `make test` | every registered unit and top-level test; this is the test command of CI |
-| `make synth` | Yosys synthesis of both builds on IHP SG13G2, area per unit |
-| `make synth-units` | synthesis of alp_ec and alp_next alone |
+| `make test-long` | the back-to-back link runs and their replays, past the CI time aim |
+| `make synth` | Yosys synthesis of both builds with area per unit against the budget, then slow-corner timing of build G |
+| `make synth-units` | synthesis of alp_ec, alp_next and alp_ffe alone |
 | `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO and the timing code step |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
 
@@ -61,23 +68,28 @@ IHP SG13G2 typical library, before placement.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 4.64 mm^2, missed | `make synth` |
-| Build T standard-cell area | | 4.64 mm^2 | `make synth` |
-| Four alp_ec / four alp_next | | 1.31 / 1.45 mm^2 | `make synth` |
-| Four alp_ffe / four alp_dfe / four alp_afe_ctl | | 0.77 / 0.29 / 0.29 mm^2 | `make synth` |
-| Echo cancellation after 2^18 symbols, far end silent, model on the 100 m-class channel | at least 45 dB | 45.6 dB | `make test` (`model_echo_target`) |
-| The same, echo canceller unit testbench on its synthetic echo | at least 45 dB | 52.0 dB | `make test` (`canc_ec_echo`) |
-| The same, top-level testbench on the 100 m-class channel | at least 45 dB | 29.4 dB, missed | `make test` (`tb_echo_target`) |
-| Slicer SNR within 1 dB of the double-precision model | | not measured | |
-| Link-up time | at most 2^20 symbols | not measured | |
+| Build G standard-cell area | at most 3.5 mm^2 | 3.781 mm^2, missed | `make synth` |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 0.972 / 1.129 mm^2 | `make synth` |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.167 mm^2 | `make synth` |
+| Control and register units (budget 0.42) | | 0.528 mm^2 | `make synth` |
+| Build T standard-cell area | | not run on the revised RTL | `make synth` |
+| Worst setup slack of build G at 16 ns, slow corner, before placement | no negative slack | -8.10 ns, missed | `make synth` |
+| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 35.3 dB worst pair, missed | `make test` (`tb_echo_target`) |
+| The same in the model, fixed point and twin | at least 45 dB | 40.6 to 43.7 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
+| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
+| Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
+| Back-to-back link-up of the RTL | at most 2^20 symbols | no link, missed | `make test-long` (`top_b2b_long_100m`) |
 
-`make test` runs 107 registered tests in about 14 minutes on an 8-core
-machine, 106 of which pass. The one known failure is `tb_echo_target`.
+`make test` runs TEST_COUNT registered tests in about TEST_MINUTES minutes on an
+8-core machine, with the failures listed in `dv/tests/known_failures.txt`
+reported but not counted. The long list takes about 13 minutes for the model
+link runs and 10 to 40 minutes for each back-to-back run of the RTL, which
+depends on the load of the machine.
 
-The area target is missed by 1.14 mm^2. `doc/known_issues.rst` gives the
-figures per unit and the levers that remain.
+The known-issues page (`doc/known_issues.rst`) lists every failing test, the
+missed targets with their best figures and the levers that remain.
 
 ## Documents
 
 The specification and user guide are in `doc/`, starting at
-`doc/index.rst`. Open items are listed in `doc/known_issues.rst`.
+`doc/index.rst`.
