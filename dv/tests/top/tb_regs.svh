@@ -227,7 +227,7 @@ task automatic test_regs();
     reg_write_expect(MASTER, unmapped[i], 32'hFFFFFFFF, 1'b1);
   end
   reg_expect(MASTER, REG_CTRL, previous_value, 32'hFFFFFFFF, 1'b0);
-  reg_expect(MASTER, REG_AGC, 32'h00104000, 32'hFFFFFFFF, 1'b0);
+  reg_expect(MASTER, REG_AGC, 32'h00102000, 32'hFFFFFFFF, 1'b0);
   reg_expect(MASTER, REG_IRQ_ENABLE, 32'h0, 32'hFFFFFFFF, 1'b0);
 
   // Step the shadow address through the window and wrap it
