@@ -80,9 +80,11 @@ IHP SG13G2 typical library, before placement.
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
 | Back-to-back link-up of the RTL | at most 2^20 symbols | no link, missed | `make test-long` (`top_b2b_long_100m`) |
 
-`make test` runs TEST_COUNT registered tests in about TEST_MINUTES minutes on an
-8-core machine, with the failures listed in `dv/tests/known_failures.txt`
-reported but not counted. The long list takes about 13 minutes for the model
+`make test` runs 124 registered tests. On an 8-core machine that was running
+other builds at the same time it took about 50 minutes, most of it in the two
+top-level testbench builds and the mutant groups, which is past the aim of ten
+minutes. The failures listed in `dv/tests/known_failures.txt` are reported but
+not counted. The long list takes about 13 minutes for the model
 link runs and 10 to 40 minutes for each back-to-back run of the RTL, which
 depends on the load of the machine.
 
