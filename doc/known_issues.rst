@@ -36,10 +36,6 @@ Failing tests
        on two pairs as well, so the schedule and the spans (the echo through
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
-   * - ``model_replay_selftest``
-     - ``replay.py`` still drives the earlier unit interfaces (subtraction
-       and canceller error in alp_afe_ctl), which the revised model replaced
-       with the pair-slice interfaces of *Reference model and channels*.
    * - ``model_link_twin`` (long list, not in CI)
      - On ``long_100m`` the slave's pair D collapses during its
        decision-directed start in W1: its decisions go to 0 and its equalizer

@@ -1,5 +1,6 @@
 """Reader of the probe log that the top-level testbench writes with +probe=FILE."""
 import gzip
+import zlib
 
 import numpy as np
 
@@ -43,8 +44,11 @@ class ProbeLog:
 
     def _read(self):
         opener = gzip.open if self.path.endswith(".gz") else open
-        with opener(self.path, "rb") as handle:
-            raw = handle.read()
+        try:
+            with opener(self.path, "rb") as handle:
+                raw = handle.read()
+        except (EOFError, zlib.error, gzip.BadGzipFile) as error:
+            raise ProbeError(f"{self.path}: {error}") from error
         if len(raw) % 4:
             raise ProbeError(f"{self.path}: length {len(raw)} is not a whole number of words")
         data = np.frombuffer(raw, dtype="<i4")
@@ -130,10 +134,15 @@ class ProbeLog:
         names = self.control_names[(end, pair)]
         index = names.index(name)
         clocks = self.clock_numbers(end)
-        values = np.zeros(len(clocks), dtype=np.int64)
-        for clock, row in self.controls[(end, pair)]:
-            values[clocks >= clock] = row[index]
-        return values
+        records = self.controls[(end, pair)]
+        if not records:
+            return np.zeros(len(clocks), dtype=np.int32)
+
+        # Take at every clock the last record at or before it
+        starts = np.searchsorted(clocks, np.array([clock for clock, _ in records]))
+        rows = np.concatenate([[0], np.array([row[index] for _, row in records], dtype=np.int32)])
+        which = np.searchsorted(starts, np.arange(len(clocks)), side="right")
+        return rows[which]
 
     def words_by_tag(self, end, tag):
         return [(clock, words) for clock, record_tag, words in self.words[end] if record_tag == tag]
@@ -142,7 +151,7 @@ class ProbeLog:
 class ProbeWriter:
     """Writer of the same format, used by the replay self-test."""
 
-    def __init__(self, path, end_fields, pair_fields, control_names):
+    def __init__(self, path, end_fields, pair_fields, control_names, widths=None):
         opener = gzip.open if path.endswith(".gz") else open
         self.handle = opener(path, "wb")
         self.end_fields = end_fields
@@ -153,6 +162,8 @@ class ProbeWriter:
         for end in range(ENDS):
             for pair in range(PAIRS):
                 self.text(end, f"controls {pair} " + " ".join(control_names))
+                if widths:
+                    self.text(end, f"widths {pair} " + " ".join(f"{name}={width}" for name, width in widths.items()))
 
     def record(self, kind, end, words):
         words = np.asarray(words, dtype="<i4")
@@ -173,6 +184,15 @@ class ProbeWriter:
 
     def control(self, end, clock, pair, values):
         self.record(REC_CONTROL, end, [clock, pair] + list(values))
+
+    def capture(self, end, clock, pair, group, words):
+        self.record(REC_CAPTURE, end, [clock, pair, group] + list(words))
+
+    def preload(self, end, clock, pair, select, group, words):
+        self.record(REC_PRELOAD, end, [clock, pair, select, group] + list(words))
+
+    def words(self, end, clock, tag, words):
+        self.record(REC_WORDS, end, [clock, tag] + list(words))
 
     def close(self):
         self.handle.close()

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Self-test of the probe-log replay on logs written from the reference model itself."""
+import argparse
 import os
 import sys
 import tempfile
@@ -8,9 +9,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from alphard_model.afe import AfeRx  # noqa: E402
+from alphard_model.equalizer import DFE_SEED, FFE_SEED  # noqa: E402
 from alphard_model.pairslice import Controls, PairSlice  # noqa: E402
-from replay_probe import PAIRS, ProbeLog, ProbeWriter  # noqa: E402
-from replay_top import EndReplay, Mismatch  # noqa: E402
+from replay_probe import ENDS, PAIRS, ProbeError, ProbeWriter  # noqa: E402
+from replay_top import WIDTHS, replay_log  # noqa: E402
 
 END_FIELDS = ["core_rst_n", "state", "gear", "reason", "link_up", "tx_mode", "rx_valid", "seen", "grp_phase"]
 PAIR_FIELDS = ["adc_even", "adc_odd", "line_even", "line_odd", "ffe_x_even", "ffe_x_odd", "y_even", "y_odd",
@@ -23,104 +26,281 @@ CONTROLS = ["ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coe
             "held_fine", "cfg_loopback", "cfg_mode_100tx", "cfg_agc_target", "cfg_fine_init",
             "cfg_pga_manual_en", "cfg_pga_manual", "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot",
             "op_preload"]
-RESET_CLOCKS = 3
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
+CLOCKS = 1000
+# Power-up reset length of each end, so the ends run with different group phases
+RESET_CLOCKS = (3, 6)
+# Core reset of the slave in mid-run, after which the banks must keep their values
+MID_RESET = (690, 3)
+SNAPSHOT_FROM = 100
+SNAPSHOT_EVERY = 24
+FFE_INIT = 4608
+FFE_CURSOR = 2
+LANES = 24
+LINE_SYMS = 112
+# Preloads of one end: start step, pair, op_sel bits
+PRELOADS = {0: ((154, 1, 0x01), (162, 0, 0x10)), 1: ((154, 3, 0x04), (162, 2, 0x20))}
+OTHERS = np.array([[q for q in range(PAIRS) if q != p] for p in range(PAIRS)])
 
 
-def controls_of(step):
-    """Control values of one clock after reset: clear, then far end silent, then five levels."""
+def filter_select(index):
+    """Pair and op_sel bits of a filter index."""
+    if index < 4:
+        return index, 0x01
+    if index < 16:
+        return (index - 4) // 3, 2 << ((index - 4) % 3)
+    if index < 20:
+        return index - 16, 0x10
+    return index - 20, 0x20
+
+
+def controls_of(step, pair, snapshot, preload):
+    """Control values of one pair after reset: clear, far end silent, then five levels."""
     values = dict.fromkeys(CONTROLS, 0)
-    values.update(ec_mu=12, next_mu=12, ffe_mu=8, dfe_mu=8, err_shift=3, cfg_ffe_cursor=2, cfg_ffe_init=2048)
+    values.update(ec_mu=12, next_mu=12, ffe_mu=8, dfe_mu=8, err_shift=3, cfg_ffe_cursor=FFE_CURSOR,
+                  cfg_ffe_init=FFE_INIT, cfg_fine_init=768)
     if 4 <= step < 12:
         values["coef_clear"] = 0x3F
     if step >= 12:
         values.update(ec_adapt=1, next_adapt=1, ffe_adapt=1, dfe_adapt=1)
     values["far_silent"] = int(step < 200)
-    values["five_level"] = 3 if step >= 400 else 0
+    values["five_level"] = 3 if step >= 400 else (1 if step >= 390 else 0)
     values["dc_hold"] = int(step < 300)
+    if snapshot is not None and snapshot[0] == pair:
+        values.update(op_sel=snapshot[1], op_snapshot=1)
+    if preload is not None and preload[0] == pair:
+        values.update(op_sel=preload[1], op_preload=1)
     return values
 
 
-def write_log(path, clocks, seed=3, fault=None):
-    """One end of the model, its own outputs logged; fault=(clock, unit) adds 1 to one odd value of pair 2."""
-    rng = np.random.default_rng(seed)
-    writer = ProbeWriter(path, END_FIELDS, PAIR_FIELDS, CONTROLS)
-    model = PairSlice(PAIRS)
-    lines = np.zeros((PAIRS, 112), dtype=np.int64)
-    previous = None
-    for clock in range(clocks + RESET_CLOCKS):
-        step = clock - RESET_CLOCKS
-        if step < 0:
-            writer.clock(0, clock, dict(core_rst_n=0), [{} for _ in range(PAIRS)])
-            continue
-        values = controls_of(step)
-        if values != previous:
-            for pair in range(PAIRS):
-                writer.control(0, clock, pair, [values[name] for name in CONTROLS])
-            previous = values
+class EndWriter:
+    """One end of the model with its own reset, snapshots and preloads, logging what the probes would."""
+
+    def __init__(self, end, writer, rng, fault):
+        self.end = end
+        self.writer = writer
+        self.rng = rng
+        self.fault = fault
+        self.model = PairSlice(PAIRS, ffe_cursor=FFE_CURSOR, ffe_init=FFE_INIT, ffe_post=-(FFE_INIT >> 1))
+
+        # Use the converter control format that the replay takes, the model's default
+        self.model.afe = AfeRx(PAIRS)
+        self.lines = np.zeros((PAIRS, LINE_SYMS), dtype=np.int64)
+        self.previous = [None] * PAIRS
+        self.step = -RESET_CLOCKS[end] - 1
+        self.snapshot_index = 0
+
+    def schedule(self, step):
+        """Snapshot (pair, select) and preload (pair, select) of this step, if any."""
+        snapshot = None
+        if step >= SNAPSHOT_FROM and (step - SNAPSHOT_FROM) % SNAPSHOT_EVERY < 4:
+            snapshot = filter_select(((step - SNAPSHOT_FROM) // SNAPSHOT_EVERY + 5 * self.end) % 24)
+        preload = None
+        for start, pair, select in PRELOADS[self.end]:
+            if start <= step < start + 4:
+                preload = (pair, select)
+        return snapshot, preload
+
+    def reset_load(self):
+        """What a core reset loads; banks and pipelines keep their values."""
+        model = self.model
+        model.dither = 1
+        model.group = 0
+        model.ffe.lfsr.value = FFE_SEED
+        model.dfe.lfsr.value = DFE_SEED
+        model.afe.dc_acc = np.zeros_like(model.afe.dc_acc)
+        model.afe.in_reg = np.zeros_like(model.afe.in_reg)
+
+    def clock(self, clock):
+        self.step += 1
+        step = self.step
+        in_reset = step < 0 or (self.end == 1 and MID_RESET[0] <= step < MID_RESET[0] + MID_RESET[1])
+        snapshot, preload = (None, None) if in_reset else self.schedule(step)
+        values = [controls_of(step, pair, snapshot, preload) for pair in range(PAIRS)]
+        if in_reset:
+            values = [dict.fromkeys(CONTROLS, 0) | dict(cfg_ffe_cursor=FFE_CURSOR, cfg_ffe_init=FFE_INIT,
+                                                          dc_hold=1, far_silent=1) for _ in range(PAIRS)]
+        for pair in range(PAIRS):
+            if values[pair] != self.previous[pair]:
+                self.writer.control(self.end, clock, pair, [values[pair][name] for name in CONTROLS])
+                self.previous[pair] = values[pair]
+
         # Give the model new arrays every clock, because its pipelines keep the ones it was given
         ctl = Controls(PAIRS)
-        ctl.canc_adapt = np.full(PAIRS, values["ec_adapt"] != 0)
-        ctl.canc_clear = np.full(PAIRS, values["coef_clear"] != 0)
-        ctl.eq_clear = np.full(PAIRS, values["coef_clear"] != 0)
-        ctl.ffe_adapt = np.full(PAIRS, values["ffe_adapt"] != 0)
-        ctl.dfe_adapt = np.full(PAIRS, values["dfe_adapt"] != 0)
-        ctl.dc_hold = np.full(PAIRS, values["dc_hold"] != 0)
-        ctl.far_silent = np.full(PAIRS, values["far_silent"] != 0)
-        ctl.five_level = np.full((PAIRS, 2), values["five_level"] != 0)
+        column = lambda name: np.array([values[p][name] for p in range(PAIRS)])
+        ctl.canc_adapt = column("ec_adapt") != 0
+        ctl.canc_clear = column("coef_clear") != 0
+        ctl.eq_clear = column("coef_clear") != 0
+        ctl.ffe_adapt = column("ffe_adapt") != 0
+        ctl.dfe_adapt = column("dfe_adapt") != 0
+        ctl.dc_hold = column("dc_hold") != 0
+        ctl.far_silent = column("far_silent") != 0
+        five = column("five_level")
+        ctl.five_level = np.stack([five & 1, five >> 1], 1) != 0
         for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu", "err_shift"):
-            setattr(ctl, name, np.full(PAIRS, values[name], dtype=np.int64))
-        ctl.fine_gain = np.full(PAIRS, 1024.0)
-        heads = rng.integers(-2, 3, size=(PAIRS, 2))
-        lines = np.concatenate([heads[:, ::-1], lines[:, :-2]], axis=1)
-        others = np.stack([lines[[q for q in range(PAIRS) if q != p]] for p in range(PAIRS)])
-        adc = rng.integers(-300, 300, size=(PAIRS, 2))
+            setattr(ctl, name, column(name).astype(np.int64))
+        fine = self.rng.choice([896, 1024]) if step < 0 else 1024
+        ctl.fine_gain = np.full(PAIRS, float(fine))
+
+        # Hold the other NEXT cancellers of a pair while one of them is preloaded
+        model = self.model
         group = model.group
-        ports = model.clock(adc, lines[:, None, :], others, ctl)
+        next_taps = np.arange(group, 40, 4)
+        next_before = model.next.coef[:, :, next_taps].copy()
+        ffe_before = model.ffe.coef.copy()
+        dfe_before = model.dfe.coef.copy()
+        ec_read = model.ec.coef[:, 0, np.arange(group, 96, 4)].copy()
+
+        heads = self.rng.integers(-2, 3, size=(PAIRS, 2))
+        self.lines = np.concatenate([heads[:, ::-1], self.lines[:, :-2]], axis=1)
+        adc = self.rng.integers(-300, 300, size=(PAIRS, 2))
+        ports = model.clock(adc, self.lines[:, None, :], self.lines[OTHERS], ctl)
+        if preload is not None:
+            self.apply_preload(clock, group, preload, next_before)
+        if in_reset:
+            self.reset_load()
+        if snapshot is not None:
+            self.capture(clock, group, snapshot, ffe_before, dfe_before, ec_read)
+        self.write_clock(clock, step, in_reset, group, adc, heads, fine, ports)
+
+    def apply_preload(self, clock, group, preload, next_before):
+        pair, select = preload
+        model = self.model
+        words = self.rng.integers(-32768, 32768, size=LANES)
+        self.writer.preload(self.end, clock, pair, select, group, words)
+        if select & 0x01:
+            model.ec.coef[pair, 0, np.arange(group, 96, 4)] = words
+        if select & 0x0E:
+            model.next.coef[pair, :, np.arange(group, 40, 4)] = next_before[pair].T
+            k = (select >> 1).bit_length() - 1
+            model.next.coef[pair, k, np.arange(group, 40, 4)] = words[:10]
+        if select & 0x10:
+            model.ffe.coef[pair, np.arange(group, 12, 4)] = np.clip(words[:3], -8192, 8191)
+        if select & 0x20:
+            model.dfe.coef[pair, np.arange(group, 16, 4)] = np.clip(words[:4], -2048, 2047)
+
+    def capture(self, clock, group, snapshot, ffe_before, dfe_before, ec_read):
+        """Capture words of a snapshot slot, shown in the next clock."""
+        pair, select = snapshot
+        model = self.model
+        words = np.zeros(LANES, dtype=np.int64)
+        if select & 0x01:
+            words[:24] = model.ec.coef[pair, 0, np.arange(group, 96, 4)]
+            if self.fault == ("read_value", self.end) and (words != ec_read[pair]).any():
+                words[:24] = ec_read[pair]
+                self.fault_clock = clock + 1
+                self.fault = None
+        elif select & 0x0E:
+            k = (select >> 1).bit_length() - 1
+            words[:10] = model.next.coef[pair, k, np.arange(group, 40, 4)]
+        elif select & 0x10:
+            words[:3] = ffe_before[pair, np.arange(group, 12, 4)]
+            after = model.ffe.coef[pair, np.arange(group, 12, 4)]
+            if self.fault == ("written_value", self.end) and (words[:3] != after).any():
+                words[:3] = after
+                self.fault_clock = clock + 1
+                self.fault = None
+        else:
+            words[:4] = dfe_before[pair, np.arange(group, 16, 4)]
+        self.writer.capture(self.end, clock + 1, pair, group, words)
+
+    def write_clock(self, clock, step, in_reset, group, adc, heads, fine, ports):
         pairs = []
         for pair in range(PAIRS):
             fields = dict(adc_even=adc[pair, 0], adc_odd=adc[pair, 1], line_even=heads[pair, 0],
-                          line_odd=heads[pair, 1], fine=1024)
+                          line_odd=heads[pair, 1], fine=fine, pga=16, seen=0x3F)
             for unit in UNITS:
                 even, odd = (int(v) for v in ports[unit][pair])
-                if fault == (step, unit) and pair == 2:
+                if self.fault == ("unit", self.end, pair, unit, step):
                     odd += 1
+                    self.fault_clock = clock
                 fields[f"{unit}_even"] = even
                 fields[f"{unit}_odd"] = odd
+            if self.fault == ("seen", self.end, pair) and step == 500:
+                fields["seen"] = 0x3F & ~0x04
             pairs.append(fields)
-        writer.clock(0, clock, dict(core_rst_n=1, state=3, grp_phase=group), pairs)
+        logged_group = 0 if in_reset else group
+        if self.fault == ("grp_phase", self.end, step):
+            logged_group = (group + 1) % 4
+            self.fault_clock = clock
+        state = 1 if step < 12 else 3 + min(step // 250, 3)
+        self.writer.clock(self.end, clock, dict(core_rst_n=int(not in_reset), state=state, grp_phase=logged_group,
+                                                seen=1), pairs)
+
+
+def write_log(path, fault=None, seed=3):
+    """Both ends of the model, their own outputs logged; return the clock of the fault, if one was placed."""
+    rng = np.random.default_rng(seed)
+    writer = ProbeWriter(path, END_FIELDS, PAIR_FIELDS, CONTROLS, WIDTHS)
+    ends = [EndWriter(end, writer, rng, fault) for end in range(ENDS)]
+    for clock in range(CLOCKS):
+        for end in ends:
+            end.clock(clock)
     writer.close()
+    placed = [getattr(end, "fault_clock", None) for end in ends]
+    return next((clock for clock in placed if clock is not None), None)
 
 
-def replay(path):
-    log = ProbeLog(path)
-    try:
-        EndReplay(log, 0).run()
-    except Mismatch as mismatch:
-        return mismatch.case
-    return None
+def replay(path, chained):
+    return replay_log(path, chained=chained)
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--chained", action="store_true", help="replay with the units feeding each other")
+    args = parser.parse_args()
+    mode = "chained" if args.chained else "unit by unit"
     failures = 0
     with tempfile.TemporaryDirectory() as scratch:
-        clean = os.path.join(scratch, "clean.bin")
-        print("replay self-test: writing a model log of 600 clocks", flush=True)
-        write_log(clean, 600)
-        case = replay(clean)
-        print(f"replay self-test: clean log: {'no mismatch' if case is None else case}", flush=True)
-        failures += case is not None
+        clean = os.path.join(scratch, "clean.bin.gz")
+        print(f"replay self-test ({mode}): writing a model log of {CLOCKS} clocks of both ends", flush=True)
+        write_log(clean)
+        cases = replay(clean, args.chained)
+        print(f"replay self-test: clean log: {len(cases)} mismatches", flush=True)
+        failures += len(cases) != 0
 
-        faulty = os.path.join(scratch, "faulty.bin.gz")
-        print("replay self-test: the same log with y of pair 2 corrupted in clock 450", flush=True)
-        write_log(faulty, 600, fault=(450, "y"))
-        case = replay(faulty)
-        found = case is not None and case["unit"] == "y" and case["pair"] == 2 \
-            and case["clock"] == 450 + RESET_CLOCKS
-        print(f"replay self-test: faulty log: {case['unit'] if case else 'no'} mismatch at clock "
-              f"{case['clock'] if case else '-'}", flush=True)
-        failures += not found
-    print("PASS" if failures == 0 else "FAIL")
+        # Place one fault per log and expect the replay to name it
+        faults = [
+            (("unit", 0, 2, "y", 450), dict(end=0, pair=2, unit="y", field="odd")),
+            (("unit", 1, 1, "canc_err", 520), dict(end=1, pair=1, unit="canc_err", field="odd")),
+            (("unit", 1, 0, "ec_est", MID_RESET[0] + MID_RESET[1] + 20), dict(end=1, pair=0, unit="ec_est")),
+            (("unit", 0, 3, "ffe_x", 610), dict(end=0, pair=3, unit="ffe_x")),
+            (("unit", 1, 2, "dec_sym", 430), dict(end=1, pair=2, unit="dec_sym")),
+            (("grp_phase", 1, 333), dict(end=1, unit="grp_phase")),
+            (("read_value", 1), dict(end=1, unit="snapshot of ec")),
+            (("written_value", 0), dict(end=0, unit="snapshot of ffe")),
+        ]
+        for number, (fault, want) in enumerate(faults):
+            path = os.path.join(scratch, f"fault{number}.bin")
+            clock = write_log(path, fault)
+            if clock is None:
+                print(f"replay self-test: FAIL: fault {fault} could not be placed", flush=True)
+                failures += 1
+                continue
+            cases = replay(path, args.chained)
+            case = cases[0] if cases else None
+            found = case is not None and case["clock"] == clock and all(case[k] == v for k, v in want.items())
+            seen = f"{case['unit']} {case['field']} of end {case['end']} pair {case['pair']} at clock " \
+                f"{case['clock']}" if case else "no mismatch"
+            print(f"replay self-test: {fault} at clock {clock}: {seen}: {'found' if found else 'FAIL'}", flush=True)
+            failures += not found
+
+        # Expect a log that is cut off or lacks a probe point to stop the replay
+        for name, fault in (("cut off", None), ("missing probe point", ("seen", 0, 1))):
+            path = os.path.join(scratch, f"{name.replace(' ', '_')}.bin.gz")
+            write_log(path, fault)
+            if fault is None:
+                with open(path, "rb") as handle:
+                    data = handle.read()
+                with open(path, "wb") as handle:
+                    handle.write(data[: len(data) // 2])
+            try:
+                replay(path, args.chained)
+                print(f"replay self-test: {name} log: replayed, FAIL", flush=True)
+                failures += 1
+            except ProbeError as error:
+                print(f"replay self-test: {name} log: refused ({error})", flush=True)
+    print("PASS" if failures == 0 else f"FAIL: {failures} self-test checks failed")
     return 0 if failures == 0 else 1
 
 

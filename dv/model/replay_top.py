@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Replay a top-level probe log through the reference model, end by end and clock by clock."""
 import argparse
+import multiprocessing
 import os
 import sys
 
@@ -10,18 +11,37 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from alphard_model.afe import AfeRx  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
-from alphard_model.equalizer import Dfe, Ffe  # noqa: E402
+from alphard_model.equalizer import DFE_SEED, FFE_SEED, Dfe, Ffe  # noqa: E402
 from alphard_model.fixed import lfsr17_step  # noqa: E402
-from replay_probe import PAIRS, ProbeError, ProbeLog  # noqa: E402
+from replay_probe import ENDS, PAIRS, ProbeError, ProbeLog  # noqa: E402
 
 LINE_SYMS = 112
 EC_TAPS = 96
 NEXT_TAPS = 40
+FFE_TAPS = 12
+DFE_TAPS = 16
+FFE_C_BITS = 14
+DFE_C_BITS = 12
+GROUPS = 4
 TAG_PRELOAD = 0
 TAG_CHECK_FROM = 200
 SETTLE_CLOCKS = 64
+CLEAR_CLOCKS = 8
+# Clocks after a core reset before the outputs are compared again, through the AFE and FFE pipelines
+RESET_SETTLE = 16
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
-BANK_EC, BANK_NEXT, BANK_FFE, BANK_DFE = 0, 1, 4, 5
+CONTROLS = ("ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coef_clear", "ec_mu", "next_mu",
+            "ffe_mu", "dfe_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
+            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload")
+# Bits of coef_clear and op_sel in a pair slice, in filter index order
+SEL_EC, SEL_NEXT, SEL_FFE, SEL_DFE = 0x1, 0xE, 0x10, 0x20
+ALL_BANKS = 0x3F
+WINDOWS = ("idle", "quiet", "listen", "W1", "W2", "W3", "W4", "ready", "link", "diagnostic")
+# Port widths of the specification, checked against the header of the log
+WIDTHS = dict(ffe_x=10, y=14, ec_est=16, next_est=16, dec_soft=8, eq_err=12, canc_err=6)
+# Seen bits of the probe points that a pair slice must deliver
+SEEN_ALL = 1 | 2 | 4 | 8 | 16 | 32
+OTHERS = np.array([[q for q in range(PAIRS) if q != p] for p in range(PAIRS)])
 
 
 class Mismatch(Exception):
@@ -30,21 +50,47 @@ class Mismatch(Exception):
         self.case = case
 
 
+def window_name(state):
+    return WINDOWS[state] if 0 <= state < len(WINDOWS) else f"state {state}"
+
+
+def check_header(log, end):
+    """Fail when a probe point is missing or a port width is not the specified one."""
+    for pair in range(PAIRS):
+        widths = log.widths.get((end, pair))
+        if widths is None:
+            raise ProbeError(f"end {end} pair {pair}: the log has no widths line")
+        # Take a width of 0 as not reported, because the header can be written before a unit probe has run
+        for name, width in WIDTHS.items():
+            if int(widths.get(name, -1)) not in (0, width):
+                raise ProbeError(f"end {end} pair {pair}: {name} is {widths.get(name)} bits wide, "
+                                 f"the specification gives {width}")
+        seen = log.pair_field(end, pair, "seen")
+        running = log.end_field(end, "core_rst_n") != 0
+        missing = SEEN_ALL & ~int(np.bitwise_and.reduce(seen[running])) if running.any() else SEEN_ALL
+        if missing:
+            raise ProbeError(f"end {end} pair {pair}: probe points missing in some clocks (seen bits 0x{missing:x})")
+
+
 class EndReplay:
     """The pair slices of one end, each unit driven from the logged values of its inputs.
 
     With chained set, the units feed each other as in the design and only the ADC samples, the line
-    symbols and the controls come from the log.
+    symbols, the fine gain and the controls come from the log.
     """
 
-    def __init__(self, log, end, chained=False, skip=()):
+    def __init__(self, log, end, chained=False, skip=(), every_unit=False):
         self.log = log
         self.skip = set(skip)
         self.end = end
         self.chained = chained
+        self.every_unit = every_unit
+        self.first_cases = {}
+        check_header(log, end)
         self.clocks = log.clock_numbers(end)
-        self.values = {unit: np.stack([log.pair_values(end, p, unit) for p in range(PAIRS)], 1).astype(np.int64)
-                       for unit in UNITS}
+        self.logged = np.stack([np.stack([log.pair_values(end, p, unit) for p in range(PAIRS)], 1)
+                                for unit in UNITS], 1).astype(np.int64)
+        self.values = {unit: self.logged[:, number] for number, unit in enumerate(UNITS)}
         self.adc = np.stack([log.pair_values(end, p, "adc") for p in range(PAIRS)], 1).astype(np.int64)
         self.heads = np.stack([log.pair_values(end, p, "line") for p in range(PAIRS)], 1).astype(np.int64)
         self.fine = np.stack([log.pair_field(end, p, "fine") for p in range(PAIRS)], 1).astype(np.int64)
@@ -53,7 +99,7 @@ class EndReplay:
         self.grp_phase = log.end_field(end, "grp_phase")
         self.reset = log.end_field(end, "core_rst_n") == 0
         self.controls = {}
-        for name in log.control_names[(end, 0)]:
+        for name in CONTROLS:
             self.controls[name] = np.stack([log.control_timeline(end, p, name) for p in range(PAIRS)], 1)
         self.captures = {}
         self.preloads = {}
@@ -65,22 +111,50 @@ class EndReplay:
         self.logged_preloads = any(self.preloads)
         self.compared = 0
         self.captured = 0
+        self.capture_skipped = 0
         self.canc_err_from = 0
+        self.model_group = 0
 
     def control(self, name, index):
         return self.controls[name][index]
 
     def start_model(self, index):
-        """Fresh units at the first clock after a core reset."""
+        """Fresh units at the first clock after the first core reset."""
         rows = PAIRS
         self.afe = AfeRx(rows)
         self.ec = CancellerUnit(rows, 1, EC_TAPS)
         self.next = CancellerUnit(rows, 3, NEXT_TAPS)
-        self.ffe = Ffe(rows, int(self.control("cfg_ffe_cursor", index)[0]), int(self.control("cfg_ffe_init", index)[0]))
+        self.ffe = Ffe(rows)
+        self.set_ffe_clear(index)
         self.dfe = Dfe(rows)
         self.dither = 1
         self.lines = np.zeros((rows, LINE_SYMS), dtype=np.int64)
+
+        # Fill the lines from the heads logged before, because the lines run through reset
+        for before in range(max(0, index - LINE_SYMS // 2), index):
+            self.lines = np.concatenate([self.heads[before][:, ::-1], self.lines[:, :-2]], axis=1)
         self.canc_off_reg = np.zeros(rows, dtype=bool)
+        self.model_group = 0
+
+    def set_ffe_clear(self, index):
+        """Cursor value and the -(init >>> 1) of the tap after it, which a clear loads."""
+        cursor = int(self.control("cfg_ffe_cursor", index)[0])
+        init = int(self.control("cfg_ffe_init", index)[0]) & ((1 << FFE_C_BITS) - 1)
+        init = init - (1 << FFE_C_BITS) if init >= 1 << (FFE_C_BITS - 1) else init
+        self.ffe.cursor = cursor
+        self.ffe.init = init
+        self.ffe.post = -(init >> 1)
+
+    def reset_state(self):
+        """Load what a core reset loads; banks, lines, pipelines and decision history keep their values."""
+        self.dither = 1
+        self.ffe.lfsr.value = FFE_SEED
+        self.dfe.lfsr.value = DFE_SEED
+        self.afe.dc_acc = np.zeros_like(self.afe.dc_acc)
+
+        # Take no sample of a reset clock into the DC estimate, as the input valid flag does
+        self.afe.in_reg = np.zeros_like(self.afe.in_reg)
+        self.model_group = 0
 
     def preload_from_words(self):
         """Banks preloaded by the test, taken from its words records (frozen runs)."""
@@ -91,8 +165,8 @@ class EndReplay:
             self.ec.coef[pair, 0] = words[pair][:EC_TAPS]
             for k in range(3):
                 self.next.coef[pair, k] = words[4 + 3 * pair + k][:NEXT_TAPS]
-            self.ffe.coef[pair] = np.clip(words[16 + pair][:12], -8192, 8191)
-            self.dfe.coef[pair] = np.clip(words[20 + pair][:16], -2048, 2047)
+            self.ffe.coef[pair] = np.clip(words[16 + pair][:FFE_TAPS], -8192, 8191)
+            self.dfe.coef[pair] = np.clip(words[20 + pair][:DFE_TAPS], -2048, 2047)
         return True
 
     def compare_from(self):
@@ -101,67 +175,101 @@ class EndReplay:
         if marks:
             return int(np.searchsorted(self.clocks, marks[0][0])) + SETTLE_CLOCKS, True
         clear = self.controls["coef_clear"]
-        cleared = np.nonzero((clear == 0x3F).all(1))[0]
+        cleared = np.nonzero((clear == ALL_BANKS).all(1))[0]
         if len(cleared) == 0:
-            raise ProbeError(f"end {self.end}: no bank clear and no preload in the log")
-        return int(cleared[0]) + 8 + SETTLE_CLOCKS, False
+            return None, False
+        return int(cleared[0]) + CLEAR_CLOCKS + SETTLE_CLOCKS, False
 
-    def step(self, index, check):
+    def step(self, index, check, in_reset=False, capture=False):
         """Advance every unit by the clock of one record and compare its outputs."""
         ctl = lambda name: self.control(name, index)
-        group = int(self.grp_phase[index])
+        group = self.model_group
         heads = self.heads[index]
         self.lines = np.concatenate([heads[:, ::-1], self.lines[:, :-2]], axis=1)
         own = self.lines[:, None, :]
-        others = np.stack([self.lines[[q for q in range(PAIRS) if q != p]] for p in range(PAIRS)])
+        others = self.lines[OTHERS]
         clear = ctl("coef_clear")
         canc_off = ctl("canc_off") != 0
+        op_sel = ctl("op_sel")
+        preload = (ctl("op_preload") != 0) & (not in_reset)
         logged = {unit: self.values[unit][index] for unit in UNITS}
         expected = {}
+
+        # Hold every bank in reset, and the canceller banks under canc_off
+        write = np.full(PAIRS, not in_reset)
+        canc_write = write & ~canc_off
+        ec_adapt = canc_write & (ctl("ec_adapt") != 0)
+        ec_clear = canc_write & ((clear & SEL_EC) != 0)
+
+        # Hold the adaptation of all three NEXT cancellers in a slot that clears or preloads any of them
+        next_slot = ((clear & SEL_NEXT) != 0) | (preload & ((op_sel & SEL_NEXT) != 0))
+        next_adapt = canc_write & (ctl("next_adapt") != 0) & ~next_slot
+        next_clear = canc_write & ((clear & SEL_NEXT) != 0)
+        next_before = self.next.coef[:, :, np.arange(group, NEXT_TAPS, GROUPS)].copy()
 
         self.ffe_before = self.ffe.coef.copy()
         self.dfe_before = self.dfe.coef.copy()
         dec, soft, err, cerr = self.dfe.outputs()
         expected.update(dec_sym=dec, dec_soft=soft, eq_err=err, canc_err=cerr)
         canc_err_in = cerr if self.chained else logged["canc_err"]
-        ec_est = self.ec.clock(own, canc_err_in, ctl("ec_mu"), group, self.dither,
-                               adapt=(ctl("ec_adapt") != 0) & ~canc_off, clear=((clear & 1) != 0) & ~canc_off)
-        next_est = self.next.clock(others, canc_err_in, ctl("next_mu"), group, self.dither,
-                                   adapt=(ctl("next_adapt") != 0) & ~canc_off,
-                                   clear=((clear & 0xE) != 0) & ~canc_off)
+        ec_est = self.ec.clock(own, canc_err_in, ctl("ec_mu"), group, self.dither, adapt=ec_adapt, clear=ec_clear)
+        next_est = self.next.clock(others, canc_err_in, ctl("next_mu"), group, self.dither, adapt=next_adapt,
+                                   clear=next_clear)
+        self.clear_next_alone(group, clear, canc_write, next_before)
         ec_est = np.where(self.canc_off_reg[:, None], 0, ec_est)
         next_est = np.where(self.canc_off_reg[:, None], 0, next_est)
         self.canc_off_reg = canc_off
         expected.update(ec_est=ec_est, next_est=next_est)
         ffe_x, _ = self.afe.clock(self.adc[index], ctl("dc_hold") != 0, self.fine[index])
         expected["ffe_x"] = ffe_x
-        self.ffe.cursor = int(ctl("cfg_ffe_cursor")[0])
-        self.ffe.init = int(ctl("cfg_ffe_init")[0])
+        self.set_ffe_clear(index)
         ffe_in = ffe_x if self.chained else logged["ffe_x"]
         err_in = err if self.chained else logged["eq_err"]
-        y = self.ffe.clock(ffe_in, err_in, ctl("ffe_mu"), group, adapt=ctl("ffe_adapt") != 0,
-                           clear=(clear & 0x10) != 0)
+        y = self.ffe.clock(ffe_in, err_in, ctl("ffe_mu"), group, adapt=write & (ctl("ffe_adapt") != 0),
+                           clear=write & ((clear & SEL_FFE) != 0))
         expected["y"] = y
-        five = ctl("five_level")
+
+        # Slice at three levels in 100BASE-TX mode
+        five = ctl("five_level") & np.where(ctl("cfg_mode_100tx") != 0, 0, 3)
         five = np.stack([five & 1, (five >> 1) & 1], 1) != 0
         if self.chained:
             dfe_in = (y, ec_est, next_est)
         else:
             dfe_in = (logged["y"], logged["ec_est"], logged["next_est"])
         self.dfe.clock(*dfe_in, ctl("far_silent") != 0, five, ctl("err_shift"), ctl("dfe_mu"), group,
-                       adapt=ctl("dfe_adapt") != 0, clear=(clear & 0x20) != 0)
+                       adapt=write & (ctl("dfe_adapt") != 0), clear=write & ((clear & SEL_DFE) != 0))
         self.dither = lfsr17_step(self.dither, 4)
-        self.apply_preload(index)
+        self.apply_preload(index, preload)
 
         if check:
-            for unit in UNITS:
-                if unit in self.skip or (unit == "canc_err" and index < self.canc_err_from):
-                    continue
-                bad = np.nonzero((np.asarray(expected[unit], dtype=np.int64) != logged[unit]).any(1))[0]
-                if len(bad):
-                    raise Mismatch(self.case(index, int(bad[0]), unit, expected[unit], logged[unit]))
-                self.compared += 2 * PAIRS
-            self.check_capture(index)
+            if int(self.grp_phase[index]) != group:
+                self.mismatch(self.case(index, 0, "grp_phase", "", group, int(self.grp_phase[index])))
+            model = np.stack([np.asarray(expected[unit], dtype=np.int64) for unit in UNITS])
+            compare = [unit not in self.skip and unit not in self.first_cases
+                       and not (unit == "canc_err" and index < self.canc_err_from) for unit in UNITS]
+            differ = (model != self.logged[index]).any(axis=(1, 2)) & compare
+            for number in np.nonzero(differ)[0]:
+                unit = UNITS[number]
+                pair, half = (int(v) for v in np.argwhere(model[number] != self.logged[index, number])[0])
+                self.mismatch(self.case(index, pair, unit, ("even", "odd")[half], model[number, pair].tolist(),
+                                        self.logged[index, number, pair].tolist()))
+            self.compared += 2 * PAIRS * int(np.count_nonzero(compare & ~differ))
+        if capture:
+            self.check_capture(index, group)
+        elif self.captures.get(int(self.clocks[index]) + 1):
+            self.capture_skipped += len(self.captures[int(self.clocks[index]) + 1])
+        self.model_group = (group + 1) % GROUPS
+
+    def clear_next_alone(self, group, clear, canc_write, before):
+        """A clear of some NEXT cancellers writes the value read back into the others."""
+        taps = np.arange(group, NEXT_TAPS, GROUPS)
+        for pair in range(PAIRS):
+            bits = (int(clear[pair]) & SEL_NEXT) >> 1
+            if not canc_write[pair] or bits in (0, 7):
+                continue
+            for k in range(3):
+                if not bits & (1 << k):
+                    self.next.coef[pair, k, taps] = before[pair, k]
 
     def sync_decisions(self, index):
         """Take the DFE decision history and port values from the log, because the design's history has no reset.
@@ -178,97 +286,167 @@ class EndReplay:
         self.dfe.decisions = newest_first.astype(history.dtype)
         self.dfe.out = (dec[index].copy(), self.values["dec_soft"][index].copy(), self.values["eq_err"][index].copy())
 
-    def apply_preload(self, index):
+    def apply_preload(self, index, preload):
         """Preload words that the lanes took in this clock, in the banks from the next clock on."""
         for pair, select, group, words in self.preloads.get(int(self.clocks[index]), []):
+            if not preload[pair]:
+                continue
             words = np.asarray(words, dtype=np.int64)
-            if select & 1:
-                taps = np.arange(group, EC_TAPS, 4)
+            if select & SEL_EC and not self.control("canc_off", index)[pair]:
+                taps = np.arange(group, EC_TAPS, GROUPS)
                 self.ec.coef[pair, 0, taps] = words[: len(taps)]
             for k in range(3):
-                if select & (2 << k):
-                    taps = np.arange(group, NEXT_TAPS, 4)
+                if select & (2 << k) and not self.control("canc_off", index)[pair]:
+                    taps = np.arange(group, NEXT_TAPS, GROUPS)
                     self.next.coef[pair, k, taps] = words[: len(taps)]
-            if select & 0x10:
-                taps = np.arange(group, 12, 4)
+            if select & SEL_FFE:
+                taps = np.arange(group, FFE_TAPS, GROUPS)
                 self.ffe.coef[pair, taps] = np.clip(words[: len(taps)], -8192, 8191)
-            if select & 0x20:
-                taps = np.arange(group, 16, 4)
+            if select & SEL_DFE:
+                taps = np.arange(group, DFE_TAPS, GROUPS)
                 self.dfe.coef[pair, taps] = np.clip(words[: len(taps)], -2048, 2047)
 
-    def check_capture(self, index):
-        """Captured words of a snapshot against the model's banks."""
+    def check_capture(self, index, group):
+        """Captured words of a snapshot slot against the model's banks.
+
+        A canceller presents its lane write registers, so the words hold the update of their own slot. The FFE
+        and DFE present the words that their lanes read in the slot, before its update.
+        """
         clock = int(self.clocks[index])
-        for pair, group, words in self.captures.get(clock + 1, []):
+        records = self.captures.get(clock + 1, [])
+        snapshot = (self.control("op_snapshot", index) != 0) & (self.control("op_sel", index) != 0)
+        for pair in np.nonzero(snapshot)[0]:
+            if int(pair) not in [record[0] for record in records] and index + 1 < len(self.clocks):
+                self.mismatch(self.case(index + 1, int(pair), "capture", "cap_valid", 1, 0))
+        for pair, cap_group, words in records:
             select = int(self.control("op_sel", index)[pair])
+            if not self.control("op_snapshot", index)[pair]:
+                self.mismatch(self.case(index + 1, pair, "capture", "cap_valid", 0, 1))
+                continue
+            if cap_group != group:
+                self.mismatch(self.case(index + 1, pair, "capture", "cap_group", group, cap_group))
+                continue
             banks = []
-            if select & 1:
+            if select & SEL_EC:
                 banks.append(("ec", self.ec.coef[pair, 0]))
             for k in range(3):
                 if select & (2 << k):
                     banks.append((f"next{k}", self.next.coef[pair, k]))
-            if select & 0x10:
+            if select & SEL_FFE:
                 banks.append(("ffe", self.ffe_before[pair]))
-            if select & 0x20:
+            if select & SEL_DFE:
                 banks.append(("dfe", self.dfe_before[pair]))
-            for name, coef in banks:
-                self.captured += 1
-                taps = np.arange(group, len(coef), 4)
-                model = np.asarray(coef[taps], dtype=np.int64)
-                if (model != words[: len(taps)]).any():
-                    lane = int(np.nonzero(model != words[: len(taps)])[0][0])
-                    raise Mismatch(dict(clock=clock + 1, state=int(self.state[index]), gear=int(self.gear[index]),
-                                        end=self.end, pair=pair, unit=f"snapshot of {name}",
-                                        expected=f"tap {taps[lane]}: {int(model[lane])}",
-                                        seen=f"{int(words[lane])}", stimulus=[]))
+            if len(banks) != 1:
+                raise ProbeError(f"end {self.end} pair {pair} clock {clock}: capture with op_sel 0x{select:x}")
+            name, coef = banks[0]
+            taps = np.arange(group, len(coef), GROUPS)
+            model = np.zeros(len(words), dtype=np.int64)
+            model[: len(taps)] = coef[taps]
+            self.captured += 1
+            if (model != words).any():
+                lane = int(np.nonzero(model != words)[0][0])
+                tap = f"tap {4 * lane + group}" if lane < len(taps) else f"unused lane {lane}"
+                self.mismatch(self.case(index + 1, pair, f"snapshot of {name}", tap, int(model[lane]),
+                                        int(words[lane])))
 
-    def case(self, index, pair, unit, expected, seen):
-        first = max(0, index - 3)
+    def mismatch(self, case):
+        if not self.every_unit:
+            raise Mismatch(case)
+        self.first_cases.setdefault(case["unit"], case)
+
+    def case(self, index, pair, unit, field, expected, seen):
+        index = min(index, len(self.clocks) - 1)
         stimulus = []
-        for i in range(first, index + 1):
+        for i in range(max(0, index - 3), index + 1):
             stimulus.append(f"clock {self.clocks[i]}: adc {self.adc[i, pair].tolist()}, "
                             f"line {self.heads[i, pair].tolist()}, ffe_x {self.values['ffe_x'][i, pair].tolist()}, "
                             f"y {self.values['y'][i, pair].tolist()}, est {self.values['ec_est'][i, pair].tolist()} "
                             f"{self.values['next_est'][i, pair].tolist()}")
         return dict(clock=int(self.clocks[index]), state=int(self.state[index]), gear=int(self.gear[index]),
-                    end=self.end, pair=pair, unit=unit, expected=np.asarray(expected[pair]).tolist(),
-                    seen=np.asarray(seen[pair]).tolist(), stimulus=stimulus)
+                    window=window_name(int(self.state[index])), end=self.end, pair=pair, unit=unit, field=field,
+                    expected=expected, seen=seen, stimulus=stimulus)
 
     def run(self, limit=None):
+        """Replay the end; return False when the log gives nothing to compare."""
         start, preloaded = self.compare_from()
+        if start is None:
+            print(f"replay: end {self.end}: no bank clear and no preload, nothing to compare", flush=True)
+            return False
         released = np.nonzero(self.reset[:-1] & ~self.reset[1:])[0] + 1
-        if len(released) == 0:
-            raise ProbeError(f"end {self.end}: the log holds no core reset")
-        first = int(released[released <= max(start - SETTLE_CLOCKS, 0)][-1]) if (released <= start).any() \
-            else int(released[0])
+        if len(released) == 0 or released[0] >= start:
+            raise ProbeError(f"end {self.end}: the log holds no core reset before its first compared clock")
+        first = int(released[0])
         self.start_model(first)
         last = len(self.clocks) if limit is None else min(len(self.clocks), start + limit)
+        if start >= last:
+            raise ProbeError(f"end {self.end}: the log ends before its first compared clock")
         print(f"replay: end {self.end}, model from clock {self.clocks[first]}, compared from clock "
-              f"{self.clocks[min(start, last - 1)]} to {self.clocks[last - 1]}", flush=True)
+              f"{self.clocks[start]} to {self.clocks[last - 1]}", flush=True)
+        quiet_until = 0
         for index in range(first, last):
-            if index in set(released.tolist()) and index != first:
-                self.start_model(index)
-                start = max(start, index + SETTLE_CLOCKS)
             if preloaded and not self.logged_preloads and index == start - SETTLE_CLOCKS:
                 self.preload_from_words()
             if self.reset[index]:
+                self.step(index, False, in_reset=True)
+                self.reset_state()
+                quiet_until = index + 1 + RESET_SETTLE
                 continue
             if index == start:
                 self.sync_decisions(index)
                 self.canc_err_from = index + 2
-            self.step(index, index >= start)
+            self.step(index, index >= start and index >= quiet_until, capture=index >= start)
             if (index - first) % 65536 == 0 and index > first:
-                print(f"replay: end {self.end}, clock {self.clocks[index]}, {self.compared} values match",
-                      flush=True)
+                print(f"replay: end {self.end}, clock {self.clocks[index]}, {self.compared} values and "
+                      f"{self.captured} captured groups match", flush=True)
+        return True
 
 
 def report(case):
-    print(f"replay: first mismatch at clock {case['clock']}, state {case['state']}, gear {case['gear']}")
-    print(f"  unit      {case['unit']} of end {case['end']} pair {case['pair']}")
+    print(f"replay: mismatch at clock {case['clock']}, {case['window']} (state {case['state']}), gear {case['gear']}")
+    print(f"  end       {case['end']} ({('master', 'slave')[case['end']]}), pair {'ABCD'[case['pair']]}")
+    print(f"  unit      {case['unit']}, {case['field']}")
     for line in case["stimulus"]:
         print(f"  stimulus  {line}")
     print(f"  expected  {case['expected']}")
     print(f"  seen      {case['seen']}")
+
+
+def replay_end(log, end, chained, skip, limit, every_unit):
+    """Replay one end; return (cases, whether it had anything to compare)."""
+    replay = EndReplay(log, end, chained, skip, every_unit)
+    cases = []
+    try:
+        ran = replay.run(limit)
+    except Mismatch as mismatch:
+        cases.append(mismatch.case)
+        ran = True
+    cases += list(replay.first_cases.values())
+    print(f"replay: end {end}, {replay.compared} unit output values and {replay.captured} captured bank "
+          f"groups compared, {replay.capture_skipped} captured groups before the compared clocks", flush=True)
+    return cases, ran
+
+
+def replay_log(path, chained=False, skip=(), ends=None, limit=None, every_unit=False, jobs=1):
+    """Replay every requested end; return the list of mismatch cases. Raises ProbeError when it cannot run."""
+    log = ProbeLog(path)
+    ends = sorted(log.clocks) if ends is None else sorted(set(ends))
+    for end in ends:
+        if end not in log.clocks:
+            raise ProbeError(f"the log holds no clock of end {end}")
+    arguments = [(log, end, chained, tuple(skip), limit, every_unit) for end in ends]
+
+    # Run the ends in their own processes, which inherit the log by fork
+    if jobs > 1 and len(ends) > 1:
+        context = multiprocessing.get_context("fork")
+        with context.Pool(min(jobs, len(ends))) as pool:
+            results = pool.starmap(replay_end, arguments)
+    else:
+        results = [replay_end(*item) for item in arguments]
+    cases = [case for found, _ in results for case in found]
+    idle = [end for end, (_, ran) in zip(ends, results) if not ran]
+    if idle:
+        raise ProbeError(f"nothing to compare at end {', '.join(str(end) for end in idle)}")
+    return cases
 
 
 def main():
@@ -276,31 +454,27 @@ def main():
     parser.add_argument("log", help="probe log of a top-level run")
     parser.add_argument("--chained", action="store_true", help="feed the units from each other, not from the log")
     parser.add_argument("--clocks", type=int, default=None, help="compare at most this many clocks per end")
-    parser.add_argument("--end", type=int, choices=(0, 1), default=None, help="replay one end only")
+    parser.add_argument("--end", type=int, choices=range(ENDS), action="append", default=None,
+                        help="replay this end only (repeatable), every end of the log by default")
     parser.add_argument("--skip", action="append", default=[], choices=UNITS,
                         help="leave one unit output out of the comparison (repeatable)")
+    parser.add_argument("--jobs", type=int, default=2, help="ends replayed at the same time")
+    parser.add_argument("--every-unit", action="store_true",
+                        help="go on past a mismatch and report the first mismatch of every unit")
     args = parser.parse_args()
     try:
-        log = ProbeLog(args.log)
-        total = 0
-        for end in sorted(log.clocks):
-            if args.end is not None and end != args.end:
-                continue
-            replay = EndReplay(log, end, args.chained, args.skip)
-            replay.run(args.clocks)
-            total += replay.compared
-            print(f"replay: end {end}, {replay.captured} captured bank groups match the model's banks")
-    except Mismatch as mismatch:
-        report(mismatch.case)
-        print("FAIL: the design differs from the reference model")
-        return 1
+        cases = replay_log(args.log, args.chained, args.skip, args.end, args.clocks, args.every_unit, args.jobs)
     except (ProbeError, OSError, KeyError, ValueError) as error:
         print(f"FAIL: replay cannot run: {error}")
         return 1
     if args.skip:
         print(f"replay: not compared: {', '.join(args.skip)}")
-    print(f"replay: {total} unit output values match")
-    print("PASS: every logged unit output equals the reference model")
+    for case in cases:
+        report(case)
+    if cases:
+        print("FAIL: the design differs from the reference model")
+        return 1
+    print("PASS: every logged unit output and captured word equals the reference model")
     return 0
 
 
