@@ -426,7 +426,8 @@ which is left out when CURSOR is the last tap.
 
 CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*
 to the 6-bit canceller error, as *Number formats* gives it. FINE_INIT is the
-fine gain (1024 is 1.0) with which *Converter control* starts W1. It is 1024
+fine gain (1024 is 1.0) with which *Converter control* starts the slave's W1
+(the master always starts at 1.0). It is 1024
 divided by r_max, the largest ratio of summed echo and far-end amplitude to
 far-end amplitude that the PGA must absorb. The default of 0x366 is r_max of
 1.18. The CANC reset value 0x1246 gives the shifts 6, 4, 2 and 1 for gears 0
@@ -462,7 +463,7 @@ CLIP_THRESH 15:0    CLIP_THRESH  RW     0x0010       clips of one pair in an MSE
 ========  ============  ========  ==========
 Gear n    GEARn reset   GEAR_Tn   reset
 ========  ============  ========  ==========
-0         0x156841DD    GEAR_T0   0x0200
+0         0x156741DD    GEAR_T0   0x0200
 1         0x267942BB    GEAR_T1   0x0400
 2         0x378A6499    GEAR_T2   0x0400
 3         0x58AA8755
@@ -473,7 +474,8 @@ double-precision twin links on the three gigabit channel cases (*Number
 formats*, Schedule). The canceller exponents 13, 11, 9 and 5 with the
 error shifts 6, 4, 2 and 1 give effective steps of 2^-9, 2^-9, 2^-9 and
 2^-12, the FFE exponents are 1, 2, 4 and 7 and the DFE exponents 4, 4, 6 and
-8. The AGC, baseline and timing fields are unchanged starting values. The
+8. The AGC field of gear 0 (7) is the averaging exponent of the PGA
+measurement steps. The baseline and timing fields are starting values. The
 sequencer starts W4 and the slave's W3 in gear 2. No back-to-back link of the
 RTL has been shown with these defaults yet. FORCE holds the sequencer in the chosen window with
 that window's settings and no timeouts, for bring-up and tests. CLIP_THRESH

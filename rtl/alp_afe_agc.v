@@ -82,6 +82,7 @@ module alp_afe_agc #(
     reg  [    PGA_W-1:0] pga_reg;
     reg  [   MULT_W-1:0] mult_reg;
     reg                  scale_en_reg;
+    reg                  echo_last_reg;
 
     // Measurement
     wire [   BASE_W-1:0] base_even;
@@ -302,6 +303,12 @@ module alp_afe_agc #(
         .saturated(scale_sat)
     );
 
+    // Compensate a step that follows an own-echo measurement, or any step after a held-state load.
+    // Steps on the far end alone come before any filter is trained, so they keep the start gain.
+    wire compensate;
+
+    assign compensate = scale_en_reg | echo_last_reg;
+
     // Truncate a 12-bit gain to the short multiplier and limit it to 1.0
     assign load_gain = held_load ? held_fine : cfg_fine_init;
     assign load_over = |load_gain[FINE_W-1:FINE_DROP+MULT_W-1] & (|load_gain[FINE_W-1:FINE_DROP+MULT_W] | (|load_gain[FINE_DROP+MULT_W-2:0]));
@@ -314,16 +321,21 @@ module alp_afe_agc #(
             log_echo_reg <= {LINE_W{1'b0}};
             log_far_reg  <= {LINE_W{1'b0}};
             limit_reg    <= PGA_MAX;
+            echo_last_reg <= 1'b0;
         end else if (agc_clear) begin
             log_echo_reg <= {LINE_W{1'b0}};
             log_far_reg  <= {LINE_W{1'b0}};
             limit_reg    <= PGA_MAX;
+            echo_last_reg <= 1'b0;
         end else begin
             if (capture_reg && capture_echo_reg) begin
                 log_echo_reg <= log_line;
             end
             if (capture_reg && !capture_echo_reg) begin
                 log_far_reg <= log_line;
+            end
+            if (capture_reg) begin
+                echo_last_reg <= capture_echo_reg;
             end
             if (clip_any && measuring && code_below < limit_reg) begin
                 limit_reg <= code_below;
@@ -391,8 +403,7 @@ module alp_afe_agc #(
                     end
                     ST_APPLY: begin
                         pga_reg      <= pga_reg + move_reg[PGA_W-1:0];
-                        mult_reg     <= scale_en_reg ? mult_scaled : mult_reg;
-                        scale_en_reg <= 1'b1;
+                        mult_reg     <= compensate ? mult_scaled : mult_reg;
                         count_reg    <= {COUNT_W{1'b0}};
                         state_reg    <= ST_SETTLE;
                     end
@@ -421,6 +432,6 @@ module alp_afe_agc #(
     assign fine_mult   = mult_reg;
     assign fine_gain   = {{(FINE_W - MULT_W - FINE_DROP) {1'b0}}, mult_reg, {FINE_DROP{1'b0}}};
     assign agc_settled = (state_reg == ST_IDLE);
-    assign sat_event   = scale_sat & scale_en_reg;
+    assign sat_event   = scale_sat & compensate;
 
 endmodule

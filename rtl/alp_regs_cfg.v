@@ -91,7 +91,7 @@ module alp_regs_cfg #(
     localparam [`ALP_FINE_W-1:0] FINE_INIT_RESET = 12'h366;
     localparam [15:0] CLIP_THRESH_RESET = 16'h0010;
     localparam [`ALP_BULK_W-1:0] BULK_DELAY_RESET = 4'd14;
-    localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA8755_378A6499_267942BB_156841DD;
+    localparam [`ALP_GEARS*32-1:0] GEAR_RESET = 128'h58AA8755_378A6499_267942BB_156741DD;
     localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h0400_0400_0200;
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
     localparam [6:0] DIAG_TAP_RESET = 7'd8;

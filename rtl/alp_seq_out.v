@@ -55,6 +55,7 @@ module alp_seq_out (
     localparam integer GW = `ALP_GEAR_W;
     localparam [3:0] CLEAR_CLKS = 4'd8;
     localparam [GW-1:0] GEAR_TRACK = 2'd3;
+    localparam [GW-1:0] GEAR_FIRST = 2'd0;
 
     // States and steps decoded here
     localparam [4:0] ST_QUIET = `ALP_SEQ_QUIET;
@@ -102,6 +103,10 @@ module alp_seq_out (
     assign canc_train   = canc_acquire || diag_train;
 
     // Step exponents of the gear in use
+    wire measuring;
+
+    assign measuring = (step == STEP_MEAS) && !held_attempt;
+
     wire [GW-1:0] gear_used;
     wire [GW-1:0] canc_gear;
     wire [GW-1:0] rx_gear;
@@ -120,7 +125,9 @@ module alp_seq_out (
 
     assign gear_used = cfg_gear_manual ? cfg_gear_force : gear_count;
     assign canc_gear = (cfg_gear_manual || canc_acquire || joint || diag_train) ? gear_used : GEAR_TRACK;
-    assign rx_gear   = (cfg_gear_manual || rx_acquire || joint) ? gear_used : GEAR_TRACK;
+    // A PGA measurement step averages with the gear 0 exponent, because its parts are short
+    assign rx_gear   = (cfg_gear_manual || rx_acquire || joint) ? gear_used :
+                       measuring ? GEAR_FIRST : GEAR_TRACK;
     assign canc_word = gear_word_low[canc_gear];
     assign rx_word   = gear_word_high[rx_gear];
 
@@ -188,9 +195,6 @@ module alp_seq_out (
     assign bank_cleared = (clearing && clear_count == CLEAR_CLKS) ? clear_mask : {NF{1'b0}};
 
     // AGC measurements and timing loop
-    wire measuring;
-
-    assign measuring     = (step == STEP_MEAS) && !held_attempt;
     assign agc_meas_echo = (master_path && state == ST_W1 && !held_attempt) ||
                            (!master_path && state == ST_W2 && measuring);
     assign agc_meas_far  = measuring && ((master_path && state == ST_W2) || (!master_path && state == ST_W1));

@@ -42,6 +42,7 @@ module alp_top #(
     localparam integer NP = `ALP_PAIRS;
     localparam integer LW = `ALP_LINE_W;
     localparam integer XW = `ALP_XFER_W;
+    localparam [`ALP_FINE_W-1:0] FINE_ONE = 1 << `ALP_FINE_FRAC;
 
     // Register configuration
     wire                              cfg_link_en;
@@ -244,6 +245,11 @@ module alp_top #(
     );
 
     // Pair slices
+    // Start the master's fine gain at 1.0, because it sets its PGA before any filter trains
+    wire [`ALP_FINE_W-1:0] afe_fine_init;
+
+    assign afe_fine_init = (cfg_role_master && !cfg_mode_100tx) ? FINE_ONE : cfg_fine_init;
+
     genvar p;
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_pair
@@ -294,7 +300,7 @@ module alp_top #(
                 .cfg_loopback     (cfg_loopback),
                 .cfg_mode_100tx   (cfg_mode_100tx),
                 .cfg_agc_target   (cfg_agc_target),
-                .cfg_fine_init    (cfg_fine_init),
+                .cfg_fine_init    (afe_fine_init),
                 .cfg_pga_manual_en(cfg_pga_manual_en),
                 .cfg_pga_manual   (cfg_pga_manual),
                 .cfg_ffe_cursor   (cfg_ffe_cursor),

@@ -180,7 +180,7 @@
 
 /* Gears: step exponents of one gear per word */
 #define ALP_REG_GEAR0                   0x080u
-#define ALP_GEAR0_RESET                 0x156841DDu
+#define ALP_GEAR0_RESET                 0x156741DDu
 #define ALP_GEAR0_RW_MASK               0xFFFFFFFFu
 
 #define ALP_REG_GEAR1                   0x084u

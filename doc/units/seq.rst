@@ -195,8 +195,9 @@ first canceller training at each end. The master has measured its echo in W1 and
 measures the far end in W2, before it trains its equalizers. The slave sets a
 provisional PGA from the far end in W1, with the fine gain started at
 ``cfg_fine_init`` by ``agc_clear``, and sets the final one in the W2
-sub-window. The AGC in alp_afe_ctl scales the fine gain by the step ratio, so
-the slave's equalizers keep their scale across the move.
+sub-window. The AGC in alp_afe_ctl scales the fine gain by the step ratio after
+the echo measurement, so the slave's equalizers keep their scale across the
+move. The master starts at a fine gain of 1.0.
 
 ``gain_hold`` is high from the first clock of the first canceller training of an
 attempt until the next entry to the quiet state or to idle, so the PGA code and
@@ -303,6 +304,10 @@ on. ``tim_search_start`` is one clock long. The master waits for
 ``tim_search_done`` before W2 can end, and the slave before W1 can end. The
 adaptive classes of the slave W1 start when the provisional PGA has settled, and
 the master's equalizers in W2 when its phase search has ended.
+During a measurement step ``agc_mu`` is the AGC exponent of gear 0 (7 by
+default, a time constant of 128 clocks), so that each quarter of
+``cfg_t_w2sub`` covers four time constants. The master's echo measurement,
+which lasts the whole of W1, uses the tracking gear.
 ``agc_settled`` and ``tim_search_done`` are levels, and the sequencer reads them
 only from the second timer unit after its command, so a level left over from
 the previous command is not taken for the new one.

@@ -464,7 +464,7 @@ module tb_regs;
         read_expect(T_W1, 32'h0000_0ABC, 32'hFFFF_FFFF);
         read_expect(CTRL, 32'h0000_0040, 32'hFFFF_FFFF);
         read_expect(T_QUIET, 32'h0000_0400, 32'hFFFF_FFFF);
-        read_expect(GEAR0, 32'h1568_41DD, 32'hFFFF_FFFF);
+        read_expect(GEAR0, 32'h1567_41DD, 32'hFFFF_FFFF);
         read_expect(HELD_FINE_AB, 32'h0400_0400, 32'hFFFF_FFFF);
         read_expect(IRQ_ENABLE, 32'd0, 32'hFFFF_FFFF);
 
