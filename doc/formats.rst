@@ -67,7 +67,7 @@ end-of-training frames. The figures below come from these commands, each about
 15 minutes on this machine::
 
    python3 dv/model/link.py --twin
-   python3 dv/model/link.py
+   python3 dv/model/link.py --ec-widths 12,9,9,5,5,5,5,5,4,4,4,3 --next-widths 6,5,5,4,4
    python3 dv/model/link.py --set dfe_extra=2 --ec-widths 12,10,10,7,6,6,6,5,5,5,5,5 --next-widths 7,6,6,5,5
 
 Schedule
@@ -198,9 +198,10 @@ Channel             Model               Master A to D (dB)              Slave A 
 
 The echo target of 45 dB is missed on some pairs of ``long_100m`` even by the
 twin. On ``long_100m_refl`` the echo beyond the 96-tap span limits every pair
-to about 26 dB, as the channel page expects. In the fixed-point model with
-the taper of the canceller page, nearly every segment from tap 24 on and every
-NEXT segment reached its range during training and in link.
+to about 26 dB, as the channel page expects. The ``fixed point`` rows use the
+earlier taper of the canceller page (EC 12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3
+and NEXT 6, 5, 5, 4, 4). With it, nearly every segment from tap 24 on and
+every NEXT segment reached its range during training and in link.
 
 Formats that move
 ~~~~~~~~~~~~~~~~~
@@ -241,7 +242,8 @@ EC segment        0     1     2     3     4     5     6     7     8     9     10
 ================  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 largest value     1596  401   350   44    20    19    16    14    13    10    9     8
 width, study      12    10    10    7     6     6     6     5     5     5     5     5
-width, unit page  12    9     9     5     5     5     5     5     4     4     4     3
+echo target run   2540  50    43    37    23    17    20    13    9     11    7     0.7
+width, unit page  13    10    10    7     6     6     6     5     5     5     5     5
 ================  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
 ================  ====  ====  ====  ====  ====
@@ -249,7 +251,8 @@ NEXT segment      0     1     2     3     4
 ================  ====  ====  ====  ====  ====
 largest value     35    16    24    14    11
 width, study      7     6     6     5     5
-width, unit page  6     5     5     4     4
+echo target run   43    23    24    15.6  15.8
+width, unit page  7     6     6     5     5
 ================  ====  ====  ====  ====  ====
 
 Segment 2 of the echo canceller needs 10 bits only for the 12 m connector of
@@ -262,6 +265,61 @@ are the same within 1 dB on most pairs and up to 4.9 dB better on master
 pairs C and D. Because the model misses the echo target on some pairs with
 either taper, the study cannot show the 1 dB margin that the table was meant
 to keep, and the widths above are the least that hold every converged value.
+The canceller page takes these widths, with 13 bits in segment 0 of the echo
+canceller for the echo target run below, where the echo through the cleared
+FFE reaches 2,540. The ``echo target run`` rows give the largest exact tap of
+each segment in that run, from the symbol responses through the cleared FFE
+(``check_echo.py --forced`` prints them). One NEXT tap of pair B (tap 31,
+15.6) passes the range of its segment by 0.6 LSB there.
+
+Echo target run
+~~~~~~~~~~~~~~~
+
+``tb_echo_target`` trains the master's cancellers in a forced W3 on
+``long_100m`` with the far end absent: PGA code 28, a shaping FIR of one tap
+(64), phase codes 0, fine gain 1, the FFE held at its clear value (2.25 at
+tap 2 and -1.125 at tap 3), the register defaults for gears, steps and error
+shifts, and 2^18 symbols from cleared banks. ``python3 dv/model/check_echo.py
+--forced`` runs the same conditions in the model, in fixed point and in the
+twin, about 3 minutes. Its figure is the power of the noise-free echo and NEXT
+through the held FFE over the power of the residual without the noise that
+passed the FFE, over the last 2^14 symbols. The span limit is that figure with
+exact taps over the 96 echo taps and the 40 taps of each NEXT canceller, from
+the symbol responses of every path. The NEXT rows start the NEXT taps one or
+three line positions later (``--next-offset``), as a bulk delay of 15 would
+for one position.
+
+==============================================  ==============================
+Run                                             Pairs A to D (dB)
+==============================================  ==============================
+fixed point, earlier taper                      16.1 16.2 16.0 16.1
+fixed point, present taper                      46.6 43.6 53.3 51.6
+``tb_echo_target``, present taper               46.4 43.5 54.0 51.8
+twin                                            47.2 44.0 61.2 54.6
+span limit                                      47.5 44.7 none 55.7
+fixed point, NEXT one position later            48.2 44.7 53.6 52.1
+twin, NEXT one position later                   49.3 45.1 60.9 55.4
+span limit, NEXT one position later             50.0 46.0 none 56.5
+fixed point, NEXT three positions later         48.4 45.3 53.5 52.8
+twin, NEXT three positions later                49.7 45.8 60.6 57.6
+span limit, NEXT three positions later          50.7 46.7 none 61.0
+==============================================  ==============================
+
+With the earlier taper the echo through the cleared FFE, 2,540 in 1/16
+slicer unit at the hybrid tap, passes the 12-bit range of segment 0, and
+the figure stays near 16 dB. With the present taper no segment reaches its
+range, and the fixed-point figures come within 0.6 dB of the twin on pairs A
+and B. The loss on pairs C and D is the used-coefficient LSB. Each used value
+toggles between two neighbouring levels, which costs about 1/6 LSB^2 per tap,
+and over 216 taps at a symbol power of 2 that is about 54 dB below the echo.
+The twin comes within 0.7 dB of the span limit on pairs A and B and reaches
+61.2 dB on pair C, whose spans hold every tap, so the gears and steps are not
+what limits the figure. Pair B misses the target even in the twin, because
+its NEXT responses reach past tap 40. In this run the responses start at tap
+3, so taps 0 to 2 of every canceller hold nothing. A trained FFE can put
+signal on taps 1 and 2 through its two taps ahead of the cursor, and a phase
+code of 14 or more moves every response one tap earlier, so a later start of
+the NEXT taps has to be checked in the back-to-back link.
 
 Differences between fixed point and twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

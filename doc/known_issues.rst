@@ -17,12 +17,24 @@ Failing tests
    * - Test
      - Reason
    * - ``tb_echo_target``
-     - On the revised receiver the master's cancellers reach 35.3 to 36.6 dB
-       on the 100 m-class channel after 2^18 symbols in forced W3, taken at
-       the subtraction point with the noise floor removed. The target is 45
-       dB. A replay of the same run through the model's canceller, FFE and
-       DFE units matches every logged output, so the shortfall lies in the
-       specified formats, gears and window rather than in the RTL.
+     - With the present taper the master's cancellers reach 46.4, 43.5, 54.0
+       and 51.8 dB on pairs A to D of the 100 m-class channel after 2^18
+       symbols in forced W3, taken at the subtraction point with the noise
+       through the held FFE removed, so pair B misses the 45 dB target. The
+       model run of the same conditions (``check_echo.py --forced``) gives
+       46.6, 43.6, 53.3 and 51.6 dB in fixed point and 47.2, 44.0, 61.2 and
+       54.6 dB in the twin. With exact taps over the spans, the NEXT
+       responses beyond tap 40 limit pair B to 44.7 dB and pair A to 47.5 dB,
+       so the NEXT span at bulk delay 14 limits pair B, not the formats or
+       the steps (*Number formats*, Echo target run).
+   * - ``canc_ec_echo``
+     - With the present taper the closed loop on the synthetic echo reaches
+       44.58 dB with the registered seed 4, against 45.11 dB with the earlier
+       taper and the 45 dB target. The test is limited by the coefficient
+       LSB of 1/16 slicer unit. Segment 0 now keeps three state bits below its
+       used LSB instead of four, so the dithered states of its taps wander
+       further. Seeds 1 and 2 give 44.17 and 44.58 dB (44.33 and 44.89 dB
+       with the earlier taper).
    * - ``replay_frozen_model``
      - The model's alp_afe_ctl keeps fraction bits in the DC-removed sample,
        while *Converter control* and the RTL subtract ``dc_acc >>> 13`` from
@@ -99,10 +111,14 @@ Targets
      - In the back-to-back model on the 100 m-class channel the cancellers
        reach 37.8 to 46.6 dB in fixed point and 38.4 to 54.0 dB in the twin
        at the end of each end's canceller window (*Number formats*,
-       Fixed-point study). At the top level ``tb_echo_target`` gives 35.3 to
-       36.6 dB. ``canc_ec_echo`` reaches 45.1 dB on its synthetic echo with
-       its registered seed and 44.3 to 44.9 dB with nine other seeds, limited
-       by the 1/16 slicer-unit coefficient LSB.
+       Fixed-point study), with the earlier canceller taper. At the top
+       level ``tb_echo_target`` gives 46.4, 43.5, 54.0 and 51.8 dB on pairs A
+       to D with the present taper. Pair B is limited by the NEXT responses
+       beyond the 40-tap span, to 44.7 dB with exact taps. Starting the NEXT
+       taps one line position later (bulk delay 15, or an offset in
+       ``alp_next``) raises that limit to 46.0 dB and the model's fixed-point
+       figure to 44.7 dB. ``canc_ec_echo`` reaches 44.6 dB on its synthetic
+       echo, limited by the 1/16 slicer-unit coefficient LSB.
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
      - missed in the model at 0 ppm
      - On the 100 m-class channel the fixed-point model in the specified

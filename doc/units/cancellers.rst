@@ -69,13 +69,12 @@ the used value and needs no clamp of its own in the filter.
 Segment (taps)      ``alp_ec`` *W_s*, range              ``alp_next`` *W_s*,
                                                          range
 ==================  ===================================  ======================
-0 (0 to 7)          12, +-128 slicer units               6, +-2
-1 to 2 (8 to 23)    9, +-16                              5, +-1
-3 (24 to 31)        5, +-1                               4, +-0.5
-4 (32 to 39)        5, +-1                               4, +-0.5
-5 to 7 (40 to 63)   5, +-1
-8 to 10 (64 to 87)  4, +-0.5
-11 (88 to 95)       3, +-0.25
+0 (0 to 7)          13, +-256 slicer units               7, +-4
+1 to 2 (8 to 23)    10, +-32                             6, +-2
+3 (24 to 31)        7, +-4                               5, +-1
+4 (32 to 39)        6, +-2                               5, +-1
+5 to 6 (40 to 55)   6, +-2
+7 to 11 (56 to 95)  5, +-1
 ==================  ===================================  ======================
 
 =======================  ==================================================
@@ -91,17 +90,19 @@ error *e*                6 bits from ``canc_err``
 A snapshot or preload word is the state as the bank stores it, so its LSB
 depends on the segment of its tap. A preload word is taken as it is.
 
-The table is provisional. It was derived with
-``dv/tests/unit/canc/taper_envelope.py`` from the echo and NEXT responses of
-``short_5m``, ``long_100m`` and ``long_100m_refl``. The script scales each
-response to the FFE output with the shaping FIR default, the PGA code that
-the AGC target selects for the summed training power of echo, NEXT and far
-end, a fine gain of 1 and a unit FFE cursor, and takes the largest value of
-each tap over every pair and sampling phase. It covers FFE cursors at taps 0
-and 2 with one tap of slack either side and adds 6 dB of margin. A trained
-FFE whose gain exceeds the margin saturates the taps that come closest to
-their range, so the fixed-point study must confirm the table with the
-equalizer gains it finds.
+The widths cover two cases. In the back-to-back link, the fixed-point study of
+*Number formats* takes the largest used value of each segment in the
+double-precision twin over the three gigabit channels, and segments 1 and 2
+need 10 bits for the connector of ``long_100m_refl``. In the echo target run
+(``tb_echo_target``: PGA code 28, fine gain 1, the FFE at its clear value of
+2.25 and -1.125) the echo through the cleared FFE reaches 2,540 in segment 0
+(159 slicer units per symbol unit), which needs 13 bits. The largest exact
+coefficients of that run, in 1/16 slicer unit, are 50, 43, 37, 23, 17, 20, 13,
+9, 11, 7 and 0.7 in the other segments of ``alp_ec`` and 43, 23, 24, 15.6 and
+15.8 in the segments of ``alp_next``, so only one NEXT tap (15.6, segment 3)
+passes its range, by 0.6 LSB. ``dv/tests/unit/canc/taper_envelope.py`` gives
+the envelope of the channel responses for a unit FFE cursor, which the table
+no longer follows.
 
 The line codes ``001``, ``010``, ``111`` and ``110`` are +1, +2, -1 and -2. A
 code is decoded from its bits alone (bit 0 magnitude 1, bit 1 without bit 0
@@ -189,8 +190,9 @@ because such an update saturates every state.
 
 For an effective step of 2^g slicer units of tap move per slicer unit of
 residual and unit symbol, with the canceller error shift *ERR_SHIFT* of alp_dfe,
-set ``mu`` to *g* + ERR_SHIFT + 16. With ERR_SHIFT at 4, the gear exponents
-15, 14, 12 and 9 give the steps 2^-5, 2^-6, 2^-8 and 2^-11.
+set ``mu`` to *g* + ERR_SHIFT + 16. The register defaults, exponents 13, 11, 9
+and 5 with error shifts 6, 4, 2 and 1, give the steps 2^-9, 2^-9, 2^-9 and
+2^-12.
 
 The dither register is a 17-bit Fibonacci LFSR with the polynomial
 *x^17 + x^14 + 1*. One step shifts the register left by one bit and enters
@@ -253,6 +255,12 @@ Saturation events
 ``sat_event`` is high in clock *t + 1* when, in clock *t*, a lane wrote a
 clamped adapted value into the bank, or the estimate registered at the end of clock *t* was clamped.
 Estimates are not counted while ``canc_off`` is high.
+
+A clamped estimate counts only when every update group of the unit (of all
+three cancellers in ``alp_next``) has had a clear or preload slot after the
+last clock with ``rst_n`` low and no later than clock *t - 4*. A clear or
+preload slot counts here under ``canc_off`` too. This keeps banks that were
+never written after power-up from raising the event.
 
 Latency
 -------
@@ -333,35 +341,42 @@ fails if the rms deviation over all taps exceeds twice its expected value.
 Results
 -------
 
-The figures below are from ``python3 dv/scripts/run_tests.py canc_`` and from
-the echo test run directly with the seeds and final steps named.
+The figures below are from ``python3 dv/scripts/run_tests.py canc_ec canc_next``
+and from the echo test run directly with the seeds named
+(``bash dv/tests/unit/canc/run.sh ec echo SEED``).
 
 =================================  ==============================================
 Run                                Result
 =================================  ==============================================
-``canc_`` tests, registered seeds  7 passed, 0 failed
-``canc_ec_echo``, seed 4           45.11 dB after 2^18 symbols (target 45 dB)
-echo test, seeds 1 to 3, 5 to 10   44.33 to 44.89 dB, below the target
-``alp_ec`` tracking, taps 0 to 7,  mean deviation +2.51 LSB of a 64 LSB move
-``mu`` 4, error +1                 (limit 32.25)
-``alp_ec`` tracking, taps 0 to 7,  mean deviation -0.01 LSB of a -64 LSB move
-``mu`` 4, error -1                 (limit 32.25)
-``alp_ec`` tracking, 3 fraction    mean deviations +0.87 and -3.81 LSB of
+``canc_`` tests, registered seeds  6 passed, ``canc_ec_echo`` failed
+``canc_ec_echo``, seed 4           44.58 dB after 2^18 symbols (target 45 dB),
+                                   45.11 dB with the earlier taper
+echo test, seeds 1 and 2           44.17 and 44.58 dB, 44.33 and 44.89 dB with
+                                   the earlier taper
+``alp_ec`` tracking, taps 0 to 7,  mean deviation +5.75 LSB of a 32 LSB move
+``mu`` 4, error +1                 (limit 23.04)
+``alp_ec`` tracking, taps 0 to 7,  mean deviation +0.25 LSB of a -32 LSB move
+``mu`` 4, error -1                 (limit 23.04)
+``alp_ec`` tracking, 3 fraction    mean deviations +0.74 and -3.81 LSB of
 bits, ``mu`` 0, error +1 and -1    +-512 LSB moves (limit 85.16)
-``alp_next`` tracking, taps 0 to   mean deviations +7.13 and +2.22 LSB of
-7, ``mu`` 0, error +1 and -1       +-256 LSB moves (limit 62.47)
+``alp_next`` tracking, taps 0 to   mean deviations +4.32 and +1.98 LSB of
+7, ``mu`` 0, error +1 and -1       +-128 LSB moves (limit 45.04)
 =================================  ==============================================
 
-The echo test is limited by the used-coefficient LSB of 1/16 slicer unit. At
-the end of the seed 1 run the used coefficients are off the echo path by
-0.075 slicer units^2 per unit symbol power, which with the test's symbol power
-of 2/3 and the quarter-unit FFE output accounts for the whole residual of
-0.054 slicer units^2. Each state settles where its used value toggles between
-two neighbouring levels, which costs about twice the 0.031 that a fixed
-rounding of 96 used values to the nearest level would. With seed 4, final
-steps of 2^-11, 2^-10 and 2^-13 (``mu`` 5, 6 and 3) gave 44.81, 44.61 and
-44.88 dB. With seed 1, a longer last gear, earlier gear changes or an error
-shift of 1 in the last gear gave 44.31 to 44.58 dB.
+The echo test is limited by the used-coefficient LSB of 1/16 slicer unit. With
+the earlier taper, at the end of the seed 1 run the used coefficients were off
+the echo path by 0.075 slicer units^2 per unit symbol power, which with the
+test's symbol power of 2/3 and the quarter-unit FFE output accounts for the
+whole residual of 0.054 slicer units^2. Each state settles where its used value
+toggles between two neighbouring levels, which costs about twice the 0.031
+that a fixed rounding of 96 used values to the nearest level would. With the
+present taper segment 0 keeps three state bits below its used LSB instead of
+four. A dithered update moves a state by whole state LSBs, so the states of
+that segment wander further around their mean, and the three seeds above lose
+0.16 to 0.53 dB. With the earlier taper and seed 4, final steps of 2^-11,
+2^-10 and 2^-13 (``mu`` 5, 6 and 3) gave 44.81, 44.61 and 44.88 dB, and with
+seed 1 a longer last gear, earlier gear changes or an error shift of 1 in the
+last gear gave 44.31 to 44.58 dB.
 
 Area and timing
 ---------------
@@ -386,32 +401,36 @@ no wire load.
 The areas below are in um^2 for one unit. The columns marked before are the
 units without the taper, with a 14-bit NEXT state, the flop pipeline register
 inside the rows and the plain latch. The registers of the first pipeline stage
-are counted with the rows before and with the unit after.
+are counted with the rows before and with the unit now.
 
 =========================================  ==========  ==========  ============  ============
 Part                                       ``alp_ec``  ``alp_ec``  ``alp_next``  ``alp_next``
-                                           before      after       before        after
+                                           before      now         before        now
 =========================================  ==========  ==========  ============  ============
-product rows and trees                     183,127     120,045     190,280       128,556
-update lanes                               83,941      68,615      98,251        86,326
+product rows and trees                     183,127     135,647     190,280       150,185
+update lanes                               83,941      68,300      98,251        86,326
 coefficient bank and group gates           47,523      41,949      52,255        52,690
-step, selects, registers, sum, capture     16,881      12,240      21,421        14,677
-total                                      331,472     242,851     362,206       282,250
-one lane                                   3,487       2,756 to    3,275         2,878
+step, selects, registers, sum, capture     16,881      12,573      21,421        13,070
+total                                      331,472     258,469     362,206       302,271
+one lane                                   3,487       2,751 to    3,275         2,878
                                            (3,614)     2,878
 =========================================  ==========  ==========  ============  ============
 
-For the four instances of each, ``alp_ec`` comes to 0.971 mm^2 against a
-budget of 1.05 mm^2 and ``alp_next`` to 1.129 mm^2 against 1.10 mm^2, so the
-two together are 2.100 mm^2 against 2.15 mm^2. The rows and trees are
-smaller by the taper and by decoding symbols from their bits. A lane is
-smaller because its rounding is a shared compare, its update is only the
-whole part of the step, clamped at twice the state range, and the preload and
-clear enter through the group read. A lane whose segment has 9 or 12 used bits
-needs fewer whole bits and is smaller than the others.
+For the four instances of each, ``alp_ec`` comes to 1.034 mm^2 against a
+budget of 1.05 mm^2 and ``alp_next`` to 1.209 mm^2 against 1.10 mm^2, so the
+two together are 2.243 mm^2 against 2.15 mm^2. With the earlier taper (EC 12,
+9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3 and NEXT 6, 5, 5, 4, 4) the same script gave
+243,264 and 282,250 um^2, so the present widths add 15,205 um^2 per echo
+canceller and 20,021 um^2 per NEXT unit, 0.141 mm^2 over the four pair
+slices, nearly all of it in the rows and trees. The rows and trees are
+smaller than before by the taper and by decoding symbols from their bits. A
+lane is smaller because its rounding is a shared compare, its update is only
+the whole part of the step, clamped at twice the state range, and the preload
+and clear enter through the group read. A lane whose segment has 10 or 13
+used bits needs fewer whole bits and is smaller than the others.
 
-The worst flop endpoint at the slow corner has 2.67 ns of slack in
-``alp_ec`` and 2.32 ns in ``alp_next``. In both it is the path from
-``canc_off`` through a slot select, a lane's adder and the saturation flags
+With the earlier taper, the worst flop endpoint at the slow corner had 2.67 ns
+of slack in ``alp_ec`` and 2.32 ns in ``alp_next``. In both it was the path
+from ``canc_off`` through a slot select, a lane's adder and the saturation flags
 into ``sat_event``. One slot select serves four lanes, because a single one
 drives every read select of the unit and misses the clock.

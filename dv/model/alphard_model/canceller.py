@@ -10,8 +10,8 @@ SEGMENT_TAPS = 8
 # One unit of error times symbol moves a used value by 2^(mu - STEP_SHIFT)
 STEP_SHIFT = 14
 # Used widths per segment of 8 taps, taps 0 to 7 first
-EC_WIDTHS = (12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3)
-NEXT_WIDTHS = (6, 5, 5, 4, 4)
+EC_WIDTHS = (13, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5)
+NEXT_WIDTHS = (7, 6, 6, 5, 5)
 # Line positions between the estimate's line and the line of the lane that uses its error
 ALIGN_EVEN = 15
 ALIGN_ODD = 14

@@ -1,6 +1,9 @@
 // Echo cancellation target
 
 localparam int ECHO_WINDOW = 8192;
+// First FFE filter index and the FFE coefficient of unity
+localparam int FFE_FILTER = 16;
+localparam real FFE_ONE = 2048.0;
 
 // Read one filter's coefficients through a snapshot
 task automatic snapshot_filter(input int e, input int filter, input int taps,
@@ -36,6 +39,8 @@ task automatic test_echo_target();
   real worst;
   real figure;
   real unit_power;
+  real ffe_gain;
+  int coefficients[96];
   int signal;
   int estimate;
   int residual;
@@ -102,17 +107,27 @@ task automatic test_echo_target();
     end
   end
 
-  // Take the noise of the channel and the ADC, through the fine gain and a unit FFE, off the residual
+  // Take the noise of the channel and the converters, through the fine gain and the held FFE, off the
+  // residual. Rounding after a fine gain below 1 and the quarter-unit FFE output add their own noise.
   worst = 1000.0;
   unit_power = real'(1 << (2 * `ALP_CANC_FRAC));
   for (int p = 0; p < `ALP_PAIRS; p++) begin
+    snapshot_filter(MASTER, FFE_FILTER + p, `ALP_FFE_TAPS, coefficients);
+    ffe_gain = 0.0;
+    for (int k = 0; k < `ALP_FFE_TAPS; k++) begin
+      ffe_gain += (real'(coefficients[k]) / FFE_ONE) ** 2;
+    end
     fine = real'(alp_probe_pkg::pair_value[MASTER][p][alp_probe_pkg::F_FINE]) / 1024.0;
-    floor_power = unit_power * fine * fine * (noise_rms * noise_rms * gain * gain + 1.0 / 12.0);
+    floor_power = fine * fine * (noise_rms * noise_rms * gain * gain + 1.0 / 12.0);
+    if (alp_probe_pkg::pair_value[MASTER][p][alp_probe_pkg::F_FINE] != 1024) begin
+      floor_power += 1.0 / 12.0;
+    end
+    floor_power = unit_power * (ffe_gain * floor_power + 1.0 / (16.0 * 12.0));
     echo_power[p] /= real'(2 * ECHO_WINDOW);
     residual_power[p] /= real'(2 * ECHO_WINDOW);
-    $display("%s: pair %0d echo %.1f dB, residual %.1f dB, noise floor %.1f dB (1/16 slicer units), fine gain %.3f",
+    $display("%s: pair %0d echo %.1f dB, residual %.1f dB, noise floor %.1f dB (1/16 slicer units), fine gain %.3f, FFE noise gain %.2f",
              test_name, p, 10.0 * $log10(echo_power[p]), 10.0 * $log10(residual_power[p]),
-             10.0 * $log10(floor_power), fine);
+             10.0 * $log10(floor_power), fine, ffe_gain);
     figure = residual_power[p] > floor_power ?
         10.0 * $log10(echo_power[p] / (residual_power[p] - floor_power)) : 99.0;
     $display("%s: pair %0d cancellation %.1f dB, %.1f dB with the noise floor removed", test_name, p,

@@ -108,6 +108,8 @@ module tb_canc;
     int            pending_value [NCANC] [LANES];
     int            exp_est       [ HIST] [    2];
     bit            exp_est_sat   [ HIST];
+    bit            loaded        [NCANC] [`ALP_GROUPS];
+    bit            loaded_all    [ HIST];
     longint        check_from;
     bit            exp_cap_valid;
     int            exp_cap_group;
@@ -263,6 +265,17 @@ module tb_canc;
 
         g = int'(grp_phase);
 
+        // Note the groups cleared or preloaded since reset, whatever canc_off does
+        for (int c = 0; c < NCANC; c++) begin
+            if (!rst_n) begin
+                for (int g2 = 0; g2 < `ALP_GROUPS; g2++) loaded[c][g2] = 0;
+            end else if (clear[c] || (op_sel[c] && op_preload)) begin
+                loaded[c][g] = 1;
+            end
+        end
+        loaded_all[cycle%HIST] = 1;
+        for (int c = 0; c < NCANC; c++) for (int g2 = 0; g2 < `ALP_GROUPS; g2++) loaded_all[cycle%HIST] &= loaded[c][g2];
+
         // Run the slot of this clock
         e = (g % 2 == 0) ? err_prev[0] : err_prev[1];
         coef_sat = 0;
@@ -347,7 +360,8 @@ module tb_canc;
             if (got_e != exp_est[next][0] || got_o != exp_est[next][1])
                 fail($sformatf("est (%0d, %0d), expected (%0d, %0d)", got_e, got_o, exp_est[next][0], exp_est[next][1]
                      ));
-            want = rst_n && (coef_sat || exp_est_sat[next]);
+            // An estimate counts once every group was loaded four clocks before the clock that clamps it
+            want = rst_n && (coef_sat || (exp_est_sat[next] && loaded_all[(cycle+HIST-4)%HIST]));
             if (sat_event !== want) fail($sformatf("sat_event %0b, expected %0b", sat_event, want));
             if (sat_event) sat_seen++;
         end
@@ -419,6 +433,7 @@ module tb_canc;
             exp_est[i][0]  = 0;
             exp_est[i][1]  = 0;
             exp_est_sat[i] = 0;
+            loaded_all[i]  = 0;
         end
     endtask
 
