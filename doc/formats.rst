@@ -22,15 +22,15 @@ Quantity                    Width  LSB                       Rounding           
 ADC sample                  10     ADC LSB                   converter                       -512 and +511 mean clipped
 DAC code                    8      DAC LSB                   FIR sum ``>>> 1``               8 bits
 PAM-5 symbol                3      one level                 none                            illegal codes sent as 0
-DC estimate ``dc_acc``      23     2^-13 ADC LSB             floor when subtracted           23 bits
-DC-removed sample           11     ADC LSB                   exact                           none needed
+DC estimate ``dc_acc``      29     2^-19 ADC LSB             ``>>> 17`` when subtracted      29 bits
+DC-removed sample           13     1/4 ADC LSB               exact                           none needed
 EC coefficient state        16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
 EC coefficient used         W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
 NEXT coefficient state      16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
 NEXT coefficient used       W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
 canceller estimate          16     1/16 slicer unit          exact sum                       16 bits, once
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
-baseline-corrected *b*      12     1/2 ADC LSB               ``>>> 3``, then ``>>> 2``       12 bits
+baseline-corrected *b*      13     1/4 ADC LSB               ``>>> 3``, then ``>>> 1``       13 bits
 fine gain                   8      unsigned, 1.0 is 128      table ratio per PGA step        at most 1.0
 FFE input ``ffe_x``         10     ADC LSB                   half up                         10 bits
 FFE coefficient             14     2^-11, 2048 is 1.0        dithered floor                  14 bits
@@ -99,7 +99,8 @@ FFE clear                              tap 2 = 4608, tap 3 = -2304   see below
 ``FINE_INIT``                          870                           r_max of 1.18
 AGC target                             14,000 ADC LSB^2              118 ADC LSB rms
 bulk delay                             14
-DC loop                                17 fraction bits              see below
+DC loop                                17 and 2 fraction bits        estimate and DC-removed sample, the formats
+                                                                     of *Converter control*
 =====================================  ============================  ==========================================
 
 The effective canceller step, in slicer units of tap move per slicer unit of
@@ -220,8 +221,8 @@ residual *r*                22,760 in 1/16 unit    18 bits             confirmed
 slicer error ``eq_err``     1,422 slicer units     12 bits             confirmed
 canceller error shift       see the schedule       6, 4, 2, 1          proposed
 DFE coefficient             see Slicer SNR         14 bits, 1/16 unit  proposed (12 bits, 1/4 unit)
-DC loop                     held estimate off by   17 fraction bits,   proposed (13 bits, integer
-                            about 2 ADC LSB        DC-removed sample   subtraction)
+DC loop                     held estimate off by   17 fraction bits,   specified (was 13 bits,
+                            about 2 ADC LSB        DC-removed sample   integer subtraction)
                                                    in 1/4 ADC LSB
 ==========================  =====================  ==================  ==============================
 

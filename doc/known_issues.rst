@@ -35,12 +35,6 @@ Failing tests
        used LSB instead of four, so the dithered states of its taps wander
        further. Seeds 1 and 2 give 44.17 and 44.58 dB (44.33 and 44.89 dB
        with the earlier taper).
-   * - ``replay_frozen_model``
-     - The model's alp_afe_ctl keeps fraction bits in the DC-removed sample,
-       while *Converter control* and the RTL subtract ``dc_acc >>> 13`` from
-       the integer sample, so ``ffe_x`` differs by one LSB once the DC
-       estimate is negative. Every other unit output and every captured bank
-       of the run matches the model.
    * - ``model_echo_target``
      - On ``long_100m`` the master's cancellers reach 40.6, 42.4, 42.4 and
        43.7 dB in fixed point and 42.5, 43.4, 51.9 and 50.3 dB in the twin
@@ -166,11 +160,16 @@ Weaknesses
   collapses to an all-zero output (the three-level alphabet sends 0 half the
   time), which only a restart clears. The sequencer does not detect it before
   the W1 timeout.
-* The DC loop of *Converter control* (13 fraction bits, integer subtraction)
-  leaves the held DC estimate about 2 ADC LSB off in the canceller windows and
-  toggles the FFE input by one LSB. The model's link uses 17 fraction bits and
-  a DC-removed sample in quarter LSB instead, which is why
-  ``replay_frozen_model`` differs on ``ffe_x``.
+* The DC loop of *Converter control* has a time constant of 65,536 clocks and
+  starts from zero after a core reset. With the default quiet, W1 and gain
+  sub-window timers, and both ends leaving reset together, the slave holds the
+  estimate for its canceller training about 84,000 clocks after the reset,
+  when about 28 % of an ADC offset present from the reset is still in the
+  FFE input. Neither the channel model nor the AFE model of the testbench adds
+  an ADC offset, so the loop has met an offset only in the unit tests. The
+  model has no baseline wander and returns ``rx_dc`` with its fraction bits,
+  so the model and the RTL agree on ``ffe_x`` only while ``blw_acc`` is zero,
+  and ``rx_dc`` is not compared.
 * The model and the RTL still differ in three sequencer details: the model
   compensates only the slave's echo-window PGA step in the fine gain while
   alp_afe_ctl scales it on every step after the first, the model also raises

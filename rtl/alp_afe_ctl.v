@@ -44,9 +44,11 @@ module alp_afe_ctl #(
     localparam integer EQERR_W = `ALP_EQERR_W;
     localparam integer SYM_W = `ALP_SYM_W;
     localparam integer LOOPBACK_SHIFT = 1;
-    localparam integer XDC_W = ADC_W + 1;
-    localparam integer DC_FRAC = 13;
-    localparam integer DC_W = ADC_W + DC_FRAC;
+    localparam integer X_FRAC = 2;
+    localparam integer XDC_W = ADC_W + X_FRAC + 1;
+    localparam integer DC_FRAC = 17;
+    localparam integer DC_EST_W = ADC_W + X_FRAC;
+    localparam integer DC_W = DC_EST_W + DC_FRAC;
     localparam integer BLW_EST_W = 12;
     localparam integer BLW_EST_FRAC = 3;
     localparam integer BLW_FRAC = 12;
@@ -56,11 +58,13 @@ module alp_afe_ctl #(
     localparam integer BLW_STEP_W = EQERR_W + 1 + BLW_GAIN_MLT3;
     localparam integer FINE_MULT_W = 8;
     localparam integer FINE_MULT_FRAC = 7;
-    localparam integer BASE_W = 12;
-    localparam integer BASE_DROP = 2;
-    localparam integer CORR_W = XDC_W + BLW_EST_FRAC + 1;
+    localparam integer BASE_W = ADC_W + X_FRAC + 1;
+    localparam integer BASE_DROP = BLW_EST_FRAC - X_FRAC;
+    localparam integer LEVEL_DROP = X_FRAC - 1;
+    localparam integer LEVEL_W = BASE_W - LEVEL_DROP;
+    localparam integer CORR_W = XDC_W + BASE_DROP + 1;
     localparam integer PROD_W = BASE_W + FINE_MULT_W;
-    localparam integer GAIN_SHIFT = FINE_MULT_FRAC + 1;
+    localparam integer GAIN_SHIFT = FINE_MULT_FRAC + X_FRAC;
     localparam integer SCALED_W = PROD_W - GAIN_SHIFT;
     localparam [PROD_W-1:0] GAIN_HALF = {{(PROD_W - 1) {1'b0}}, 1'b1} << (GAIN_SHIFT - 1);
     localparam [ADC_W-1:0] ADC_LOW = {1'b1, {(ADC_W - 1) {1'b0}}};
@@ -79,7 +83,7 @@ module alp_afe_ctl #(
     reg  [       DC_W-1:0] dc_acc_reg;
     wire [       DC_W-1:0] dc_acc_next;
     wire                   dc_sat;
-    wire [      ADC_W-1:0] dc_est;
+    wire [   DC_EST_W-1:0] dc_est;
     wire [    2*XDC_W-1:0] x_dc;
     wire [        XDC_W:0] dc_sum;
     wire [         DC_W:0] dc_wide;
@@ -106,6 +110,7 @@ module alp_afe_ctl #(
     wire [   2*BASE_W-1:0] base_next;
     wire [      2*X_W-1:0] ffe_x_next;
     wire [    2*ADC_W-1:0] rx_dc_value;
+    wire [  2*LEVEL_W-1:0] level_base;
 
     // Gain control
     wire [FINE_MULT_W-1:0] fine_mult;
@@ -153,6 +158,7 @@ module alp_afe_ctl #(
         for (i = 0; i < 2; i = i + 1) begin : g_sample
             wire [     ADC_W-1:0] adc_value;
             wire [     XDC_W-1:0] dc_value;
+            wire [    X_FRAC-1:0] unused_dc_fraction;
             wire [    CORR_W-1:0] corrected;
             wire [ BASE_DROP-1:0] unused_corrected_bits;
             wire [    BASE_W-1:0] base_value;
@@ -163,21 +169,22 @@ module alp_afe_ctl #(
 
             assign adc_value = adc_reg[i*ADC_W+:ADC_W];
 
-            // Remove the DC estimate
-            assign dc_value = {adc_value[ADC_W-1], adc_value} - {dc_est[ADC_W-1], dc_est};
+            // Remove the DC estimate in quarter LSB
+            assign dc_value = {adc_value[ADC_W-1], adc_value, {X_FRAC{1'b0}}} - {dc_est[DC_EST_W-1], dc_est};
             assign x_dc[i*XDC_W+:XDC_W] = dc_value;
+            assign unused_dc_fraction = dc_value[X_FRAC-1:0];
 
             alp_afe_clamp #(
-                .IN_W (XDC_W),
+                .IN_W (XDC_W - X_FRAC),
                 .OUT_W(ADC_W)
             ) u_rx_dc_clamp (
-                .value    (dc_value),
+                .value    (dc_value[XDC_W-1:X_FRAC]),
                 .clamped  (rx_dc_value[i*ADC_W+:ADC_W]),
                 .saturated(unused_rx_dc_sat[i])
             );
 
-            // Subtract the baseline estimate in 1/8 LSB and drop to half an LSB
-            assign corrected = {dc_value[XDC_W-1], dc_value, {BLW_EST_FRAC{1'b0}}} -
+            // Subtract the baseline estimate in 1/8 LSB and drop to a quarter LSB
+            assign corrected = {dc_value[XDC_W-1], dc_value, {BASE_DROP{1'b0}}} -
                                {{(CORR_W - BLW_EST_W) {blw_est[BLW_EST_W-1]}}, blw_est};
 
             assign unused_corrected_bits = corrected[BASE_DROP-1:0];
@@ -191,8 +198,11 @@ module alp_afe_ctl #(
                 .saturated(base_sat[i])
             );
 
-            // Apply the short fine gain with rounding
+            // Level measurement input in half an LSB
             assign base_value = base_reg[i*BASE_W+:BASE_W];
+            assign level_base[i*LEVEL_W+:LEVEL_W] = base_value[BASE_W-1:LEVEL_DROP];
+
+            // Apply the short fine gain with rounding
             assign product = $unsigned(
                 $signed(
                     {{(PROD_W - BASE_W) {base_value[BASE_W-1]}}, base_value}
@@ -277,12 +287,12 @@ module alp_afe_ctl #(
 
     // Level measurement, PGA steps and fine gain
     alp_afe_agc #(
-        .BASE_W(BASE_W),
+        .BASE_W(LEVEL_W),
         .MULT_W(FINE_MULT_W)
     ) u_agc (
         .clk              (clk),
         .rst_n            (rst_n),
-        .base             (base_reg),
+        .base             (level_base),
         .base_valid       (base_valid_reg),
         .clip_any         (|clipped),
         .agc_mu           (agc_mu),

@@ -81,29 +81,39 @@ reports a count over its threshold to the sequencer as a cause of link loss.
 DC offset removal
 ~~~~~~~~~~~~~~~~~
 
-A 23-bit signed register ``dc_acc`` (reset 0) holds the offset estimate with 13
-fractional bits. In clock *t + 1*, for both samples *a*,
+A 29-bit signed register ``dc_acc`` (reset 0) holds the offset estimate in
+quarter ADC LSB with 17 fractional bits. In clock *t + 1* the estimate is
+taken off both samples *a* in quarter LSB:
 
-``x_dc = a - (dc_acc >>> 13)``
+``x_dc = 4 * a - (dc_acc >>> 17)``
 
-which is exact in 11 bits. At the end of every clock in which ``dc_hold`` is
+which is exact in 13 bits. At the end of every clock in which ``dc_hold`` is
 low and the input register holds a sample taken after reset,
 
-``dc_acc = sat_23(dc_acc + x_dc_even + x_dc_odd)``
+``dc_acc = sat_29(dc_acc + x_dc_even + x_dc_odd)``
 
-and while ``dc_hold`` is high the estimate holds. The time constant is 4096
-clocks. ``rx_dc`` is ``sat_10(x_dc)`` of the same clock *t + 1* and is not
-registered.
+and while ``dc_hold`` is high the estimate holds. The time constant is 65,536
+clocks. ``rx_dc`` is ``sat_10(x_dc >>> 2)`` of the same clock *t + 1*, floored
+to the ADC LSB, and is not registered.
+
+The DC-removed sample keeps its two fraction bits through baseline-wander
+correction into the fine gain, and ``ffe_x`` is rounded to the ADC LSB only
+after the multiply. An offset between two ADC codes then moves ``ffe_x`` by a
+fraction of an LSB instead of toggling it by one LSB. The estimate is held
+through canceller training, and any error it holds then stays in the FFE
+input. The long time constant keeps the error that the received signal itself
+leaves in the estimate at about sigma/512 rms for white samples of rms level
+sigma.
 
 Baseline wander
 ~~~~~~~~~~~~~~~
 
 A 24-bit signed integrator ``blw_acc`` (reset 0) holds the baseline estimate in
 1/8 ADC LSB with 12 fractional bits. In clock *t + 1* the estimate is taken off
-the DC-removed sample in 1/8 ADC LSB, and the result is reduced to half an ADC
-LSB:
+the DC-removed sample in 1/8 ADC LSB, and the result is reduced to a quarter
+ADC LSB:
 
-``b = sat_12(((8 * x_dc) - (blw_acc >>> 12)) >>> 2)``
+``b = sat_13(((2 * x_dc) - (blw_acc >>> 12)) >>> 1)``
 
 and *b* is registered. In every clock with ``blw_run`` high, using the
 decisions on ``dec_sym`` and the errors on ``eq_err`` in that clock,
@@ -125,16 +135,16 @@ Fine gain
 The fine gain is kept as an 8-bit unsigned value *g* in which 1.0 is 128, and
 in clock *t + 2*
 
-``ffe_x = sat_10((b * g + 128) >>> 8)``
+``ffe_x = sat_10((b * g + 256) >>> 9)``
 
 so the product is rounded half up to one ADC LSB. With *g* at 128, ``ffe_x``
-is the corrected sample rounded to the ADC LSB. ``fine_gain`` shows *8g*, in
-the 1024-is-1.0 format of the register file.
+is the corrected sample rounded half up to the ADC LSB. ``fine_gain`` shows
+*8g*, in the 1024-is-1.0 format of the register file.
 
 The gain never exceeds 1.0 and in operation lies between 1/r_max and 1.0. One
 bit of range covers r_max up to 2 (the default of ``cfg_fine_init`` is r_max of
 1.5), and seven bits below 1.0 give a step of 1/128, which is 1.2 % of the
-smallest default gain. This multiplier of 12 by 8 bits replaces the 12 by 12
+smallest default gain. This multiplier of 13 by 8 bits replaces the 13 by 12
 bits of a full-range gain. A larger r_max works with a coarser relative step
 (3 % at r_max of 4).
 
@@ -152,18 +162,20 @@ scale, as described under PGA step.
 Level measurement
 -----------------
 
-The AGC measures the mean magnitude of the even base sample *b*. One register
+The AGC measures the mean magnitude of the even base sample in half an ADC
+LSB, ``h = b >>> 1``. One register
 ``mean`` (17 bits, reset 0) serves both the echo and the far-end measurement,
 because the two never run at the same time. A clock *k* with ``agc_meas_echo``
 or ``agc_meas_far`` high covers the sample that was in the input register in
 clock *k*, and its update lands at the end of clock *k + 1*:
 
-``mean = m0 + rnd(32 * |b| - m0, agc_mu)``
+``mean = m0 + rnd(32 * |h| - m0, agc_mu)``
 
 where *m0* is 0 in the first clock of a measurement and ``mean`` otherwise, and
-``|b|`` is taken as the ones' complement of a negative *b*, which is half an
-LSB of *b* short. ``mean`` is therefore 64 times the mean magnitude in ADC LSB,
-less a quarter LSB. It never leaves its range. A value of ``agc_mu`` of 8 to 10
+``|h|`` is taken as the ones' complement of a negative *h*, which is half an
+LSB of *h* short. With the floor of *h*, ``mean`` is therefore 64 times the
+mean magnitude in ADC LSB, less about a quarter LSB. It never leaves its
+range. A value of ``agc_mu`` of 8 to 10
 averages over 256 to 1024 clocks, and a measurement should run at least four
 times as long.
 
@@ -305,7 +317,7 @@ Saturation
 
 ``sat_event`` is registered and pulses one clock after any of these clamps:
 ``dc_acc`` (not while ``dc_hold`` is high), ``blw_acc`` (while ``blw_run`` is
-high), the 12-bit *b*, ``ffe_x`` on either sample, and a fine-gain doubling
+high), the 13-bit *b*, ``ffe_x`` on either sample, and a fine-gain doubling
 that reaches 1.0. The clamps of *b* and ``ffe_x`` count only for samples that
 were taken after reset, which reset valid flags beside the input and base
 registers mark, so ``sat_event`` stays low after power-up whatever the
@@ -331,16 +343,23 @@ Version                                    One instance     Four instances
 =========================================  ===============  ================
 with the canceller subtraction and the     0.0721 mm^2      0.288 mm^2
 fine-gain tracking loop
-this page                                  0.0419 mm^2      0.168 mm^2
+with the 13-bit DC estimate and integer    0.0419 mm^2      0.168 mm^2
+DC subtraction
+this page                                  0.0436 mm^2      0.174 mm^2
 budget                                     0.020 mm^2       0.080 mm^2
 =========================================  ===============  ================
 
 The command is ``ALP_TOP=alp_afe_ctl ALP_FLIST=rtl/alp_build_g.f
 ALP_LIBERTY=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 yosys -q -c syn/synth.tcl``, read with ``syn/area_report.py``. Of one instance,
-187 flip-flops take 9,200 um^2, the two fine-gain multipliers about 5,400 um^2,
-the level measurement, logs and step logic about 16,000 um^2, and the DC and
-baseline-wander loops with the sample subtractions the rest.
+195 flip-flops take 9,550 um^2 and the level measurement, logs and step logic
+(``alp_afe_agc``) 11,400 um^2. The two fine-gain multipliers, the DC and
+baseline-wander loops and the sample subtractions take the rest.
+
+At the slow corner before placement (OpenSTA with ``syn/sta_unit.tcl`` on the
+netlist of the command above), the longest path into ``ffe_x`` takes 9.2 ns
+and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit, 10.9
+ns, runs from ``dec_sym`` into the baseline-wander integrator.
 
 Verification
 ------------
@@ -351,8 +370,8 @@ random initial state, on fixed seeds. The bound checker
 that the PGA code moves only when a step applies or held state loads, that the
 fine gain moves only then or on ``agc_clear``, that nothing but ``held_load``
 moves either while ``gain_hold`` is high, that the fine gain never exceeds 1.0,
-that only ``agc_set`` or ``held_load`` drops ``agc_settled``, and that
-``sat_event`` is known after reset.
+that only ``agc_set`` or ``held_load`` drops ``agc_settled``, that ``dc_acc``
+holds while ``dc_hold`` is high, and that ``sat_event`` is known after reset.
 
 =====================  ==========================================================================
 Test                   Pass criterion
@@ -361,7 +380,11 @@ afe_datapath_g         ``rx_dc``, ``ffe_x``, ``clip_inc``, ``sat_event``, the PG
                        fine gain equal a reference written from this page in every one of
                        200,000 clocks of random traffic with loopback, baseline wander, DC hold,
                        gain hold, clears and held loads; an impulse shows the latency of 3 clocks
-                       from ``adc_sample`` to ``ffe_x``
+                       from ``adc_sample`` to ``ffe_x``; after a step of the DC offset to 37.5
+                       LSB under zero-mean noise, ``dc_acc`` lies within 0.5 LSB plus 2 % of the
+                       step of an exponential with a time constant of 65,536 clocks at clock
+                       65,536, the subtracted estimate is within a quarter LSB of 37.5 LSB at
+                       clock 524,288, and the outputs still equal the reference in every clock
 afe_datapath_t         the same in build T, with the MLT-3 gain switched on and off
 afe_agc_set            a strong echo clips at code 16, the far end is weaker, and the two are
                        measured back to back; the chosen code and

@@ -2,7 +2,8 @@
 
 module alp_afe_ctl_check #(
     parameter integer PGA_W  = 5,
-    parameter integer MULT_W = 8
+    parameter integer MULT_W = 8,
+    parameter integer DC_W   = 29
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -15,7 +16,9 @@ module alp_afe_ctl_check #(
     input wire              sat_event,
     input wire              applying,
     input wire [ PGA_W-1:0] pga_reg,
-    input wire [MULT_W-1:0] mult_reg
+    input wire [MULT_W-1:0] mult_reg,
+    input wire              dc_hold,
+    input wire [  DC_W-1:0] dc_acc_reg
 );
 
     localparam [MULT_W-1:0] MULT_ONE = {1'b1, {(MULT_W - 1) {1'b0}}};
@@ -58,13 +61,19 @@ module alp_afe_ctl_check #(
     assert property (@(posedge clk) disable iff (!rst_n) $fell(agc_settled) |-> $past(agc_set || held_load))
     else $error("afe check: agc_settled fell without agc_set or held_load");
 
+    // The DC estimate holds while dc_hold is high
+    assert property (@(posedge clk) disable iff (!rst_n) $past(dc_hold && rst_n) |-> dc_acc_reg == $past(dc_acc_reg))
+    else $error("afe check: DC estimate moved while dc_hold was high");
+
     // The saturation status is known once reset has been applied
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sat_event))
     else $error("afe check: sat_event unknown after reset");
 
 endmodule
 
-bind alp_afe_ctl alp_afe_ctl_check u_afe_ctl_check (
+bind alp_afe_ctl alp_afe_ctl_check #(
+    .DC_W(DC_W)
+) u_afe_ctl_check (
     .clk        (clk),
     .rst_n      (rst_n),
     .clip_inc   (clip_inc),
@@ -76,5 +85,7 @@ bind alp_afe_ctl alp_afe_ctl_check u_afe_ctl_check (
     .sat_event  (sat_event),
     .applying   (u_agc.state_reg == 3'd7),
     .pga_reg    (u_agc.pga_reg),
-    .mult_reg   (u_agc.mult_reg)
+    .mult_reg   (u_agc.mult_reg),
+    .dc_hold    (dc_hold),
+    .dc_acc_reg (dc_acc_reg)
 );

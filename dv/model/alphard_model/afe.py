@@ -4,8 +4,9 @@ import numpy as np
 from .fixed import per_row, sat
 
 ADC_BITS = 10
-DC_BITS = 23
-DC_FRAC = 13
+# DC estimate fraction bits, and fraction bits of the DC-removed sample into the fine gain
+DC_FRAC = 17
+X_FRAC = 2
 FINE_ONE = 1024
 FINE_BITS = 12
 FINE_FRAC = 10
@@ -20,13 +21,13 @@ class AfeRx:
     With exact set, the DC estimate and the fine-gain product are not rounded or saturated.
     """
 
-    def __init__(self, batch, exact=False, dc_frac=DC_FRAC, x_frac=0):
+    def __init__(self, batch, exact=False, dc_frac=DC_FRAC, x_frac=X_FRAC):
         dtype = np.float64 if exact else np.int64
         self.exact = exact
         self.dc_frac = dc_frac
         # Fraction bits of the DC-removed sample, so the DC estimate can move the samples by less than one LSB
         self.x_frac = x_frac
-        self.dc_bits = DC_BITS + dc_frac - DC_FRAC + x_frac
+        self.dc_bits = ADC_BITS + x_frac + dc_frac
         self.in_reg = np.zeros((batch, 2), dtype=np.int64)
         self.dc_reg = np.zeros((batch, 2), dtype=dtype)
         self.ffe_x_reg = np.zeros((batch, 2), dtype=dtype)

@@ -219,7 +219,7 @@ module tb_afe_agc;
         bit update;
         bit switching;
         measuring = agc_meas_echo || agc_meas_far;
-        for (int i = 0; i < 2; i++) x_dc[i] = ref_adc[i] - floor_div(ref_dc, 13);
+        for (int i = 0; i < 2; i++) x_dc[i] = 4 * ref_adc[i] - floor_div(ref_dc, 17);
 
         // Measurement, from the base sample of this clock
         update = ref_update && ref_base_valid;
@@ -249,10 +249,10 @@ module tb_afe_agc;
             end
         end
 
-        // Pipeline, with the blw integrator at zero
-        ref_base = clamp(2 * x_dc[0], 12);
+        // Pipeline, with the blw integrator at zero; the level reads the base in half an LSB
+        ref_base = floor_div(clamp(x_dc[0], 13), 1);
         ref_base_valid = ref_in_valid;
-        if (ref_in_valid) ref_dc = clamp(ref_dc + x_dc[0] + x_dc[1], 23);
+        if (ref_in_valid) ref_dc = clamp(ref_dc + x_dc[0] + x_dc[1], 29);
         ref_in_valid = 1'b1;
         ref_adc[0]   = signed10(adc_sample[9:0]);
         ref_adc[1]   = signed10(adc_sample[19:10]);
@@ -611,7 +611,7 @@ module tb_afe_agc;
 
         // Start from power-up values that saturate the pipeline, then reset for one clock only
         dut.adc_reg = {10'h200, 10'h1ff};
-        dut.dc_acc_reg = 23'h400000;
+        dut.dc_acc_reg = 29'h10000000;
         dut.blw_acc_reg = 24'h7fffff;
         run_clocks(1);
         rst_n = 1'b1;

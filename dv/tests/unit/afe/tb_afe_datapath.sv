@@ -8,9 +8,13 @@ module tb_afe_datapath;
     parameter integer BUILD_T = 0;
 
     localparam integer CYCLES = 200000;
-    localparam integer WATCHDOG = CYCLES + 1000;
+    localparam integer DC_TAU = 65536;
+    localparam integer DC_CYCLES = 8 * DC_TAU;
+    localparam integer WATCHDOG = CYCLES + DC_CYCLES + 1000;
     localparam integer ADC_IMPULSE = 8;
     localparam integer IMPULSE_END = 40;
+    localparam real DC_TARGET = 37.5;
+    localparam real DC_SCALE = 524288.0;
 
     logic        clk = 1'b0;
     logic        rst_n = 1'b0;
@@ -97,6 +101,11 @@ module tb_afe_datapath;
     int     sat_seen;
     int     hold_clocks;
     int     first_out;
+    real    dc_start;
+    real    dc_at_tau;
+    real    dc_used;
+    real    dc_expected;
+    real    dc_tolerance;
 
     // Divide by a power of two, rounding towards minus infinity
     function automatic longint floor_div(longint value, int shift);
@@ -146,16 +155,16 @@ module tb_afe_datapath;
 
         sat_now = 1'b0;
         for (int i = 0; i < 2; i++) begin
-            x_dc[i] = ref_adc[i] - floor_div(ref_dc, 13);
+            x_dc[i] = 4 * ref_adc[i] - floor_div(ref_dc, 17);
         end
 
         // Datapath registers take no reset
         for (int i = 0; i < 2; i++) begin
             hit = 1'b0;
-            ref_out[i] = clamp(floor_div(ref_base[i] * ref_mult + 128, 8), 10, hit);
+            ref_out[i] = clamp(floor_div(ref_base[i] * ref_mult + 256, 9), 10, hit);
             if (hit && ref_base_valid) sat_now = 1'b1;
             hit = 1'b0;
-            ref_base[i] = clamp(floor_div(8 * x_dc[i] - floor_div(ref_blw, 12), 2), 12, hit);
+            ref_base[i] = clamp(floor_div(2 * x_dc[i] - floor_div(ref_blw, 12), 1), 13, hit);
             if (hit && ref_in_valid) sat_now = 1'b1;
             next_adc[i] = cfg_loopback ? 2 * field(dac_code, i, 8) : field(adc_sample, i, 10);
         end
@@ -171,7 +180,7 @@ module tb_afe_datapath;
         end else begin
             if (ref_in_valid && !dc_hold) begin
                 hit = 1'b0;
-                ref_dc = clamp(ref_dc + x_dc[0] + x_dc[1], 23, hit);
+                ref_dc = clamp(ref_dc + x_dc[0] + x_dc[1], 29, hit);
                 if (hit) sat_now = 1'b1;
             end
             if (blw_run) begin
@@ -207,7 +216,7 @@ module tb_afe_datapath;
         for (int i = 0; i < 2; i++) begin
             longint want_rx;
             hit = 1'b0;
-            want_rx = clamp(ref_adc[i] - floor_div(ref_dc, 13), 10, hit);
+            want_rx = clamp(floor_div(4 * ref_adc[i] - floor_div(ref_dc, 17), 2), 10, hit);
             if (field(rx_dc, i, 10) != want_rx) begin
                 errors++;
                 if (errors < 10)
@@ -299,6 +308,30 @@ module tb_afe_datapath;
         hold_clocks += int'(dc_hold);
     endtask
 
+    // Drive a DC offset of 37.5 LSB under zero-mean noise
+    task automatic drive_dc();
+        int noise;
+        noise        = $urandom_range(0, 120) - 60;
+        adc_sample   = {10'(37 - noise), 10'(38 + noise)};
+        eq_err       = 24'd0;
+        dec_sym      = 6'd0;
+        blw_run      = 1'b0;
+        dc_hold      = 1'b0;
+        gain_hold    = 1'b0;
+        held_load    = 1'b0;
+        agc_clear    = 1'b0;
+        cfg_loopback = 1'b0;
+    endtask
+
+    function automatic real magnitude(real value);
+        return (value < 0.0) ? -value : value;
+    endfunction
+
+    // Read the DC estimate of the design in ADC LSB
+    function automatic real dc_state();
+        return real'(longint'($signed(dut.dc_acc_reg))) / DC_SCALE;
+    endfunction
+
     // Record where the impulse comes out; a check after edge k sees clock k + 1
     task automatic note_impulse(int cycle);
         if (cycle < ADC_IMPULSE || cycle >= IMPULSE_END) return;
@@ -334,6 +367,34 @@ module tb_afe_datapath;
             note_impulse(cycle);
             if (cycle % 50000 == 0) $display("cycle %0d: %0d checks, %0d errors", cycle, checked, errors);
             drive(cycle + 1);
+        end
+
+        // Step the DC offset and follow the estimate for eight time constants
+        $display("DC step to %0.1f LSB from %0.3f LSB", DC_TARGET, dc_state());
+        drive_dc();
+        dc_start = dc_state();
+        for (int cycle = 0; cycle < DC_CYCLES; cycle++) begin
+            reference_step();
+            @(posedge clk);
+            #1;
+            check_outputs(CYCLES + cycle);
+            if (cycle + 1 == DC_TAU) dc_at_tau = dc_state();
+            if (cycle % DC_TAU == 0)
+                $display("DC step clock %0d: estimate %0.3f LSB, %0d errors", cycle, dc_state(), errors);
+            drive_dc();
+        end
+        dc_used      = real'(floor_div(longint'($signed(dut.dc_acc_reg)), 17)) / 4.0;
+        dc_expected  = DC_TARGET + (dc_start - DC_TARGET) * $exp(-1.0);
+        dc_tolerance = 0.5 + 0.02 * magnitude(dc_start - DC_TARGET);
+        $display("DC estimate %0.3f LSB after %0d clocks (expected %0.3f), subtracted %0.2f LSB after %0d clocks",
+                 dc_at_tau, DC_TAU, dc_expected, dc_used, DC_CYCLES);
+        if (magnitude(dc_at_tau - dc_expected) > dc_tolerance) begin
+            errors++;
+            $display("DC loop time constant differs from %0d clocks", DC_TAU);
+        end
+        if (magnitude(dc_used - DC_TARGET) > 0.25) begin
+            errors++;
+            $display("DC estimate not within a quarter LSB of the offset");
         end
 
         $display("checked %0d clocks, %0d clipped samples, %0d saturation events, DC held in %0d clocks", checked,
