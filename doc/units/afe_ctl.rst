@@ -152,12 +152,15 @@ A 12-bit gain *v* from ``cfg_fine_init`` or ``held_fine`` is loaded as
 ``g = min(v >>> 3, 128)``, so a value above 1024 loads 1.0.
 
 ``agc_clear`` loads ``cfg_fine_init`` unless ``gain_hold`` or ``held_load`` is
-high. The first PGA step after ``agc_clear`` leaves this gain as it is,
-because no filter has been trained at the previous code yet. This is the
-slave's provisional step in W1, and the master's only step, so the master
-runs at ``cfg_fine_init`` unless the sequencer takes a second step. Every later
-step scales the gain by the inverse of the PGA step, so the FFE input keeps its
-scale, as described under PGA step.
+high. The top level connects 1.0 here for the master and the FINE_INIT
+register for the slave. A PGA step scales the gain by the inverse of the step,
+so the FFE input keeps its scale (see PGA step), only when the last measurement
+captured before it was an own-echo measurement, or after a held-state load.
+Steps on the far end alone leave the gain as it is. These are the slave's
+provisional steps in W1 and the master's steps in W2, and they come before any
+filter of the attempt is trained, so the FFE input must follow the PGA there.
+The slave's step in W2, after its echo measurement, is the one step that is
+compensated in a normal attempt.
 
 Level measurement
 -----------------
@@ -405,9 +408,10 @@ afe_agc_provisional    the slave order: the far end alone and a provisional step
                        echo alone and the final step; the final code and fine gain equal the
                        reference, the code lies within 1.5 codes of the ideal code for the summed
                        level, and no sample clips in 20,000 clocks afterwards
-afe_agc_fine_step      steps of -3 and +1 codes on the same symbol sequence leave the RMS of
-                       ``ffe_x`` within 1 % of its value before the steps; a step of -12 codes
-                       stops the fine gain at 1.0 with a ``sat_event`` pulse
+afe_agc_fine_step      a step after a far-end measurement keeps ``cfg_fine_init``; steps after
+                       own-echo measurements of +4 and -4 codes leave the RMS of ``ffe_x``
+                       within 1 % of its value before them; a large step down stops the fine
+                       gain at 1.0 with a ``sat_event`` pulse
 afe_agc_fine_track     with ``gain_hold`` high, measurements, clipping, ``agc_clear`` and five
                        ``agc_set`` pulses leave the code and the fine gain unchanged and
                        ``agc_settled`` high; a step running when the hold rises is abandoned;

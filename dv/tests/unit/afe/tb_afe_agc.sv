@@ -113,6 +113,7 @@ module tb_afe_agc;
     int     ref_limit;
     int     ref_mult;
     bit     ref_scale_en;
+    bit     ref_echo_last;
 
     // True mean magnitude at the ADC over the last window of each source
     real    true_sum;
@@ -226,6 +227,7 @@ module tb_afe_agc;
         if (ref_capture) begin
             if (ref_capture_echo) ref_log_echo = 2 * log_sixteenths(ref_mean) + 4 * (31 - pga_code);
             else ref_log_far = 2 * log_sixteenths(ref_mean) + 4 * (31 - pga_code);
+            ref_echo_last = ref_capture_echo;
         end
         if (update) begin
             level = (ref_base < 0) ? -ref_base - 1 : ref_base;
@@ -243,6 +245,7 @@ module tb_afe_agc;
             ref_log_echo = 0;
             ref_log_far  = 0;
             ref_limit    = 31;
+            ref_echo_last = 1'b0;
             if (!gain_hold && !held_load) begin
                 ref_mult     = short_gain(FINE_INIT);
                 ref_scale_en = 1'b0;
@@ -387,8 +390,9 @@ module tb_afe_agc;
         mult_before = ref_mult;
         want_code = expected_code(target);
         move = want_code - code_before;
-        want_mult = ref_scale_en ? expected_mult(mult_before, move, want_sat) : mult_before;
-        if (!ref_scale_en) want_sat = 1'b0;
+        // A step is compensated after an own-echo measurement or a held-state load
+        want_mult = (ref_scale_en || ref_echo_last) ? expected_mult(mult_before, move, want_sat) : mult_before;
+        if (!(ref_scale_en || ref_echo_last)) want_sat = 1'b0;
         $display("cycle %0d: step from code %0d fine %0d, logs echo %0d far %0d, limit %0d, scaling %0b", cycle,
                  code_before, fine_gain, ref_log_echo, ref_log_far, ref_limit, ref_scale_en);
         clips_before = counted_clips;
@@ -422,7 +426,6 @@ module tb_afe_agc;
             $display("cycle %0d: %0d saturation events, expected %0b", cycle, sat_count - sat_before, want_sat);
         end
         ref_mult = want_mult;
-        ref_scale_en = 1'b1;
         step_clips = counted_clips - clips_before;
         $display("cycle %0d: applied code %0d fine %0d (move %0d), %0d clipped samples counted during the step", cycle,
                  pga_code, fine_gain, move, step_clips);
@@ -548,6 +551,7 @@ module tb_afe_agc;
         tick();
         held_load = 1'b0;
         ref_mult  = short_gain(900);
+        ref_scale_en = 1'b1;
         run_clocks(40);
         $display("cycle %0d: held load while held: code %0d fine %0d", cycle, pga_code, fine_gain);
         if (pga_code != 11 || fine_gain != 12'(8 * ref_mult)) errors++;
@@ -591,6 +595,7 @@ module tb_afe_agc;
         ref_limit = 31;
         ref_mult = 128;
         ref_scale_en = 1'b0;
+        ref_echo_last = 1'b0;
         true_echo = 0.0;
         true_far = 0.0;
         true_echo_code = 16;
@@ -730,23 +735,29 @@ module tb_afe_agc;
             check_hold();
             check_clip_count();
         end else begin
-            // Compensate the fine gain so the output keeps its scale
-            echo_rms  = 0.0;
+            // Keep the start gain on a far-end step, then compensate the steps after own-echo measurements
+            echo_rms  = 60.0;
             far_rms   = 60.0;
             dc_offset = 0.0;
             measure(1'b0);
             gain_step(1600, move);
+            if (fine_gain != 12'(8 * short_gain(FINE_INIT))) begin
+                errors++;
+                $display("a step after a far-end measurement changed the fine gain");
+            end
+            measure(1'b1);
+            gain_step(1600, move);
             run_clocks(30000);
             measure_output(77, mean_before);
-            measure(1'b0);
-            gain_step(951, move);
+            measure(1'b1);
+            gain_step(3000, move);
             run_clocks(30000);
             measure_output(77, mean_after);
             ratio = $sqrt(mean_after / mean_before);
             $display("output rms before %.3f, after %.3f, ratio %.4f", $sqrt(mean_before), $sqrt(mean_after), ratio);
             if (move == 0 || ratio > 1.01 || ratio < 0.99) errors++;
-            measure(1'b0);
-            gain_step(1345, move);
+            measure(1'b1);
+            gain_step(1700, move);
             run_clocks(30000);
             measure_output(77, mean_after);
             ratio = $sqrt(mean_after / mean_before);
@@ -754,7 +765,7 @@ module tb_afe_agc;
             if (move == 0 || ratio > 1.01 || ratio < 0.99) errors++;
 
             // A step that would raise the fine gain above 1.0 stops at 1.0 and reports it
-            measure(1'b0);
+            measure(1'b1);
             gain_step(100, move);
             $display("fine gain after a large step down: %0d", fine_gain);
             if (fine_gain != 12'd1024) errors++;
