@@ -202,7 +202,11 @@ twin. On ``long_100m_refl`` the echo beyond the 96-tap span limits every pair
 to about 26 dB, as the channel page expects. The ``fixed point`` rows use the
 earlier taper of the canceller page (EC 12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3
 and NEXT 6, 5, 5, 4, 4). With it, nearly every segment from tap 24 on and
-every NEXT segment reached its range during training and in link.
+every NEXT segment reached its range during training and in link. With the
+present taper, ``python3 dv/model/check_echo.py`` (the master's W3 on
+``long_100m`` after shortened W1 and W2) gives 40.5, 42.4, 45.0 and 46.6 dB
+in fixed point, against 40.6, 42.4, 42.4 and 43.7 dB with the earlier taper,
+and the twin gives 42.5, 43.4, 51.9 and 50.3 dB.
 
 Formats that move
 ~~~~~~~~~~~~~~~~~

@@ -36,9 +36,10 @@ Failing tests
        further. Seeds 1 and 2 give 44.17 and 44.58 dB (44.33 and 44.89 dB
        with the earlier taper).
    * - ``model_echo_target``
-     - On ``long_100m`` the master's cancellers reach 40.6, 42.4, 42.4 and
-       43.7 dB in fixed point and 42.5, 43.4, 51.9 and 50.3 dB in the twin
-       after the 2^18-symbol W3, against the 45 dB target. The twin misses
+     - On ``long_100m`` the master's cancellers reach 40.5, 42.4, 45.0 and
+       46.6 dB in fixed point with the present taper (40.6, 42.4, 42.4 and
+       43.7 dB with the earlier one) and 42.5, 43.4, 51.9 and 50.3 dB in the
+       twin after the 2^18-symbol W3, against the 45 dB target. The twin misses
        on two pairs as well, so the schedule and the spans (the echo through
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
