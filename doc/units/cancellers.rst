@@ -431,7 +431,7 @@ used bits needs fewer whole bits and is smaller than the others.
 
 With the present taper the worst flop endpoint at the slow corner has 2.82 ns
 of slack in ``alp_ec`` and 2.25 ns in ``alp_next`` (2.67 and 2.32 ns with the
-earlier taper). It is the path into ``sat_event`` from ``rst_n`` in
-``alp_ec`` and from ``canc_off`` in ``alp_next``, through a slot select, a
-lane's adder and the saturation flags. One slot select serves four lanes, because a single one
-drives every read select of the unit and misses the clock.
+earlier taper). It is the path into ``sat_event`` from ``rst_n`` in ``alp_ec``
+and from ``canc_off`` in ``alp_next``, through a slot select, a lane's adder
+and the saturation flags. One slot select serves four lanes, because a single
+one drives every read select of the unit and misses the clock.
