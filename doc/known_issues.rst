@@ -58,6 +58,13 @@ Failing tests
        is decoded. When the master goes silent for W2 the slave restarts on
        its W1 timeout, and the master's W2 then times out. Each run takes 10
        to 40 minutes, so the long list is outside ``make test``.
+   * - ``top_b2b_echo_rmax`` (long list, not in CI)
+     - The case with the echo at the r_max limit (``long_100m_rmax``, echo
+       and NEXT over the far end at an amplitude ratio of 1.18 on pair C)
+       does not link either. In 557,056 clocks the slave restarts on its W1
+       timeout and on lost far-end energy, and the master on its W2 timeout,
+       so the checks for ADC clipping after W2 and FFE-input saturation in
+       link are never reached.
    * - ``mutants_eq``
      - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
        of which widen a sign extension that the assignment cuts back. Yosys

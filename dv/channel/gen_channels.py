@@ -55,6 +55,14 @@ CASES = {
         noise_lsb=0.10,
         seed=13,
     ),
+    # The near connectors set the largest echo and NEXT amplitude over the far end, taken as
+    # sqrt((far + echo + NEXT) / far) in power, to the default r_max of 1.18 (pair C)
+    "long_100m_rmax": dict(
+        length_m=100.0,
+        connectors=((2.0, 0.118), (12.0, -0.089), (88.0, 0.07), (98.0, -0.05)),
+        noise_lsb=0.10,
+        seed=14,
+    ),
 }
 
 
