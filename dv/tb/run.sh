@@ -25,26 +25,65 @@ case "$target" in
 esac
 
 build="${TB_BUILD_DIR:-build/tb}/$target"
-mkdir -p "$build"
+mkdir -p "$(dirname "$build")"
+jobs="${TB_JOBS:-2}"
 defines=""
 if [ "$target" = probe ]; then
   defines="+define+ALP_PROBE"
 fi
-flags="$defines --binary --timing --assert --x-initial unique --x-assign unique --timescale-override 1fs/1fs -Wno-fatal -Wno-lint -Wno-style -O3 -CFLAGS -O2 --top-module $top +incdir+rtl +incdir+dv/tb +incdir+dv/tests/top -j ${TB_JOBS:-2}"
+threads=""
+if [ "$target" != afe ] && [ "${TB_THREADS:-1}" -gt 1 ]; then
+  threads="--threads $TB_THREADS"
+  build="$build-threads$TB_THREADS"
+fi
+flags="$defines $threads --cc --exe --main --timing --assert --x-initial unique --x-assign unique --timescale-override 1fs/1fs -Wno-fatal -Wno-lint -Wno-style -O3 --output-groups 0 --top-module $top +incdir+rtl +incdir+dv/tb +incdir+dv/tests/top"
 shopt -s nullglob
 headers="$(echo dv/tests/top/*.svh dv/tb/*.svh rtl/*.vh)"
 stamp="$( (cat $sources $headers $c_sources; echo "$flags") | sha1sum | cut -d' ' -f1)"
 
+# Build under a lock, so that runs started together wait for one build
+exec 9> "$build.lock"
+flock 9
+
 # Rebuild only when a source or a flag changed
 if [ ! -x "$build/V$top" ] || [ "$(cat "$build/stamp" 2>/dev/null)" != "$stamp" ]; then
   echo "run: building $target in $build"
-  rm -f "$build/stamp"
-  verilator $flags --Mdir "$build" -o "V$top" $sources $c_sources -LDFLAGS -lm > "$build/build.log" 2>&1 || {
+  rm -rf "$build"
+  mkdir -p "$build"
+  start=$SECONDS
+  verilator $flags -j "$jobs" --Mdir "$build" -o "V$top" $sources $c_sources -LDFLAGS -lm > "$build/build.log" 2>&1 || {
     tail -40 "$build/build.log"
-    echo "FAIL: testbench $target does not build"
+    echo "FAIL: testbench $target does not verilate"
     exit 1
   }
+  echo "run: verilated in $((SECONDS - start)) s"
+
+  # Compile a file with a function of over 20,000 lines at -O0 and without the precompiled
+  # header, which is built at -O2. That function is the test sequence, which inlines every
+  # test task into one coroutine; gcc needs many minutes for it at -O2, and it runs only
+  # between clock waits.
+  {
+    echo "OPT_FAST := -O2"
+    echo "OPT_SLOW := -O0"
+    echo "OPT_GLOBAL := -O2"
+    awk 'FNR == 1 { start = 0 } /^[A-Za-z].*\) \{$/ { start = FNR }
+      /^}$/ { if (start && FNR - start > 20000 && FILENAME !~ /__Slow/) print FILENAME; start = 0 }' \
+      "$build"/*.cpp | sort -u | while read -r file; do
+      echo "$(basename "${file%.cpp}").o: OPT_FAST := -O0"
+      echo "$(basename "${file%.cpp}").o: VK_PCH_I_FAST :="
+    done
+  } > "$build/opt.mk"
+  make -C "$build" -j "$jobs" -f "V$top.mk" -f opt.mk >> "$build/build.log" 2>&1 || {
+    tail -40 "$build/build.log"
+    echo "FAIL: testbench $target does not compile"
+    exit 1
+  }
+  echo "run: built in $((SECONDS - start)) s"
   echo "$stamp" > "$build/stamp"
+fi
+flock -u 9
+if [ "${1:-}" = --build-only ]; then
+  exit 0
 fi
 
 # Run and require the closing PASS line
