@@ -139,19 +139,134 @@ replay of an adapting run.
 Replay through the model
 ------------------------
 
-``dv/model/replay_top.py`` replays a probe log through the pair-slice classes
-of the reference model, one batch row per pair, each end on its own clocks.
-Each unit takes its inputs from the log (``ffe_x`` and ``eq_err`` for the FFE,
+``dv/model/replay_top.py`` replays a probe log through the unit classes of the
+reference model, one batch row per pair, each end on its own clocks. Each
+unit takes its inputs from the log (``ffe_x`` and ``eq_err`` for the FFE,
 ``y`` and both estimates for the DFE, ``canc_err`` for the cancellers), so the
 first mismatch names the unit that differs. With ``--chained`` the units feed
-each other as in the design, and only the ADC samples, the symbol lines rebuilt
-from the logged line heads, the fine gain and the controls come from the log.
-The preload records load the model's banks in the same clocks as the design's.
-The replay compares every logged unit output every clock from the end of the
-first bank clear (or the test's preload) plus 64 clocks. At every capture record it compares the captured words with the
-model's bank. It stops at the first mismatch and prints it as a case: clock,
-sequencer state (the window), end, pair, unit, expected and seen value, and
-the inputs of the last clocks.
+each other as in the design, and only the ADC samples, the symbol lines, the
+fine gain and the controls come from the log. The lines are rebuilt from the
+logged line heads, including those of the clocks in reset, because the lines
+run through reset.
+
+You run it on a log as follows::
+
+   python3 dv/model/replay_top.py build/replay/b2b_long_100m.bin.gz
+
+The model starts at the end of the first core reset of each end. It compares
+from the end of the first clear of all six banks of every pair (or from the
+test's check mark of a frozen run) plus 64 clocks, and from then on it
+compares in every clock:
+
+* the eight unit outputs ``ffe_x``, ``y``, ``ec_est``, ``next_est``,
+  ``dec_sym``, ``dec_soft``, ``eq_err`` and ``canc_err``, both symbols of
+  every pair (``canc_err`` from two clocks later),
+* ``grp_phase`` against the group counter, which starts at 0 in the first
+  clock after a core reset,
+* every capture record against the model's bank, with its ``cap_group``, and
+  a capture record for every clock with ``op_snapshot`` and a bank selected.
+
+A capture follows *Datapath timing and coefficient transfer*, Snapshot. For a
+snapshot clock *t* the words in clock *t + 1* are, for the echo and NEXT
+cancellers, the lane write registers, so they hold the update of slot *t*
+itself, and for the FFE and DFE the words that the lanes read in clock *t*,
+before its update. A snapshot taken while the banks adapt therefore compares
+word by word.
+
+The preload records load the model's banks in the same clocks as the
+design's, with the FFE and DFE words saturated to their width. A slot that
+clears or preloads one NEXT canceller holds the other two of that pair, and a
+clear of the FFE loads ``cfg_ffe_init`` into the cursor tap and
+-(``cfg_ffe_init`` >>> 1) into the tap after it. In a clock in reset no bank
+is written, and a later core reset loads only what the unit pages reset: the
+group counter, the dither registers and the DC estimate. The banks, lines,
+pipelines and decision history keep their values, and the outputs are
+compared again 16 clocks after the reset ends.
+
+The header must name every probe point. A log whose ``seen`` bits lack a
+unit, whose widths differ from the specification (a width of 0 counts as not
+reported), that is cut off, or that has nothing to compare at a replayed end
+stops the replay with ``FAIL: replay cannot run``. The other fields of the
+clock record are not compared, because the model has no AGC, timing loop or
+sequencer (``pga``, ``fine``, ``phase``, ``state``, ``gear``, ``reason``,
+``link_up``, ``tx_mode`` and ``rx_valid``).
+
+The replay stops each end at its first mismatch and prints it as a case:
+
+=============  ===========================================================
+Line           Content
+=============  ===========================================================
+mismatch at    clock, window (the sequencer state) and gear
+end            master or slave, and the pair
+unit           the unit output, ``grp_phase``, ``capture`` or the snapshot
+               of one bank, and the field (even or odd symbol, or the tap)
+stimulus       ADC samples, line heads, ``ffe_x``, ``y`` and both estimates
+               of the last four clocks
+expected       the model's value
+seen           the logged value
+=============  ===========================================================
+
+These options change the run:
+
+==================  ===========================================================
+Option              Effect
+==================  ===========================================================
+``--chained``       the units feed each other
+``--end E``         replay only end *E* (repeatable); every end of the log
+                    must have something to compare otherwise
+``--skip UNIT``     leave one unit output out (repeatable)
+``--every-unit``    go on past a mismatch and print the first mismatch of every
+                    unit and bank
+``--clocks N``      compare at most *N* clocks per end
+``--jobs N``        ends replayed in parallel processes (2 by default)
+==================  ===========================================================
+
+The replay takes about 2 ms per clock and end, so a log of 2^19 clocks of both
+ends takes about 20 minutes with one process per end, after about a minute of
+reading.
+
+``dv/model/replay_run.py`` runs a top-level test with its probe log and then
+replays the log. It deletes the log of an earlier run first, and it fails when
+the testbench does not build, the simulator crashes or reports an assertion,
+the run ends without the test's verdict, or the log is missing. A test whose
+own checks fail (a back-to-back run that does not link, for example) is still
+a valid check of bit-exactness, so its verdict is printed and the replay
+decides the result::
+
+   python3 dv/model/replay_run.py build/replay/b2b_long_100m.bin.gz -- \
+       +test=top_b2b_long_100m +channel=dv/tests/cases/long_100m ...
+
+Results
+-------
+
+The table gives the replays of two back-to-back runs on ``long_100m`` with a
+fixed slave phase, both ends unit by unit, and of ``tb_echo_target``. The
+back-to-back runs do not reach link, so the slave trains its FFE and DFE in
+W1 and restarts, and no canceller adapts in them. They were built with the DC
+loop at 13 fraction bits and an integer DC-removed sample, and replayed with
+the model's converter control in the same format.
+
+==============================  ==============  ===================  ====================================
+Run                             Clocks per end  Compared per end     Result
+==============================  ==============  ===================  ====================================
+seed 15, snapshot every 4096    250,000         14.0 million output  ``ffe_x`` differs on the slave from
+clocks                                          values, 240 captured clock 19,521, everything else matches
+                                                bank groups
+seed 9, no snapshot             557,147         31.2 million output  everything matches, ``ffe_x`` not
+                                                values               compared
+``tb_echo_target``, seed 7,     140,550         9.0 million output   everything matches
+master only                                     values, 16 captured
+                                                bank groups
+==============================  ==============  ===================  ====================================
+
+The ``ffe_x`` difference is baseline-wander correction, which the model does
+not have. The slave raises ``blw_run`` in W1 (clock 18,892 of seed 15), and
+from clock 19,521 on pair A the RTL gives [-22, -67] for the ADC samples
+[-22, -67] where the model gives [-23, -68]. In both back-to-back runs the
+RTL's ``ffe_x`` of both ends equals in every clock the receive path of
+*Converter control* in that format, baseline wander included, computed from
+the logged ADC samples, decisions, slicer errors, fine gain and controls.
+In the echo run the master's ``blw_run`` stays low.
 
 Statistics for the tests
 ------------------------
@@ -167,17 +282,29 @@ log file.
 Tests
 -----
 
-``dv/tests/replay.tests`` holds the short replay tests and
-``dv/tests/long.list`` the long ones.
+``dv/tests/replay.tests`` holds the short replay tests, ``dv/tests/model.tests``
+the chained self-test and ``dv/tests/long.list`` the long ones. Run the long
+ones with a time-out above the run time, for example
+``python3 dv/scripts/run_tests.py --long replay_ --timeout 6000``.
 
 ==========================  ========================================================
 Test                        What it runs
 ==========================  ========================================================
-``replay_selftest``         a log written from the model's own units replays clean,
-                            and the same log with one output changed by one LSB
-                            reports that clock, unit and pair
+``replay_selftest``         a model log of both ends, with a reset of one end in
+                            mid-run, preloads and snapshots taken while the banks
+                            adapt, replays clean unit by unit. Eight copies with
+                            one fault each (a unit output one LSB off, a wrong
+                            ``grp_phase``, a canceller capture of the value read
+                            instead of the write register, an FFE capture of the
+                            value written) report that clock, end, pair and unit,
+                            and a cut-off log and a log without a probe point
+                            stop the replay
+``model_replay_selftest``   the same with ``--chained``
 ``replay_frozen``           the frozen filter check above
 ``replay_frozen_model``     the same run replayed through the model's units
-``replay_b2b_long_100m``    a back-to-back link on ``long_100m`` with its probe log,
-                            replayed through the model's units (long list)
+``replay_b2b_long_100m``    a back-to-back run on ``long_100m`` with a snapshot
+                            every 4096 clocks, replayed through the model's units
+                            by ``replay_run.py`` (long list)
+``replay_echo_target``      the run of ``tb_echo_target`` replayed at the master
+                            (long list)
 ==========================  ========================================================
