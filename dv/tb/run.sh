@@ -39,7 +39,8 @@ fi
 flags="$defines $threads --cc --exe --main --timing --assert --x-initial unique --x-assign unique --timescale-override 1fs/1fs -Wno-fatal -Wno-lint -Wno-style -O3 --output-groups 0 --top-module $top +incdir+rtl +incdir+dv/tb +incdir+dv/tests/top"
 shopt -s nullglob
 headers="$(echo dv/tests/top/*.svh dv/tb/*.svh rtl/*.vh)"
-stamp="$( (cat $sources $headers $c_sources; echo "$flags") | sha1sum | cut -d' ' -f1)"
+optimize="-O1"
+stamp="$( (cat $sources $headers $c_sources; echo "$flags $optimize") | sha1sum | cut -d' ' -f1)"
 
 # Build under a lock, so that runs started together wait for one build
 exec 9> "$build.lock"
@@ -59,13 +60,13 @@ if [ ! -x "$build/V$top" ] || [ "$(cat "$build/stamp" 2>/dev/null)" != "$stamp" 
   echo "run: verilated in $((SECONDS - start)) s"
 
   # Compile a file with a function of over 20,000 lines at -O0 and without the precompiled
-  # header, which is built at -O2. That function is the test sequence, which inlines every
-  # test task into one coroutine; gcc needs many minutes for it at -O2, and it runs only
-  # between clock waits.
+  # header, which is built at the other level. That function is the test sequence, which
+  # inlines every test task into one coroutine; gcc needs many minutes for it at -O2, and it
+  # runs only between clock waits. The design simulates as fast at -O1 as at -O2.
   {
-    echo "OPT_FAST := -O2"
+    echo "OPT_FAST := $optimize"
     echo "OPT_SLOW := -O0"
-    echo "OPT_GLOBAL := -O2"
+    echo "OPT_GLOBAL := $optimize"
     awk 'FNR == 1 { start = 0 } /^[A-Za-z].*\) \{$/ { start = FNR }
       /^}$/ { if (start && FNR - start > 20000 && FILENAME !~ /__Slow/) print FILENAME; start = 0 }' \
       "$build"/*.cpp | sort -u | while read -r file; do
