@@ -290,9 +290,10 @@ twin, about 3 minutes. Its figure is the power of the noise-free echo and NEXT
 through the held FFE over the power of the residual without the noise that
 passed the FFE, over the last 2^14 symbols. The span limit is that figure with
 exact taps over the 96 echo taps and the 40 taps of each NEXT canceller, from
-the symbol responses of every path. The NEXT rows start the NEXT taps one or
-three line positions later (``--next-offset``), as a bulk delay of 15 would
-for one position.
+the symbol responses of every path. The bulk delay rows add ``--set
+bulk_delay=15``, which moves every canceller one line position later. The
+NEXT rows start only the NEXT taps one or three line positions later
+(``--next-offset``).
 
 ==============================================  ==============================
 Run                                             Pairs A to D (dB)
@@ -302,6 +303,9 @@ fixed point, present taper                      46.6 43.6 53.3 51.6
 ``tb_echo_target``, present taper               46.4 43.5 54.0 51.8
 twin                                            47.2 44.0 61.2 54.6
 span limit                                      47.5 44.7 none 55.7
+fixed point, bulk delay 15                      48.4 44.6 53.8 51.5
+twin, bulk delay 15                             49.4 45.1 60.7 55.3
+span limit, bulk delay 15                       50.0 46.0 none 56.5
 fixed point, NEXT one position later            48.2 44.7 53.6 52.1
 twin, NEXT one position later                   49.3 45.1 60.9 55.4
 span limit, NEXT one position later             50.0 46.0 none 56.5
