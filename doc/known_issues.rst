@@ -116,10 +116,9 @@ Targets
        Fixed-point study), with the earlier canceller taper. At the top
        level ``tb_echo_target`` gives 46.4, 43.5, 54.0 and 51.8 dB on pairs A
        to D with the present taper. Pair B is limited by the NEXT responses
-       beyond the 40-tap span, to 44.7 dB with exact taps. Starting the NEXT
-       taps one line position later (bulk delay 15, or an offset in
-       ``alp_next``) raises that limit to 46.0 dB and the model's fixed-point
-       figure to 44.7 dB. ``canc_ec_echo`` reaches 44.6 dB on its synthetic
+       beyond the 40-tap span, to 44.7 dB with exact taps. A bulk delay of 15
+       raises that limit to 46.0 dB and the model's fixed-point figure to
+       44.6 dB. ``canc_ec_echo`` reaches 44.6 dB on its synthetic
        echo, limited by the 1/16 slicer-unit coefficient LSB.
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
      - missed in the model at 0 ppm
