@@ -48,10 +48,10 @@ PGA code                    5      1/8 octave of gain        AGC step           
 phase code                  7      1/128 symbol              none                            wraps modulo 128
 ==========================  =====  ========================  ==============================  =====================
 
-The dithered floor of a canceller update adds a 10-bit dither from the 17-bit
-LFSR of the canceller page before the floor, and that of an FFE or DFE update
-adds ``lfsr mod 2^mu`` from the 16-bit LFSR of the equalizer page. Over one
-LFSR period both have no bias for any update size, which
+The dithered floor of a canceller update adds a dither of up to 11 bits from
+the 17-bit LFSR of the canceller page before the floor, and that of an FFE or
+DFE update adds ``lfsr mod 2^mu`` from the 16-bit LFSR of the equalizer page.
+Over one LFSR period both have no bias for any update size, which
 ``model_selfcheck`` checks for the canceller lanes.
 
 Fixed-point study
