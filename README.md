@@ -80,16 +80,44 @@ IHP SG13G2 typical library, before placement.
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
 | Back-to-back link-up of the RTL | at most 2^20 symbols | no link, missed | `make test-long` (`top_b2b_long_100m`) |
 
-`make test` runs 124 registered tests. On an 8-core machine that was running
-other builds at the same time it took about 50 minutes, most of it in the two
-top-level testbench builds and the mutant groups, which is past the aim of ten
-minutes. The failures listed in `dv/tests/known_failures.txt` are reported but
-not counted. The long list takes about 13 minutes for the model
-link runs and 10 to 40 minutes for each back-to-back run of the RTL, which
-depends on the load of the machine.
-
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
+
+## Test times
+
+`make test` runs 124 registered tests and reports the failures listed in
+`dv/tests/known_failures.txt` without counting them. The runner builds the
+top-level testbench with its probe points once and then runs every top-level
+test on it in parallel. The tests of any other script run one after another,
+because they share that script's build folder. One test or group per core runs
+at a time, and `--jobs` changes that. `make test-long` runs the long list in
+the same way. Each run writes the time of every build and test to `times.txt`
+in its log folder.
+
+The top-level build compiles the design at -O1 and the test sequence, a single
+coroutine of over 100,000 lines, at -O0. Every file at -O2 takes more than
+twice as long to compile and simulates no faster.
+`TB_THREADS=2` builds a two-thread testbench in a folder of its own. On a
+lightly loaded machine it runs a back-to-back test about 1.5 times as fast,
+and on a loaded one it is slower than one thread, so `make test` uses one
+thread.
+
+The times below were taken on the 8-core machine while other builds ran on it
+(load average 5 to 20), so an idle machine is faster.
+
+| Run | Time | Command |
+| --- | --- | --- |
+| `make test` | not timed as a whole with the shared probe build; 2,251 s with the two top-level builds at -O2 | `.ci/run` |
+| probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
+| that build and the nine top-level tests of `make test`, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
+| `make test-long` | not timed as a whole yet | `make test-long` |
+| `top_b2b_long_100m`, no link in 557,147 clocks | 578 s (483 s of CPU) | its line of `dv/tests/long.list` |
+| `top_b2b_echo_rmax`, no link in 557,147 clocks | 672 s (408 s of CPU) | its line of `dv/tests/long.list` |
+| model runs of the long list | about 13 minutes | `make test-long` |
+
+`top_b2b_long_100m` moves from the long list into `make test` once it links.
+It then starts as soon as the probe build is done, so `make test` takes at
+least the build and this run.
 
 ## Documents
 
