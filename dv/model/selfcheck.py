@@ -11,7 +11,7 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from alphard_model.afe import AfeRx, scale_fine  # noqa: E402
+from alphard_model.afe import BLW_BITS, AfeRx, scale_fine  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_direct, ffe_fast  # noqa: E402
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
@@ -251,6 +251,44 @@ def check_afe(rng):
     check("fine gain follows a PGA move", worst < 0.015, f"moves -20 to 20 codes, largest error {100 * worst:.2f} %")
 
 
+def check_blw():
+    """The baseline integrator takes zero-decision errors only while it runs, reaches ffe_x three clocks later,
+    saturates at its width and removes a constant offset in a closed loop."""
+    afe = AfeRx(1)
+    zero = np.zeros((1, 2), dtype=np.int64)
+    seen = []
+    for clock in range(20):
+        run = clock in (8, 12)
+        dec = np.array([[0, 0]]) if clock == 8 else np.array([[2, -1]])
+        err = np.array([[100, 28]]) if clock == 8 else np.array([[900, -700]])
+        ffe_x, _ = afe.clock(np.full((1, 2), 40), dc_hold=True, blw_run=run, blw_mu=0, dec_sym=dec, eq_err=err)
+        seen.append(int(ffe_x[0, 0]))
+    check("BLW step reaches ffe_x 3 clocks after its update", seen[3:11] == [40] * 8 and seen[11:] == [39] * 9,
+          f"ffe_x {seen[3:]}")
+
+    afe = AfeRx(1)
+    for clock in range(12):
+        ffe_x, _ = afe.clock(zero, dc_hold=True, blw_run=True, blw_mu=0, dec_sym=zero,
+                             eq_err=np.array([[2047, 2047]]))
+    limit = (1 << (BLW_BITS - 1)) - 1
+    check("BLW integrator saturates", int(afe.blw_acc[0]) == limit and int(ffe_x[0, 0]) == -256,
+          f"blw_acc {int(afe.blw_acc[0])}, ffe_x {int(ffe_x[0, 0])}")
+
+    # Close the loop with 3 slicer units per LSB and the FFE and DFE latency
+    afe = AfeRx(1)
+    delay = [zero] * 6
+    tail = []
+    for clock in range(40000):
+        ffe_x, _ = afe.clock(np.full((1, 2), 20), dc_hold=True, blw_run=True, blw_mu=6, dec_sym=zero,
+                             eq_err=3 * delay[0])
+        delay = delay[1:] + [ffe_x]
+        if clock >= 30000:
+            tail.append(ffe_x[0])
+    mean = float(np.mean(tail))
+    check("BLW loop removes a 20 LSB offset", abs(mean) < 0.5 and abs(int(afe.blw_acc[0]) / 2 ** 15 - 20) < 0.5,
+          f"mean ffe_x {mean:.3f} LSB, estimate {int(afe.blw_acc[0]) / 2 ** 15:.3f} LSB")
+
+
 def check_frame():
     """The training frame has zero mean, and the four pairs' PRBS symbols are uncorrelated."""
     clocks = 1 << 15
@@ -284,6 +322,7 @@ def main():
     check_dfe_clocked(rng)
     print("selfcheck: converter control and training frame", flush=True)
     check_afe(rng)
+    check_blw()
     check_frame()
     print("selfcheck: cancellers", flush=True)
     check_canceller_frozen(rng)

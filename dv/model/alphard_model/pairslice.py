@@ -1,7 +1,7 @@
 """Pair slice model: alp_afe_ctl, alp_ffe, alp_ec, alp_next and alp_dfe of every row."""
 import numpy as np
 
-from .afe import AfeRx, FINE_ONE
+from .afe import BLW_GAIN, DC_FRAC, FINE_ONE, X_FRAC, AfeRx
 from .canceller import CancellerUnit
 from .equalizer import Dfe, Ffe
 from .fixed import lfsr17_step
@@ -20,6 +20,9 @@ class Controls:
         self.far_silent = np.ones(rows, dtype=bool)
         self.five_level = np.zeros((rows, 2), dtype=bool)
         self.err_shift = np.zeros(rows, dtype=np.int64)
+        self.blw_run = np.zeros(rows, dtype=bool)
+        self.blw_mu = np.zeros(rows, dtype=np.int64)
+        self.blw_gain = np.full(rows, BLW_GAIN, dtype=np.int64)
         for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu"):
             setattr(self, name, np.zeros(rows, dtype=np.int64))
         for name in ("canc_adapt", "canc_clear", "ffe_adapt", "dfe_adapt", "eq_clear"):
@@ -30,7 +33,7 @@ class PairSlice:
     """The receive units of every row, stepped one clock per call."""
 
     def __init__(self, rows, exact=False, ec_widths=None, next_widths=None,
-                 ffe_cursor=2, ffe_init=2048, dc_frac=13, ffe_post=0, dfe_extra=0, x_frac=0):
+                 ffe_cursor=2, ffe_init=2048, dc_frac=DC_FRAC, ffe_post=0, dfe_extra=0, x_frac=X_FRAC):
         self.rows = rows
         self.exact = exact
         self.afe = AfeRx(rows, exact, dc_frac, x_frac)
@@ -51,7 +54,7 @@ class PairSlice:
         next_est = self.next.clock(other_lines, cerr, ctl.next_mu, self.group, self.dither, ctl.canc_adapt,
                                    ctl.canc_clear)
         fine = ctl.fine_gain if self.exact else ctl.fine_gain.astype(np.int64)
-        ffe_x, rx_dc = self.afe.clock(adc, ctl.dc_hold, fine)
+        ffe_x, rx_dc = self.afe.clock(adc, ctl.dc_hold, fine, ctl.blw_run, ctl.blw_mu, dec, err, ctl.blw_gain)
         y = self.ffe.clock(ffe_x, err, ctl.ffe_mu, self.group, ctl.ffe_adapt, ctl.eq_clear)
         self.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, self.group,
                        ctl.dfe_adapt, ctl.eq_clear)
