@@ -163,6 +163,7 @@ compares in every clock:
   every pair (``canc_err`` from two clocks later),
 * ``grp_phase`` against the group counter, which starts at 0 in the first
   clock after a core reset,
+* the line heads, which must hold symbols from -2 to +2,
 * every capture record against the model's bank, with its ``cap_group``, and
   a capture record for every clock with ``op_snapshot`` and a bank selected.
 
@@ -292,13 +293,13 @@ Test                        What it runs
 ==========================  ========================================================
 ``replay_selftest``         a model log of both ends, with a reset of one end in
                             mid-run, preloads and snapshots taken while the banks
-                            adapt, replays clean unit by unit. Eight copies with
+                            adapt, replays clean unit by unit. Nine copies with
                             one fault each (a unit output one LSB off, a wrong
-                            ``grp_phase``, a canceller capture of the value read
-                            instead of the write register, an FFE capture of the
-                            value written) report that clock, end, pair and unit,
-                            and a cut-off log and a log without a probe point
-                            stop the replay
+                            ``grp_phase``, an illegal line symbol, a canceller
+                            capture of the value read instead of the write
+                            register, an FFE capture of the value written)
+                            report that clock, end, pair and unit, and a cut-off
+                            log and a log without a probe point stop the replay
 ``model_replay_selftest``   the same with ``--chained``
 ``replay_frozen``           the frozen filter check above
 ``replay_frozen_model``     the same run replayed through the model's units

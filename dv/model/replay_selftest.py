@@ -209,6 +209,9 @@ class EndWriter:
         for pair in range(PAIRS):
             fields = dict(adc_even=adc[pair, 0], adc_odd=adc[pair, 1], line_even=heads[pair, 0],
                           line_odd=heads[pair, 1], fine=fine, pga=16, seen=0x3F)
+            if self.fault == ("line", self.end, pair, step):
+                fields["line_even"] = 3
+                self.fault_clock = clock
             for unit in UNITS:
                 even, odd = (int(v) for v in ports[unit][pair])
                 if self.fault == ("unit", self.end, pair, unit, step):
@@ -267,6 +270,7 @@ def main():
             (("unit", 0, 3, "ffe_x", 610), dict(end=0, pair=3, unit="ffe_x")),
             (("unit", 1, 2, "dec_sym", 430), dict(end=1, pair=2, unit="dec_sym")),
             (("grp_phase", 1, 333), dict(end=1, unit="grp_phase")),
+            (("line", 0, 1, 505), dict(end=0, pair=1, unit="line", field="even")),
             (("read_value", 1), dict(end=1, unit="snapshot of ec")),
             (("written_value", 0), dict(end=0, unit="snapshot of ffe")),
         ]

@@ -243,6 +243,13 @@ class EndReplay:
         if check:
             if int(self.grp_phase[index]) != group:
                 self.mismatch(self.case(index, 0, "grp_phase", "", group, int(self.grp_phase[index])))
+
+            # Expect legal symbols at the line heads, because alp_tx never sends the other codes
+            illegal = np.argwhere(np.abs(heads) > 2)
+            if len(illegal):
+                pair, half = (int(v) for v in illegal[0])
+                self.mismatch(self.case(index, pair, "line", ("even", "odd")[half], "-2 to 2",
+                                        int(heads[pair, half])))
             model = np.stack([np.asarray(expected[unit], dtype=np.int64) for unit in UNITS])
             compare = [unit not in self.skip and unit not in self.first_cases
                        and not (unit == "canc_err" and index < self.canc_err_from) for unit in UNITS]
