@@ -92,6 +92,15 @@ Latency                 The samples of the instants of clock *n* are on ``afe_ad
                         clock *n* + 2.
 ======================  ========================================================================
 
+The slave's first rising edge comes 5.3 ns after the master's. With
+``+fixed_slave_phase`` the slave ignores its phase codes: its clock is not
+steered and every pair samples at the edge. With ``+slave_phase=best`` as well,
+pair *p* samples at the phase with the largest symbol-spaced energy of its
+through path, counted from the master's DAC instants, which is the geometry of
+the reference model's back-to-back link. The back-to-back link tests run this
+way, because the slave's decision-directed start in W1 collapses on pairs
+whose sampling phase lies far from that phase (see the known-issues page).
+
 The test ``tb_afe_contract`` checks every row of this table against the
 architecture's contract (Timing and the AFE clock). It drives a time probe
 instead of a channel, so that each ADC code reveals its sampling instant, and

@@ -6,7 +6,8 @@ module alp_afe_model
   import alp_channel_pkg::*;
 #(
     parameter int END_INDEX = 0,
-    parameter longint START_FS = 1000000
+    parameter longint START_FS = 1000000,
+    parameter longint PEER_START_FS = 1000000
 ) (
     input  wire                                run,
     input  wire                                master_mode,
@@ -29,6 +30,7 @@ module alp_afe_model
   longint ppb_remainder;
   int phase_previous;
   bit fixed_phase;
+  int fixed_offset[`ALP_PAIRS];
 
   // Sample pipeline: index 0 is the newest clock
   longint instant_grid[ADC_LATENCY][`ALP_PAIRS][2];
@@ -79,6 +81,7 @@ module alp_afe_model
     int offset_code;
     longint offset_fs;
     longint half_fs;
+    string phase_text;
     logic [`ALP_PAIRS*2*`ALP_ADC_W-1:0] samples;
 
     clk = 1'b0;
@@ -97,6 +100,28 @@ module alp_afe_model
     end
     #(START_FS);
     wait (run);
+
+    // With +slave_phase=best a fixed-phase slave samples every pair at the phase of largest
+    // symbol-spaced energy of its through path, as the reference model's link does
+    for (int p = 0; p < `ALP_PAIRS; p++) begin
+      fixed_offset[p] = 0;
+    end
+    if (fixed_phase && $value$plusargs("slave_phase=%s", phase_text)) begin
+      if (phase_text != "best") begin
+        $fatal(1, "afe: +slave_phase=%s is not supported, use best", phase_text);
+      end
+      for (int p = 0; p < `ALP_PAIRS; p++) begin
+        fixed_offset[p] = int'((grid_of(PEER_START_FS) + alp_channel_best_phase(END_INDEX, p) -
+                                grid_of(START_FS)) % GRID_PER_SYMBOL);
+        if (fixed_offset[p] < 0) begin
+          fixed_offset[p] += GRID_PER_SYMBOL;
+        end
+      end
+      if (!master_mode) begin
+        $display("afe: end %0d samples pairs A to D %0d, %0d, %0d and %0d grid steps after its edge", END_INDEX,
+                 fixed_offset[0], fixed_offset[1], fixed_offset[2], fixed_offset[3]);
+      end
+    end
 
     forever begin
       edge_fs   = $time;
@@ -146,6 +171,9 @@ module alp_afe_model
           offset_code = 0;
         end
         offset_fs = offset_code * period_fs / 256;
+        if (!master_mode && fixed_phase) begin
+          offset_fs = fixed_offset[p] * GRID_FS;
+        end
         instant_grid[0][p][0] = grid_of(edge_fs + offset_fs);
         instant_grid[0][p][1] = grid_of(edge_fs + half_fs + offset_fs);
         pga_code_held[0][p] = int'(afe_pga_code[p*`ALP_PGA_W+:`ALP_PGA_W]);

@@ -244,6 +244,24 @@ double alp_channel_sample(int end, int pair, long long grid) {
     return sum + noise_rms * next_gaussian(&noise_state[end][pair]);
 }
 
+// Sampling phase, in grid steps after the DAC instant, with the largest symbol-spaced energy of a
+// through path; the first phase wins a tie
+int alp_channel_best_phase(int end, int pair) {
+    const response_t *response = &paths[1 - end][pair][end][pair];
+    double energy[128];
+    memset(energy, 0, sizeof(energy));
+    for (int i = 0; i < response->length; i++) {
+        energy[(i + response->start) % 128] += response->taps[i] * response->taps[i];
+    }
+    int best = 0;
+    for (int phase = 1; phase < 128; phase++) {
+        if (energy[phase] > energy[best]) {
+            best = phase;
+        }
+    }
+    return best;
+}
+
 #ifdef __cplusplus
 }
 #endif

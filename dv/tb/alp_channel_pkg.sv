@@ -40,6 +40,11 @@ package alp_channel_pkg;
     input longint grid
   );
 
+  import "DPI-C" function int alp_channel_best_phase(
+    input int end_index,
+    input int pair
+  );
+
   // Round a time in femtoseconds to the channel grid
   function automatic longint grid_of(input longint time_fs);
     return (time_fs + GRID_FS / 2) / GRID_FS;

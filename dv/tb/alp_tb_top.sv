@@ -154,7 +154,8 @@ module alp_tb_top;
 
     alp_afe_model #(
         .END_INDEX(e),
-        .START_FS (1000000 + e * 5300000)
+        .START_FS     (1000000 + e * 5300000),
+        .PEER_START_FS(1000000 + (1 - e) * 5300000)
     ) u_afe (
         .run           (end_run[e]),
         .master_mode   (master_mode[e]),

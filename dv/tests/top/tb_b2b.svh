@@ -40,6 +40,12 @@ task automatic start_link();
   end
   alp_probe_pkg::clear_stats(MASTER);
   alp_probe_pkg::clear_stats(SLAVE);
+
+  // Offer PCS symbols from the start, as a PCS sends idle whenever the PHY is in data mode
+  g_end[MASTER].u_pcs_source.stall_permille = 0;
+  g_end[SLAVE].u_pcs_source.stall_permille = 0;
+  g_end[MASTER].u_pcs_source.enable = 1'b1;
+  g_end[SLAVE].u_pcs_source.enable = 1'b1;
   reg_write(MASTER, REG_CTRL, 32'h43);
   reg_write(SLAVE, REG_CTRL, 32'h41);
 endtask
