@@ -151,8 +151,8 @@ Not built yet
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
 * The model has no snapshot or preload operation, no per-canceller clear, no
-  baseline wander, timing loop or restart, so the replay sets coefficients and
-  decision history from the log.
+  timing loop or restart, so the replay sets coefficients and decision history
+  from the log.
 
 Weaknesses
 ----------
@@ -167,6 +167,12 @@ Weaknesses
   collapses to an all-zero output (the three-level alphabet sends 0 half the
   time), which only a restart clears. The sequencer does not detect it before
   the W1 timeout.
+* The baseline-wander loop of *Converter control* adds the error of zero
+  decisions with a fixed sign, so it is negative feedback only while the FFE
+  has a positive gain at DC. On a pair whose decision-directed start locks onto
+  the inverted solution, the loop runs away toward the limit of ``blw_acc``.
+  The model's link on ``long_100m`` had no inverted pair, so this has not been
+  seen in a run.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the
@@ -174,9 +180,8 @@ Weaknesses
   when about 28 % of an ADC offset present from the reset is still in the
   FFE input. Neither the channel model nor the AFE model of the testbench adds
   an ADC offset, so the loop has met an offset only in the unit tests. The
-  model has no baseline wander and returns ``rx_dc`` with its fraction bits,
-  so the model and the RTL agree on ``ffe_x`` only while ``blw_acc`` is zero,
-  and ``rx_dc`` is not compared.
+  model returns ``rx_dc`` with its fraction bits, so ``rx_dc`` is not
+  compared.
 * The model and the RTL still differ in three sequencer details: the model
   compensates only the slave's echo-window PGA step in the fine gain while
   alp_afe_ctl scales it on every step after the first, the model also raises

@@ -46,6 +46,7 @@ class Schedule:
     ffe_mu: tuple = (1, 2, 4, 7)
     dfe_mu: tuple = (4, 4, 6, 8)
     err_shift: tuple = (6, 4, 2, 1)
+    blw_mu: tuple = (6, 7, 8, 10)
     agc_target: float = 14000.0
     fine_init: int = 870
     ffe_cursor: int = 2
@@ -300,6 +301,10 @@ class Link:
             ctl.far_silent[rows] = far_silent
             ctl.dc_hold[rows] = dc_hold
 
+            # Run the baseline loop where the equalizers adapt, and not in their clear
+            ctl.blw_run[rows] = "ffe" in active
+            ctl.blw_mu[rows] = s.blw_mu[gear]
+
     def _agc(self, clock, rx_dc, adc):
         """Power measurements and PGA steps of both ends."""
         t = self.timeline
@@ -425,7 +430,7 @@ class Link:
                     rows = self._end_rows(end)
                     ctl.eq_clear[rows] = clock in clears[end]
                     if clock in clears[end]:
-                        ctl.ffe_adapt[rows] = ctl.dfe_adapt[rows] = False
+                        ctl.ffe_adapt[rows] = ctl.dfe_adapt[rows] = ctl.blw_run[rows] = False
             ctl.canc_clear[:] = clock < 8
             ctl.five_level = (2 * clock + np.arange(2))[None, :] >= self.switch[:, None]
 
