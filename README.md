@@ -112,7 +112,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | that build and the nine top-level tests of `make test`, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
 | `top_b2b_long_100m`, no link in 557,147 clocks | 578 s (483 s of CPU) | its line of `dv/tests/long.list` |
-| `top_b2b_echo_rmax`, no link in 557,147 clocks | 672 s (408 s of CPU) | its line of `dv/tests/long.list` |
+| `top_b2b_echo_rmax`, no link in 557,147 clocks | 485 s (479 s of CPU) | `python3 dv/scripts/run_tests.py --long top_b2b_echo_rmax` |
 | model runs of the long list | about 13 minutes | `make test-long` |
 
 `top_b2b_long_100m` moves from the long list into `make test` once it links.
