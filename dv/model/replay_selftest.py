@@ -66,6 +66,7 @@ def controls_of(step, pair, snapshot, preload):
     values["far_silent"] = int(step < 200)
     values["five_level"] = 3 if step >= 400 else (1 if step >= 390 else 0)
     values["dc_hold"] = int(step < 300)
+    values.update(blw_run=int(step >= 350), blw_mu=2)
     if snapshot is not None and snapshot[0] == pair:
         values.update(op_sel=snapshot[1], op_snapshot=1)
     if preload is not None and preload[0] == pair:
@@ -109,6 +110,7 @@ class EndWriter:
         model.ffe.lfsr.value = FFE_SEED
         model.dfe.lfsr.value = DFE_SEED
         model.afe.dc_acc = np.zeros_like(model.afe.dc_acc)
+        model.afe.blw_acc = np.zeros_like(model.afe.blw_acc)
         model.afe.in_reg = np.zeros_like(model.afe.in_reg)
 
     def clock(self, clock):
@@ -137,7 +139,8 @@ class EndWriter:
         ctl.far_silent = column("far_silent") != 0
         five = column("five_level")
         ctl.five_level = np.stack([five & 1, five >> 1], 1) != 0
-        for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu", "err_shift"):
+        ctl.blw_run = column("blw_run") != 0
+        for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu", "err_shift", "blw_mu"):
             setattr(ctl, name, column(name).astype(np.int64))
         fine = self.rng.choice([896, 1024]) if step < 0 else 1024
         ctl.fine_gain = np.full(PAIRS, float(fine))

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from alphard_model.afe import AfeRx  # noqa: E402
+from alphard_model.afe import BLW_GAIN, BLW_GAIN_100TX, AfeRx  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import DFE_SEED, FFE_SEED, Dfe, Ffe  # noqa: E402
 from alphard_model.fixed import lfsr17_step  # noqa: E402
@@ -30,7 +30,7 @@ CLEAR_CLOCKS = 8
 RESET_SETTLE = 16
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CONTROLS = ("ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coef_clear", "ec_mu", "next_mu",
-            "ffe_mu", "dfe_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
+            "ffe_mu", "dfe_mu", "blw_run", "blw_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
             "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload")
 # Bits of coef_clear and op_sel in a pair slice, in filter index order
 SEL_EC, SEL_NEXT, SEL_FFE, SEL_DFE = 0x1, 0xE, 0x10, 0x20
@@ -150,6 +150,7 @@ class EndReplay:
         self.ffe.lfsr.value = FFE_SEED
         self.dfe.lfsr.value = DFE_SEED
         self.afe.dc_acc = np.zeros_like(self.afe.dc_acc)
+        self.afe.blw_acc = np.zeros_like(self.afe.blw_acc)
 
         # Take no sample of a reset clock into the DC estimate, as the input valid flag does
         self.afe.in_reg = np.zeros_like(self.afe.in_reg)
@@ -219,7 +220,11 @@ class EndReplay:
         next_est = np.where(self.canc_off_reg[:, None], 0, next_est)
         self.canc_off_reg = canc_off
         expected.update(ec_est=ec_est, next_est=next_est)
-        ffe_x, _ = self.afe.clock(self.adc[index], ctl("dc_hold") != 0, self.fine[index])
+        # Run baseline wander on the decisions and errors on the DFE ports, with the MLT-3 gain in 100BASE-TX mode
+        blw_dec, blw_err = (dec, err) if self.chained else (logged["dec_sym"], logged["eq_err"])
+        blw_gain = np.where(ctl("cfg_mode_100tx") != 0, BLW_GAIN_100TX, BLW_GAIN)
+        ffe_x, _ = self.afe.clock(self.adc[index], ctl("dc_hold") != 0, self.fine[index], ctl("blw_run") != 0,
+                                  ctl("blw_mu"), blw_dec, blw_err, blw_gain)
         expected["ffe_x"] = ffe_x
         self.set_ffe_clear(index)
         ffe_in = ffe_x if self.chained else logged["ffe_x"]
