@@ -151,8 +151,8 @@ Not built yet
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
 * The model has no snapshot or preload operation, no per-canceller clear, no
-  timing loop or restart, so the replay sets coefficients and decision history
-  from the log.
+  timing loop or restart. The replay applies the preloads, captures and
+  per-canceller clears itself and takes the decision history from the log.
 
 Weaknesses
 ----------
@@ -182,6 +182,15 @@ Weaknesses
   an ADC offset, so the loop has met an offset only in the unit tests. The
   model returns ``rx_dc`` with its fraction bits, so ``rx_dc`` is not
   compared.
+* The header of the probe log gives 0 for the widths of every unit output
+  but ``ffe_x``, because the log writer writes it at the first falling clock
+  edge, before the unit probes have sampled. The replay checks a width only
+  when it is reported and finds a missing probe point by the ``seen`` bits.
+* No top-level run snapshots a canceller bank while it adapts: the
+  back-to-back runs do not reach a canceller window and ``tb_echo_target``
+  takes no snapshot of its cancellers. The capture rule of the cancellers is
+  checked at the top level only with the banks at rest, and by
+  ``replay_selftest`` on logs of the model.
 * The model and the RTL still differ in three sequencer details: the model
   compensates only the slave's echo-window PGA step in the fine gain while
   alp_afe_ctl scales it on every step after the first, the model also raises

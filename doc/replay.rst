@@ -147,7 +147,8 @@ first mismatch names the unit that differs. With ``--chained`` the units feed
 each other as in the design, and only the ADC samples, the symbol lines, the
 fine gain and the controls come from the log. The lines are rebuilt from the
 logged line heads, including those of the clocks in reset, because the lines
-run through reset.
+run through reset. Baseline-wander correction takes the decisions and slicer
+errors on the DFE ports, from the log or, chained, from the model.
 
 You run it on a log as follows::
 
@@ -180,7 +181,8 @@ clears or preloads one NEXT canceller holds the other two of that pair, and a
 clear of the FFE loads ``cfg_ffe_init`` into the cursor tap and
 -(``cfg_ffe_init`` >>> 1) into the tap after it. In a clock in reset no bank
 is written, and a later core reset loads only what the unit pages reset: the
-group counter, the dither registers and the DC estimate. The banks, lines,
+group counter, the dither registers, the DC estimate and the baseline-wander
+integrator. The banks, lines,
 pipelines and decision history keep their values, and the outputs are
 compared again 16 clocks after the reset ends.
 
@@ -240,34 +242,29 @@ decides the result::
 Results
 -------
 
-The table gives the replays of two back-to-back runs on ``long_100m`` with a
-fixed slave phase, both ends unit by unit, and of ``tb_echo_target``. The
-back-to-back runs do not reach link, so the slave trains its FFE and DFE in
-W1 and restarts, and no canceller adapts in them. They were built with the DC
-loop at 13 fraction bits and an integer DC-removed sample, and replayed with
-the model's converter control in the same format.
+The table gives the replays of the run of ``replay_b2b_long_100m`` and of
+``tb_echo_target``, both ends unit by unit. The back-to-back run does not reach link, so the slave trains
+its FFE and DFE in W1 with baseline-wander correction running and restarts,
+and no canceller adapts in it. The echo run trains the master's cancellers in
+a forced W3.
 
-==============================  ==============  ===================  ====================================
-Run                             Clocks per end  Compared per end     Result
-==============================  ==============  ===================  ====================================
-seed 15, snapshot every 4096    250,000         14.0 million output  ``ffe_x`` differs on the slave from
-clocks                                          values, 240 captured clock 19,521, everything else matches
-                                                bank groups
-seed 9, no snapshot             557,147         31.2 million output  everything matches, ``ffe_x`` not
-                                                values               compared
-``tb_echo_target``, seed 7,     140,550         9.0 million output   everything matches
+==============================  ==============  ====================  ====================
+Run                             Clocks per end  Compared per end      Result
+==============================  ==============  ====================  ====================
+``replay_b2b_long_100m``,       557,310         35.7 million output   every value matches
+seed 15, snapshot every 4096                    values, 540 captured
+clocks                                          bank groups
+``tb_echo_target``, seed 7,     140,550         9.0 million output    every value matches
 master only                                     values, 16 captured
                                                 bank groups
-==============================  ==============  ===================  ====================================
+==============================  ==============  ====================  ====================
 
-The ``ffe_x`` difference is baseline-wander correction, which the model does
-not have. The slave raises ``blw_run`` in W1 (clock 18,892 of seed 15), and
-from clock 19,521 on pair A the RTL gives [-22, -67] for the ADC samples
-[-22, -67] where the model gives [-23, -68]. In both back-to-back runs the
-RTL's ``ffe_x`` of both ends equals in every clock the receive path of
-*Converter control* in that format, baseline wander included, computed from
-the logged ADC samples, decisions, slicer errors, fine gain and controls.
-In the echo run the master's ``blw_run`` stays low.
+Before the model had baseline-wander correction, its ``ffe_x`` differed from
+the RTL from the slave's W1 on (clock 18,922 of the back-to-back run, 30
+clocks after ``blw_run`` rose, pair C: model [-170, -192], RTL [-170, -193]).
+In every clock of both ends the RTL's ``ffe_x`` also equals the receive path
+of *Converter control*, baseline wander included, computed from the logged
+ADC samples, decisions, slicer errors, fine gain and controls.
 
 Statistics for the tests
 ------------------------
@@ -292,8 +289,9 @@ ones with a time-out above the run time, for example
 Test                        What it runs
 ==========================  ========================================================
 ``replay_selftest``         a model log of both ends, with a reset of one end in
-                            mid-run, preloads and snapshots taken while the banks
-                            adapt, replays clean unit by unit. Nine copies with
+                            mid-run, baseline wander running, preloads and
+                            snapshots taken while the banks adapt, replays clean
+                            unit by unit. Nine copies with
                             one fault each (a unit output one LSB off, a wrong
                             ``grp_phase``, an illegal line symbol, a canceller
                             capture of the value read instead of the write
