@@ -242,11 +242,14 @@ decides the result::
 Results
 -------
 
-The table gives the replays of the run of ``replay_b2b_long_100m`` and of
-``tb_echo_target``, both ends unit by unit. The back-to-back run does not reach link, so the slave trains
-its FFE and DFE in W1 with baseline-wander correction running and restarts,
-and no canceller adapts in it. The echo run trains the master's cancellers in
-a forced W3.
+The table gives the replays of the runs of ``replay_b2b_long_100m`` and
+``replay_echo_target``, unit by unit. The back-to-back run does not reach
+link, so the slave trains its FFE and DFE in W1 with baseline-wander
+correction running and restarts, and no canceller adapts in it. The echo run
+trains the master's cancellers in a forced W3. The slave end of the
+back-to-back log was replayed again by ``replay_top.py`` once the replay drove
+the model's baseline-wander correction, which the test's own replay had not
+yet done.
 
 ==============================  ==============  ====================  ====================
 Run                             Clocks per end  Compared per end      Result
