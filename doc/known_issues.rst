@@ -50,21 +50,32 @@ Failing tests
        small. The other cases and pairs link. The fixed-point run with the
        proposed formats shows the same on one pair of ``long_100m_refl``. The
        model has no restart, which deskew's marker timeout would trigger.
-   * - ``top_b2b_*`` (long list, not in CI)
-     - No back-to-back run reaches link. On ``long_100m`` with a fixed slave
-       phase, the slave's FFE collapses in W1: from clock 18,748 it adapts on
-       the three-level slicer, and by clock 60,000 every decision of every
-       pair is 0 and the FFE output is about 7 slicer units rms, so no frame
-       is decoded. When the master goes silent for W2 the slave restarts on
-       its W1 timeout, and the master's W2 then times out. Each run takes 10
-       to 40 minutes, so the long list is outside ``make test``.
-   * - ``top_b2b_echo_rmax`` (long list, not in CI)
-     - The case with the echo at the r_max limit (``long_100m_rmax``, echo
-       and NEXT over the far end at an amplitude ratio of 1.18 on pair C)
-       does not link either. In 557,056 clocks the slave restarts on its W1
-       timeout and on lost far-end energy, and the master on its W2 timeout,
-       so the checks for ADC clipping after W2 and FFE-input saturation in
-       link are never reached.
+   * - ``top_b2b_long_100m_refl``, ``top_b2b_master_last``,
+       ``top_b2b_short_reset`` (long list, not in CI)
+     - The slave restarts on lost far-end energy at the end of its W3, so no
+       link is reached within the test's budget. In the seed-13 run on
+       ``long_100m`` the slave's pair C does not acquire in its
+       decision-directed W1 start (``eq_err`` stays near 77 slicer units while
+       the other pairs reach 4 to 5 within 4,000 clocks) and drifts to zero
+       decisions by clock 53,000. The slave leaves W1 on the frames of the other
+       pairs, trains its cancellers, and in W3 that pair's slicer input stays
+       below the energy threshold, so the sequencer restarts at the end of W3.
+       The sequencer has no check of each pair's acquisition in W1 and no
+       retry. The refl and master-last runs show the same restart pattern but
+       were not traced. ``top_b2b_long_100m`` (seed 9, in ``make test``) and
+       ``top_b2b_short_5m`` (seed 8) link.
+   * - ``top_b2b_long_100m_any_phase`` (long list, not in CI)
+     - With the slave sampling every pair 85 grid steps (0.66 symbol) after
+       the master's DAC instants rather than at each pair's best phase, three
+       slave pairs collapse in the decision-directed W1 start, and the slave
+       restarts on its W1 timeout. The fixed-point model collapses on the same
+       pairs at that phase and links at the best phase. The slave searches the
+       phases of pairs B to D only, while its FFE trains, and the timing loop
+       that sets pair A is decision-directed, so nothing brings the sampling
+       phase near the best one before the decision-directed start.
+   * - ``top_b2b_slave_last``, ``top_b2b_short_reset_master``,
+       ``top_b2b_echo_rmax`` (long list, not in CI)
+     - See the results table of the README for the last run of each.
    * - ``mutants_eq``
      - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
        of which widen a sign extension that the assignment cuts back. Yosys
@@ -129,12 +140,20 @@ Targets
        DFE coefficients of 14 bits at 1/16 slicer unit and a wider taper,
        which reach 35.3 to 37.7 dB. The timing loop and the 200 ppm offset
        are not modelled.
-   * - Link-up within 2^20 symbols
-     - met in the model at 0 ppm, not at the top level
-     - Both ends of the fixed-point model switch to five levels between
-       symbols 796,956 and 797,279 on the three gigabit channels, with the
-       default timers and a fixed slave phase. No back-to-back run of the RTL
-       reaches link (``top_b2b_*`` above).
+   * - Link-up within 2^20 symbols, back to back on the three gigabit
+       channels with zero symbol errors
+     - met on two of three channels at the top level, missed on
+       ``long_100m_refl``, second attempt
+     - With the slave at each pair's best phase and 0 ppm, the RTL links on
+       ``long_100m`` and ``short_5m`` 798,468 symbols after the master enters
+       W1, with zero symbol errors over about 69,000 symbols each way
+       (``top_b2b_long_100m``, ``top_b2b_short_5m``). On ``long_100m_refl``
+       and in two of four further ``long_100m`` seeds the slave restarts at
+       the end of its W3 after one pair failed to acquire in W1 (rows
+       above). The fixed-point model links on all three channels. The levers
+       are a per-pair acquisition check in W1 with a retry of that pair's
+       equalizer (eq_err or the fraction of zero decisions), and a phase
+       search of pair A before the slave's equalizers start.
 
 Not built yet
 -------------
@@ -165,8 +184,11 @@ Weaknesses
   residual at the slicer input of a top-level link has not been measured.
 * In 3 of 84 slave pair starts of the model the decision-directed start in W1
   collapses to an all-zero output (the three-level alphabet sends 0 half the
-  time), which only a restart clears. The sequencer does not detect it before
-  the W1 timeout.
+  time), and the RTL shows the same on one pair in several back-to-back runs.
+  The slave leaves W1 on the frames of its other pairs, and the sequencer
+  notices the collapsed pair only at the end of W3, through energy detect.
+  The start also depends on the sampling phase: far from the best phase most
+  pairs collapse, in the RTL and in the model alike.
 * The baseline-wander loop of *Converter control* adds the error of zero
   decisions with a fixed sign, so it is negative feedback only while the FFE
   has a positive gain at DC. On a pair whose decision-directed start locks onto
@@ -191,12 +213,13 @@ Weaknesses
   takes no snapshot of its cancellers. The capture rule of the cancellers is
   checked at the top level only with the banks at rest, and by
   ``replay_selftest`` on logs of the model.
-* The model and the RTL still differ in three sequencer details: the model
-  compensates only the slave's echo-window PGA step in the fine gain while
-  alp_afe_ctl scales it on every step after the first, the model also raises
-  the far-silent mode in master W1 and in master W2 before equalizer
-  training, and the model holds the slave's DC estimate from the start of its
-  W2 transmission rather than from its canceller training.
+* The model and the RTL still differ in two sequencer details: the model
+  raises the far-silent mode in master W1 and in master W2 before equalizer
+  training, and it holds the slave's DC estimate from the start of its W2
+  transmission rather than from its canceller training. The model's link also
+  measures the AGC levels as plain mean squares over each step, while
+  alp_afe_ctl uses the running mean magnitude of *Converter control*, and it
+  starts the slave at each pair's best sampling phase.
 * The canceller taper table was derived with a unit FFE cursor and 6 dB of
   margin. With the trained FFE gain (about 1.7 on ``short_5m`` and 2.45 on
   ``long_100m``) most segments from tap 24 on and every NEXT segment reach

@@ -30,8 +30,11 @@ File                                      Contents
 ``dv/tb/run.sh``                          builds a testbench once into ``build/tb/`` and runs it
 ========================================  ===============================================================
 
-``dv/tb/run.sh afe`` builds the AFE model test and ``dv/tb/run.sh top`` the
-top-level testbench. The script rebuilds only when a source or a flag changed,
+``dv/tb/run.sh afe`` builds the AFE model test, and ``dv/tb/run.sh probe``
+the top-level testbench with the probe points, which every top-level test of
+``make test`` uses (``dv/tb/run.sh top`` builds it without them).
+``--build-only`` builds and stops. ``TB_JOBS`` sets the compile jobs and
+``TB_THREADS`` builds a multithreaded testbench in a folder of its own. The script rebuilds only when a source or a flag changed,
 so every test of a CI run shares one binary. A run passes only when the
 simulator exits normally, no assertion or simulator error was printed, and the
 last lines hold a PASS line. Every run starts from random initial state
@@ -270,22 +273,29 @@ Results
 The last runs of the tests, on the revised receiver. The failing tests of the
 CI list are in ``dv/tests/known_failures.txt`` and on the known-issues page.
 
-=============================  =========  ==================================================
-Test                           Result     Figure or reason
-=============================  =========  ==================================================
-``tb_afe_contract``            pass
-``tb_regs``                    pass
-``tb_reset_*`` (four tests)    pass       with the gain-hold assertion bound
-``replay_selftest``            pass
-``replay_frozen``              pass       every frozen filter output equals the integer
-                                          convolution on full-scale inputs
-``replay_frozen_model``        fail       ``ffe_x`` differs from the model by one LSB,
-                                          every other output and bank matches
-``tb_echo_target``             fail       35.3 dB worst pair (target 45 dB); the model
-                                          replay of the run matches
-``top_b2b_long_100m``          fail       the slave's FFE collapses in W1, no link; the
-                                          model replay of the run matches
-=============================  =========  ==================================================
+=================================  =========  ==================================================
+Test                               Result     Figure or reason
+=================================  =========  ==================================================
+``tb_afe_contract``                pass
+``tb_regs``                        pass
+``tb_reset_*`` (four tests)        pass       with the gain-hold assertion bound
+``replay_selftest``                pass
+``replay_frozen``                  pass       every frozen filter output equals the integer
+                                              convolution on full-scale inputs
+``replay_frozen_model``            pass       every unit output and captured bank matches
+``tb_echo_target``                 fail       46.4, 43.5, 54.0 and 51.8 dB on pairs A to D
+                                              (target 45 dB)
+``replay_echo_target``             pass       the master's run matches the model
+``top_b2b_long_100m``              pass       link at 798,468 symbols, no symbol error
+``top_b2b_short_5m``               pass       link at 798,468 symbols, no symbol error
+``top_b2b_long_100m_refl``         fail       the slave restarts at the end of its W3
+``top_b2b_master_last``,           fail       the slave restarts at the end of its W3, so
+``top_b2b_slave_last``                        the handshake order is not reached
+``top_b2b_short_reset``            fail       seed 13: one slave pair does not acquire in W1,
+                                              and the slave restarts at the end of its W3
+``top_b2b_echo_rmax``              fail       no link within the budget
+``top_b2b_long_100m_any_phase``    fail       three slave pairs collapse in W1 at a sampling
+                                              phase far from the best one
+=================================  =========  ==================================================
 
-The other back-to-back runs of the long list were not run on the revised
-receiver.
+The failures are described on the known-issues page.

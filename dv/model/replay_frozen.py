@@ -26,8 +26,8 @@ FILT_DFE = 20
 SETTLE = 16
 # Used widths of the 8-tap segments, from the taper table of the canceller page
 SEGMENT_TAPS = 8
-EC_TAPER = (12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3)
-NEXT_TAPER = (6, 5, 5, 4, 4)
+EC_TAPER = (13, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5)
+NEXT_TAPER = (7, 6, 6, 5, 5)
 
 
 def sat(value, bits):

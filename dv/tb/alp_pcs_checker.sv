@@ -30,6 +30,9 @@ module alp_pcs_checker #(
   int alignments;
   bit rx_valid_previous;
 
+  // Set by a test while the far end is reset in link; cleared when this end leaves the link
+  bit suspend;
+
   initial begin
     sent_base = 0;
     aligned = 1'b0;
@@ -38,6 +41,7 @@ module alp_pcs_checker #(
     skipped = 0;
     alignments = 0;
     rx_valid_previous = 1'b0;
+    suspend = 1'b0;
   end
 
   // Pick one symbol period out of a two-symbol bus, illegal codes sent as 0
@@ -79,7 +83,12 @@ module alp_pcs_checker #(
     end
     rx_valid_previous = rx_valid;
 
-    if (rx_valid) begin
+    // Skip what this end decides from a far end that has gone silent, until it drops the link
+    if (!rx_valid) begin
+      suspend = 1'b0;
+    end
+
+    if (rx_valid && !suspend) begin
       for (int s = 0; s < 2; s++) begin
         if (aligned) begin
           if (aligned_index - sent_base >= sent.size()) begin

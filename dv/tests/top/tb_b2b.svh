@@ -130,10 +130,29 @@ task automatic run_data(input int clocks, input string phase);
              alp_probe_pkg::snr_db(e, 0), alp_probe_pkg::snr_db(e, 1), alp_probe_pkg::snr_db(e, 2),
              alp_probe_pkg::snr_db(e, 3));
   end
+  report_twin_snr();
   check(compared[MASTER] >= 65536 && compared[SLAVE] >= 65536,
         $sformatf("%s: fewer than 2^16 symbols compared", phase));
   check(symbol_errors[MASTER] == 0 && symbol_errors[SLAVE] == 0,
         $sformatf("%s: symbol errors after link", phase));
+endtask
+
+// Print the double-precision twin's slicer SNR of the same channel, given as
+// +twin_snr=master A,B,C,D,slave A,B,C,D in dB
+task automatic report_twin_snr();
+  string text;
+  real twin[8];
+  int fields;
+  if (!$value$plusargs("twin_snr=%s", text)) begin
+    return;
+  end
+  fields = $sscanf(text, "%f,%f,%f,%f,%f,%f,%f,%f", twin[0], twin[1], twin[2], twin[3], twin[4], twin[5],
+                   twin[6], twin[7]);
+  check(fields == 8, $sformatf("+twin_snr=%s does not hold eight values", text));
+  for (int e = 0; e < ENDS && fields == 8; e++) begin
+    $display("%s: the twin's %s slicer SNR on this channel: A %.1f dB, B %.1f dB, C %.1f dB, D %.1f dB",
+             test_name, e == MASTER ? "master" : "slave", twin[4*e], twin[4*e+1], twin[4*e+2], twin[4*e+3]);
+  end
 endtask
 
 // No ADC clipping after W2, no FFE input at full scale in link
@@ -176,6 +195,11 @@ task automatic test_b2b_link(input bit short_reset);
   end
   $display("%s: four-clock core reset of the %s in link", test_name,
            reset_end == MASTER ? "master" : "slave");
+  if (reset_end == MASTER) begin
+    g_end[SLAVE].u_pcs_checker.suspend = 1'b1;
+  end else begin
+    g_end[MASTER].u_pcs_checker.suspend = 1'b1;
+  end
   core_reset(reset_end, 4);
   clocks = 0;
   while (link_up[1-reset_end] && clocks < 8192) begin

@@ -68,24 +68,27 @@ IHP SG13G2 typical library, before placement.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 3.781 mm^2, missed | `make synth` |
-| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 0.972 / 1.129 mm^2 | `make synth` |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.167 mm^2 | `make synth` |
+| Build G standard-cell area | at most 3.5 mm^2 | 3.781 mm^2 before the wider canceller taper and the 17-bit DC loop, which add about 0.15 mm^2 in unit synthesis; missed | `make synth`, `make synth-units` |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.034 / 1.209 mm^2 with the present taper | `make synth-units` |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.174 mm^2 (alp_afe_ctl from a synthesis of the unit alone) | `make synth` |
 | Control and register units (budget 0.42) | | 0.528 mm^2 | `make synth` |
 | Build T standard-cell area | | not run on the revised RTL | `make synth` |
 | Worst setup slack of build G at 16 ns, slow corner, before placement | no negative slack | -8.10 ns, missed | `make synth` |
-| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 35.3 dB worst pair, missed | `make test` (`tb_echo_target`) |
-| The same in the model, fixed point and twin | at least 45 dB | 40.6 to 43.7 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
+| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.4, 43.5, 54.0 and 51.8 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
+| The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
-| Back-to-back link-up of the RTL | at most 2^20 symbols | no link, missed | `make test-long` (`top_b2b_long_100m`) |
+| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
+| The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
+| The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 33.6 28.1 31.9 30.5 / 32.0 31.9 33.2 32.9 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 124 registered tests and reports the failures listed in
+`make test` runs 125 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. The tests of any other script run one after another,
@@ -111,13 +114,13 @@ The times below were taken on the 8-core machine while other builds ran on it
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | that build and the nine top-level tests of `make test`, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
-| `top_b2b_long_100m`, no link in 557,147 clocks | 578 s (483 s of CPU) | its line of `dv/tests/long.list` |
-| `top_b2b_echo_rmax`, no link in 557,147 clocks | 485 s (479 s of CPU) | `python3 dv/scripts/run_tests.py --long top_b2b_echo_rmax` |
+| `top_b2b_long_100m`, link and 34,000 clocks of data, 450,332 clocks | 354 to 419 s at load 6 to 10 | its line of `dv/tests/tb.tests` |
+| `top_b2b_short_5m`, the same length | 533 s at load 10 | its line of `dv/tests/long.list` |
+| a back-to-back run without link, 557,147 clocks | 404 to 739 s | the other `top_b2b_*` lines of `dv/tests/long.list` |
 | model runs of the long list | about 13 minutes | `make test-long` |
 
-`top_b2b_long_100m` moves from the long list into `make test` once it links.
-It then starts as soon as the probe build is done, so `make test` takes at
-least the build and this run.
+`top_b2b_long_100m` runs in `make test`. It starts as soon as the probe build
+is done, so `make test` takes at least the build and this run.
 
 ## Documents
 
