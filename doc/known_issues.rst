@@ -73,9 +73,18 @@ Failing tests
        phases of pairs B to D only, while its FFE trains, and the timing loop
        that sets pair A is decision-directed, so nothing brings the sampling
        phase near the best one before the decision-directed start.
-   * - ``top_b2b_slave_last``, ``top_b2b_short_reset_master``,
-       ``top_b2b_echo_rmax`` (long list, not in CI)
-     - See the results table of the README for the last run of each.
+   * - ``top_b2b_slave_last`` (long list, not in CI)
+     - The slave restarts on lost far-end energy in its W3, as above, so the
+       master never reaches the ready state and the handshake order is not
+       exercised.
+   * - ``top_b2b_short_reset_master``, ``top_b2b_echo_rmax`` (long list, not
+       in CI)
+     - Both ends train through W4 to the ready state, and the master then
+       restarts on a deskew marker timeout (reason 8), after the four-clock
+       reset of the master in link (the first link had no symbol error) and on
+       the channel with the echo at the r_max limit. Neither run was traced,
+       so the clipping and saturation checks of the r_max case and the
+       retrain after a reset of the master are not shown.
    * - ``mutants_eq``
      - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
        of which widen a sign extension that the assignment cuts back. Yosys
