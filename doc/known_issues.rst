@@ -158,10 +158,11 @@ Targets
        W1, with zero symbol errors over about 69,000 symbols each way
        (``top_b2b_long_100m``, ``top_b2b_short_5m``). The link is not robust
        yet: of nine first attempts with different seeds (8 to 16), three link
-       (seeds 8, 9 and 14). Five stop because the slave restarts at the end
-       of its W3 after one pair failed to acquire in W1 (rows above), and one,
-       on the r_max channel, because the master restarts on a marker timeout
-       in the ready state. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
+       (seeds 8, 9 and 14). Four stop because the slave restarts at the end
+       of its W3, which the seed-13 run traces to one slave pair that failed
+       to acquire in W1 (rows above), and two (seed 15 on ``long_100m`` and
+       seed 16 on the r_max channel) because the ends restart on a deskew
+       marker timeout in the ready state, which was not traced. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
        are a per-pair acquisition check in W1 with a retry of that pair's
        equalizer (eq_err or the fraction of zero decisions), and a phase
        search of pair A before the slave's equalizers start.

@@ -81,7 +81,7 @@ IHP SG13G2 typical library, before placement.
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
-| First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; the others stop on one slave pair that does not acquire in W1, or on a marker timeout of the master in the ready state | `make test-long` (`top_b2b_*`) |
+| First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), two on a marker timeout in the ready state | `make test-long` (`top_b2b_*`) |
 | Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 33.6 28.1 31.9 30.5 / 32.0 31.9 33.2 32.9 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
