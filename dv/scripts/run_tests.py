@@ -59,6 +59,23 @@ def read_known(root):
     return known
 
 
+def read_timeouts(root):
+    """Per-test time limits in seconds from dv/tests/timeouts.txt, for tests past the default."""
+    limits = {}
+    path = os.path.join(root, "dv", "tests", "timeouts.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                name, _, value = line.partition(":")
+                if not value.strip().isdigit():
+                    sys.exit(f"{path}:{number}: unparsed line: {line}")
+                limits[name.strip()] = int(value)
+    return limits
+
+
 def group_key(command):
     words = shlex.split(command)
     for index, word in enumerate(words):
@@ -154,17 +171,20 @@ def main():
     suite = "long" if args.long else "tests"
     tests = read_tests(root, suite)
     known = read_known(root)
+    limits = read_timeouts(root)
     if args.patterns:
         tests = [t for t in tests if any(p in t[0] for p in args.patterns)]
     if not tests:
         print("no tests selected")
         print("0 passed, 1 failed")
         return 1
-    for name in known:
-        if name not in [t[0] for t in read_tests(root) + read_tests(root, "long")]:
-            print(f"known_failures.txt names a test that does not exist: {name}")
-            print("0 passed, 1 failed")
-            return 1
+    every_name = [t[0] for t in read_tests(root) + read_tests(root, "long")]
+    for source, names in (("known_failures.txt", known), ("timeouts.txt", limits)):
+        for name in names:
+            if name not in every_name:
+                print(f"{source} names a test that does not exist: {name}")
+                print("0 passed, 1 failed")
+                return 1
 
     os.makedirs(args.log_dir, exist_ok=True)
     passed, failed, known_failed, known_passed = [], [], [], []
@@ -182,7 +202,7 @@ def main():
         log_path = os.path.join(args.log_dir, name + ".log")
         with lock:
             print(f"[{index}/{len(tests)}] {name} ...", flush=True)
-        code, seconds = run_one(command, log_path, args.timeout)
+        code, seconds = run_one(command, log_path, limits.get(name, args.timeout))
         ok = code == 0
         with lock:
             seconds_of[name] = (seconds, ok)
