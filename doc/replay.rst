@@ -35,7 +35,8 @@ Field                       Port                    Meaning
 ``next_est``                ``alp_next`` ``est``    NEXT estimate, sum of the three cancellers
 ``dec_sym``, ``dec_soft``,  ``alp_dfe``             decisions, soft values and slicer error
 ``eq_err``
-``canc_err``                ``alp_ec`` ``canc_err`` canceller error as the cancellers receive it
+``canc_err``                ``alp_ec``              canceller error as the cancellers receive it
+                            ``canc_err``
 ``pga``                     ``alp_pair_slice``      PGA code of the pair
                             ``pga_code``
 ``fine``                    ``alp_pair_slice``      fine gain of the pair
@@ -243,19 +244,19 @@ Results
 -------
 
 The table gives the replays of the runs of ``replay_b2b_long_100m`` and
-``replay_echo_target``, unit by unit. The back-to-back run does not reach
-link, so the slave trains its FFE and DFE in W1 with baseline-wander
-correction running and restarts, and no canceller adapts in it. The echo run
-trains the master's cancellers in a forced W3. The slave end of the
-back-to-back log was replayed again by ``replay_top.py`` once the replay drove
-the model's baseline-wander correction, which the test's own replay had not
-yet done.
+``replay_echo_target``, unit by unit. The back-to-back run (seed 9, the slave
+at each pair's best phase) goes through every window of both ends, links at
+798,468 symbols and carries PCS data both ways for 34,000 clocks, with a bank
+snapshot every 4,096 clocks. ``make test`` runs it. The echo run trains the
+master's cancellers in a forced W3. An earlier back-to-back run (seed 15, no
+link in 557,310 clocks, slave at a fixed phase of 0.66 symbol) also matched
+on both ends.
 
 ==============================  ==============  ====================  ====================
 Run                             Clocks per end  Compared per end      Result
 ==============================  ==============  ====================  ====================
-``replay_b2b_long_100m``,       557,310         35.7 million output   every value matches
-seed 15, snapshot every 4096                    values, 540 captured
+``replay_b2b_long_100m``,       450,365         28.8 million output   every value matches
+seed 9, snapshot every 4096                     values, 436 captured
 clocks                                          bank groups
 ``tb_echo_target``, seed 7,     140,550         9.0 million output    every value matches
 master only                                     values, 16 captured

@@ -286,6 +286,7 @@ Test                               Result     Figure or reason
 ``tb_echo_target``                 fail       46.4, 43.5, 54.0 and 51.8 dB on pairs A to D
                                               (target 45 dB)
 ``replay_echo_target``             pass       the master's run matches the model
+``replay_b2b_long_100m``           pass       both ends of the linking run match the model
 ``top_b2b_long_100m``              pass       link at 798,468 symbols, no symbol error
 ``top_b2b_short_5m``               pass       link at 798,468 symbols, no symbol error
 ``top_b2b_long_100m_refl``         fail       the slave restarts at the end of its W3
