@@ -91,7 +91,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 125 registered tests and reports the failures listed in
+`make test` runs 126 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. The tests of any other script run one after another,
@@ -113,7 +113,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 
 | Run | Time | Command |
 | --- | --- | --- |
-| `make test` | not timed as a whole with the shared probe build; 2,251 s with the two top-level builds at -O2 | `.ci/run` |
+| `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,882 s (123 passed, 3 known failures), most of it the probe build followed by `replay_b2b_long_100m` | `.ci/run` |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | that build and the nine top-level tests of `make test`, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
