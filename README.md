@@ -115,7 +115,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | --- | --- | --- |
 | `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,882 s (123 passed, 3 known failures), most of it the probe build followed by `replay_b2b_long_100m` | `.ci/run` |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
-| that build and the nine top-level tests of `make test`, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
+| that build and the nine short top-level tests, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
 | `top_b2b_long_100m`, link and 34,000 clocks of data, 450,332 clocks | 354 to 419 s at load 6 to 10 | its line of `dv/tests/tb.tests` |
 | `top_b2b_short_5m`, the same length | 533 s at load 10 | its line of `dv/tests/long.list` |
@@ -123,8 +123,9 @@ The times below were taken on the 8-core machine while other builds ran on it
 | a back-to-back run without link, 557,147 clocks | 404 to 739 s | the other `top_b2b_*` lines of `dv/tests/long.list` |
 | model runs of the long list | about 13 minutes | `make test-long` |
 
-`top_b2b_long_100m` runs in `make test`. It starts as soon as the probe build
-is done, so `make test` takes at least the build and this run.
+`top_b2b_long_100m` and `replay_b2b_long_100m` run in `make test`. They start
+as soon as the probe build is done, so `make test` takes at least the build and
+the replay run, which is past the ten-minute aim.
 
 ## Documents
 
