@@ -110,7 +110,12 @@ Targets
        receiver revision). Against the budget per unit: alp_ec 0.972 of
        1.05, alp_next 1.129 of 1.10, alp_ffe 0.658 of 0.60, alp_dfe 0.328 of
        0.20, alp_afe_ctl 0.167 of 0.08, and the control and register units
-       0.528 of 0.42 mm^2. The levers that remain are a taper of the FFE
+       0.528 of 0.42 mm^2. These figures predate the wider canceller taper
+       and the 17-bit DC loop. Synthesis of the units alone
+       (``make synth-units`` and the Yosys script on alp_afe_ctl) gives four
+       alp_ec 1.034, four alp_next 1.209 and four alp_afe_ctl 0.174 mm^2,
+       about 0.15 mm^2 more in all. Build G was not synthesized again. The
+       levers that remain are a taper of the FFE
        taps far from the cursor (about 0.019 mm^2 per pair), a taper of DFE
        taps 4 to 15 like the canceller rows, one AGC measurement and log
        block shared by the four pairs in place of one per alp_afe_ctl (about
