@@ -244,6 +244,9 @@ Weaknesses
   ``long_100m_refl`` at taps 8 to 23 needs about 310 used LSB against 256.
   The study proposes EC widths 12, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT
   widths 7, 6, 6, 5, 5, at about 0.1 mm^2 more.
+* After ``mutants_eq`` reaches its time limit, the Yosys process of the m43
+  equivalence proof keeps running. One such process was left after each of
+  two ``.ci/run`` runs on this machine and had to be stopped by hand.
 * The training pattern maps two PRBS bits to 2(b0 - b1), so 0 has
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still
