@@ -82,8 +82,11 @@ Update slots
 ------------
 
 Every coefficient bank is split into four update groups by tap index modulo 4.
-alp_coef_ctl drives one free-running group counter, ``grp_phase``, which counts
-0, 1, 2, 3 and repeats from the end of core reset. In a clock where
+alp_coef_ctl keeps one free-running group counter, ``grp_phase``, which counts
+0, 1, 2, 3 and repeats from the end of core reset. It sends the group of the
+next clock (``grp_next``, 0 during core reset), and every canceller core, every
+alp_ec and alp_next and every pair slice registers its own copy, so that no
+single register drives the lanes and banks of all filters. In a clock where
 ``grp_phase`` is *g*, the lanes of every filter read group *g* (lane *l* serves
 tap *4l + g*), compute the new values and load their write registers at the end
 of the clock. The bank takes the write registers in the high phase of the next

@@ -20,7 +20,7 @@ module alp_canc_core #(
     input  wire [             high_offset(SEGS)-1:0] high_two,
     input  wire [                          SEGS-1:0] round_one,
     input  wire [                          SEGS-1:0] round_two,
-    input  wire [                  `ALP_GROUP_W-1:0] grp_phase,
+    input  wire [                  `ALP_GROUP_W-1:0] grp_next,
     input  wire                                      adapt,
     input  wire                                      clear,
     input  wire                                      preload,
@@ -169,7 +169,9 @@ module alp_canc_core #(
     wire                           bank_write;
     wire [SELECTS*`ALP_GROUPS-1:0] read_select;
     wire [            SELECTS-1:0] preload_on;
+    wire [       `ALP_GROUP_W-1:0] grp_phase;
 
+    reg  [       `ALP_GROUP_W-1:0] grp_phase_reg;
 
     genvar k;
     genvar l;
@@ -187,6 +189,13 @@ module alp_canc_core #(
             assign sym_neg[k] = sym[2];
         end
     endgenerate
+
+    // Keep a copy of the update slot for this core's lanes and bank
+    always @(posedge clk) begin
+        grp_phase_reg <= grp_next;
+    end
+
+    assign grp_phase = grp_phase_reg;
 
     // Coefficient bank
     assign bank_write = !bank_hold && (preload || clear || adapt);

@@ -18,7 +18,7 @@ module alp_coef_ctl (
     output wire                                          op_error,
     output wire                                          op_aborted,
     output wire                                          diag_done,
-    output wire [`ALP_GROUP_W-1:0]                       grp_phase,
+    output wire [`ALP_GROUP_W-1:0]                       grp_next,
     output wire [`ALP_FILTERS-1:0]                       op_sel,
     output wire                                          op_snapshot,
     output wire                                          op_preload,
@@ -59,7 +59,6 @@ module alp_coef_ctl (
     reg                         diag_reg;
     reg                         diag_next;
     reg  [    `ALP_GROUP_W-1:0] next_group_reg;
-    reg  [    `ALP_GROUP_W-1:0] phase_reg;
     reg                         done_reg;
     reg                         done_next;
     reg                         error_reg;
@@ -261,20 +260,18 @@ module alp_coef_ctl (
         end
     end
 
-    // Count update slots from the end of core reset, one slot ahead. The slot itself goes out from a
-    // register of its own, because every filter lane loads that net and its delay would otherwise sit in
-    // the counter's loop.
+    // Count update slots from the end of core reset, one slot ahead. Every filter registers its own
+    // copy of the slot, because the slot drives over a thousand lane and bank loads. The next slot
+    // reads 0 during core reset, so that every copy holds slot 0 in the first clock after it.
     always @(posedge clk) begin
         if (!core_rst_n) begin
             next_group_reg <= FIRST_NEXT_GROUP;
-            phase_reg      <= {`ALP_GROUP_W{1'b0}};
         end else begin
             next_group_reg <= next_group_reg + 1'b1;
-            phase_reg      <= next_group_reg;
         end
     end
 
-    assign grp_phase       = phase_reg;
+    assign grp_next        = next_group_reg & {`ALP_GROUP_W{core_rst_n}};
     assign op_sel          = transferring ? target_onehot : {`ALP_FILTERS{1'b0}};
     assign op_snapshot     = transferring && !preload_reg;
     assign op_preload      = transferring && preload_reg;

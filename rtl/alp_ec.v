@@ -12,7 +12,7 @@ module alp_ec (
     input  wire                     adapt,
     input  wire                     canc_off,
     input  wire                     clear,
-    input  wire [ `ALP_GROUP_W-1:0] grp_phase,
+    input  wire [ `ALP_GROUP_W-1:0] grp_next,
     input  wire                     op_sel,
     input  wire                     op_snapshot,
     input  wire                     op_preload,
@@ -80,6 +80,7 @@ module alp_ec (
     wire                     over_even;
     wire                     over_odd;
     wire                     capture;
+    wire [ `ALP_GROUP_W-1:0] grp_phase;
 
     reg  [        SUM_W-1:0] sum_even_reg;
     reg  [        SUM_W-1:0] sum_odd_reg;
@@ -89,6 +90,14 @@ module alp_ec (
     reg  [              2:0] settled_reg;
     reg                      cap_valid_reg;
     reg  [ `ALP_GROUP_W-1:0] cap_group_reg;
+    reg  [ `ALP_GROUP_W-1:0] grp_phase_reg;
+
+    // Keep a copy of the update slot for the step and capture logic
+    always @(posedge clk) begin
+        grp_phase_reg <= grp_next;
+    end
+
+    assign grp_phase = grp_phase_reg;
 
     assign bank_hold = canc_off || !rst_n;
 
@@ -134,7 +143,7 @@ module alp_ec (
         .high_two      (high_two),
         .round_one     (round_one),
         .round_two     (round_two),
-        .grp_phase     (grp_phase),
+        .grp_next      (grp_next),
         .adapt         (adapt),
         .clear         (clear),
         .preload       (op_sel && op_preload),

@@ -12,7 +12,7 @@ module alp_next (
     input  wire                     adapt,
     input  wire                     canc_off,
     input  wire [              2:0] clear,
-    input  wire [ `ALP_GROUP_W-1:0] grp_phase,
+    input  wire [ `ALP_GROUP_W-1:0] grp_next,
     input  wire [              2:0] op_sel,
     input  wire                     op_snapshot,
     input  wire                     op_preload,
@@ -85,6 +85,7 @@ module alp_next (
     wire                                over_even;
     wire                                over_odd;
     wire [                   CAP_W-1:0] cap_words;
+    wire [            `ALP_GROUP_W-1:0] grp_phase;
 
     reg  [                   SUM_W-1:0] sum_even_reg;
     reg  [                   SUM_W-1:0] sum_odd_reg;
@@ -95,8 +96,16 @@ module alp_next (
     reg  [                 2:0]             settled_reg;
     reg  [              CANCELLERS-1:0] cap_sel_reg;
     reg  [            `ALP_GROUP_W-1:0] cap_group_reg;
+    reg  [            `ALP_GROUP_W-1:0] grp_phase_reg;
 
     genvar k;
+
+    // Keep a copy of the update slot for the step and capture logic
+    always @(posedge clk) begin
+        grp_phase_reg <= grp_next;
+    end
+
+    assign grp_phase = grp_phase_reg;
 
     assign bank_hold = canc_off || !rst_n;
 
@@ -144,7 +153,7 @@ module alp_next (
                 .high_two      (high_two),
                 .round_one     (round_one),
                 .round_two     (round_two),
-                .grp_phase     (grp_phase),
+                .grp_next      (grp_next),
                 .adapt         (adapt),
                 .clear         (clear[k]),
                 .preload       (op_sel[k] && op_preload),

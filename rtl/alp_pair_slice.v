@@ -16,7 +16,7 @@ module alp_pair_slice #(
 
     // Transmit symbol lines of all pairs
     input  wire [`ALP_PAIRS*`ALP_LINE_W-1:0]            tx_lines,
-    input  wire [`ALP_GROUP_W-1:0]                      grp_phase,
+    input  wire [`ALP_GROUP_W-1:0]                      grp_next,
 
     // Sequencer controls
     input  wire                                         ec_adapt,
@@ -102,6 +102,16 @@ module alp_pair_slice #(
     wire                      dfe_sat;
     wire                      afe_sat;
 
+    // Register the update slot for the equalizers; the cancellers keep their own copies
+    wire [`ALP_GROUP_W-1:0]   grp_phase;
+    reg  [`ALP_GROUP_W-1:0]   grp_phase_reg;
+
+    always @(posedge clk) begin
+        grp_phase_reg <= grp_next;
+    end
+
+    assign grp_phase = grp_phase_reg;
+
     // Select the other pairs' lines for NEXT, in ascending pair order
     wire [3*LW-1:0]           other_lines;
 
@@ -162,7 +172,7 @@ module alp_pair_slice #(
         .adapt      (ec_adapt),
         .canc_off   (canc_off),
         .clear      (coef_clear[0]),
-        .grp_phase  (grp_phase),
+        .grp_next   (grp_next),
         .op_sel     (op_sel[0]),
         .op_snapshot(op_snapshot),
         .op_preload (op_preload),
@@ -184,7 +194,7 @@ module alp_pair_slice #(
         .adapt      (next_adapt),
         .canc_off   (canc_off),
         .clear      (coef_clear[3:1]),
-        .grp_phase  (grp_phase),
+        .grp_next   (grp_next),
         .op_sel     (op_sel[3:1]),
         .op_snapshot(op_snapshot),
         .op_preload (op_preload),

@@ -118,7 +118,7 @@ module alp_top #(
     wire [XW-1:0]                     pre_data;
     wire [`ALP_FILTERS-1:0]           bank_valid;
     wire [`ALP_FILTERS-1:0]           bank_cleared;
-    wire [`ALP_GROUP_W-1:0]           grp_phase;
+    wire [`ALP_GROUP_W-1:0]           grp_next;
     wire                              scan_start;
     wire                              scan_busy;
     wire                              scan_done;
@@ -271,7 +271,7 @@ module alp_top #(
                 .dac_code         (afe_dac_code[p*2*`ALP_DAC_W +: 2*`ALP_DAC_W]),
                 .pga_code         (afe_pga_code[p*`ALP_PGA_W +: `ALP_PGA_W]),
                 .tx_lines         (tx_lines),
-                .grp_phase        (grp_phase),
+                .grp_next         (grp_next),
                 .ec_adapt         (ec_adapt[p]),
                 .next_adapt       (next_adapt[p]),
                 .ffe_adapt        (ffe_adapt[p]),
@@ -531,7 +531,7 @@ module alp_top #(
         .op_error         (op_error),
         .op_aborted       (op_aborted),
         .diag_done        (diag_done),
-        .grp_phase        (grp_phase),
+        .grp_next         (grp_next),
         .op_sel           (op_sel),
         .op_snapshot      (op_snapshot),
         .op_preload       (op_preload),

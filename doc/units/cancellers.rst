@@ -41,7 +41,7 @@ Port              Width  Meaning
 ``adapt``         1      adapt in every slot
 ``canc_off``      1      estimate zero and no bank write (100BASE-TX mode)
 ``clear``         1 / 3  write zero in every slot (per canceller in ``alp_next``)
-``grp_phase``     2      update group of this clock
+``grp_next``      2      update group of the next clock, registered in the unit as ``grp_phase``
 ``op_sel``        1 / 3  this bank (per canceller in ``alp_next``) is the target
 ``op_snapshot``   1      snapshot clock
 ``op_preload``    1      preload clock

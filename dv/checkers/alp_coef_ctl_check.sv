@@ -15,8 +15,7 @@ module alp_coef_ctl_check (
     input wire                      op_snapshot,
     input wire                      op_preload,
     input wire                      shadow_wr_en,
-    input wire [`ALP_GROUP_W-1:0]   grp_phase,
-    input wire [`ALP_GROUP_W-1:0]   shadow_rd_group,
+    input wire [`ALP_GROUP_W-1:0]   grp_next,
     input wire [`ALP_FILTERS-1:0]   bank_valid,
     input wire [1:0]                state_reg,
     input wire                      done_reg,
@@ -76,16 +75,12 @@ module alp_coef_ctl_check (
 
     // Step the update slot every clock out of core reset
     property slots_step;
-        @(posedge clk) core_rst_n && $past(core_rst_n) |-> grp_phase == $past(grp_phase) + 2'd1;
+        @(posedge clk) core_rst_n && $past(core_rst_n) |-> grp_next == $past(grp_next) + 2'd1;
     endproperty
 
-    property slot_zero_after_reset;
-        @(posedge clk) core_rst_n && $past(!core_rst_n) |-> grp_phase == 2'd0;
-    endproperty
-
-    // Read the shadow one slot ahead, so that its write register holds the slot's group
-    property shadow_read_ahead;
-        @(posedge clk) core_rst_n && $past(core_rst_n) |-> grp_phase == $past(shadow_rd_group);
+    // Send slot 1 as the next slot after reset, so that the filters' copies start at slot 0
+    property slot_one_after_reset;
+        @(posedge clk) core_rst_n && $past(!core_rst_n) |-> grp_next == 2'd1;
     endproperty
 
     // Clear every bank valid bit on either reset
@@ -113,10 +108,8 @@ module alp_coef_ctl_check (
     else $error("coef_ctl_check: shadow write outside a snapshot");
     assert property (slots_step)
     else $error("coef_ctl_check: update slot did not step");
-    assert property (slot_zero_after_reset)
-    else $error("coef_ctl_check: update slot not 0 after core reset");
-    assert property (shadow_read_ahead)
-    else $error("coef_ctl_check: shadow read group not one slot ahead");
+    assert property (slot_one_after_reset)
+    else $error("coef_ctl_check: next update slot not 1 after core reset");
     assert property (valid_cleared)
     else $error("coef_ctl_check: bank valid bits survived a reset");
 
@@ -135,8 +128,7 @@ bind alp_coef_ctl alp_coef_ctl_check u_coef_ctl_check (
     .op_snapshot      (op_snapshot),
     .op_preload       (op_preload),
     .shadow_wr_en     (shadow_wr_en),
-    .grp_phase        (grp_phase),
-    .shadow_rd_group  (shadow_rd_group),
+    .grp_next         (grp_next),
     .bank_valid       (bank_valid),
     .state_reg        (state_reg),
     .done_reg         (done_reg),
