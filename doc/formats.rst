@@ -25,10 +25,11 @@ PAM-5 symbol                3      one level                 none               
 DC estimate ``dc_acc``      29     2^-19 ADC LSB             ``>>> 17`` when subtracted      29 bits
 DC-removed sample           13     1/4 ADC LSB               exact                           none needed
 EC coefficient state        16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
-EC coefficient used         W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
+EC coefficient read         W_s+1  1/32 slicer unit          state ``>>> (15 - W_s)``        from the state
 NEXT coefficient state      16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
 NEXT coefficient used       W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
-canceller estimate          16     1/16 slicer unit          exact sum                       16 bits, once
+canceller estimate          16     1/16 slicer unit          EC sum rounded half up, NEXT    16 bits, once
+                                                             exact
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
 baseline-corrected *b*      13     1/4 ADC LSB               ``>>> 3``, then ``>>> 1``       13 bits
 fine gain                   8      unsigned, 1.0 is 128      table ratio per PGA step        at most 1.0

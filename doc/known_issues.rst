@@ -27,14 +27,6 @@ Failing tests
        responses beyond tap 40 limit pair B to 44.7 dB and pair A to 47.5 dB,
        so the NEXT span at bulk delay 14 limits pair B, not the formats or
        the steps (*Number formats*, Echo target run).
-   * - ``canc_ec_echo``
-     - With the present taper the closed loop on the synthetic echo reaches
-       44.58 dB with the registered seed 4, against 45.11 dB with the earlier
-       taper and the 45 dB target. The test is limited by the coefficient
-       LSB of 1/16 slicer unit. Segment 0 now keeps three state bits below its
-       used LSB instead of four, so the dithered states of its taps wander
-       further. Seeds 1 and 2 give 44.17 and 44.58 dB (44.33 and 44.89 dB
-       with the earlier taper).
    * - ``model_echo_target``
      - On ``long_100m`` the master's cancellers reach 40.5, 42.4, 45.0 and
        46.6 dB in fixed point with the present taper (40.6, 42.4, 42.4 and
@@ -143,8 +135,8 @@ Targets
        to D with the present taper. Pair B is limited by the NEXT responses
        beyond the 40-tap span, to 44.7 dB with exact taps. A bulk delay of 15
        raises that limit to 46.0 dB and the model's fixed-point figure to
-       44.6 dB. ``canc_ec_echo`` reaches 44.6 dB on its synthetic
-       echo, limited by the 1/16 slicer-unit coefficient LSB.
+       44.6 dB. ``canc_ec_echo`` reaches 49.1 dB on its synthetic echo
+       with the fine bit of the echo filter (44.6 dB without it).
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
      - missed in the model at 0 ppm
      - On the 100 m-class channel the fixed-point model in the specified

@@ -9,6 +9,8 @@ module alp_canc_core #(
     // Used bits per segment, 8 bits per segment with segment 0 lowest
     parameter         SEG_WIDTHS = {12{8'd10}},
     parameter integer CHUNK_SEGS = 12,
+    // State bits below the used LSB that the filter reads as well, 0 or 1
+    parameter integer FINE       = 0,
     parameter integer STATE_W    = 16,
     parameter integer STEP_W     = 21,
     parameter integer STEP_SHIFT = 14,
@@ -42,6 +44,7 @@ module alp_canc_core #(
     localparam integer CORR_W = COUNT_W + 2;
     localparam integer CHUNK_LEVELS_W = $clog2(CHUNK_TAPS);
     localparam [7:0] CORR_W8 = CORR_W[7:0];
+    localparam [7:0] FINE_W8 = FINE[7:0];
     localparam [7:0] CHUNK_LEVELS = CHUNK_LEVELS_W[7:0];
 
     // Line position of the symbol aligned with the error in lane 0 of groups 0 and 1: the
@@ -87,7 +90,7 @@ module alp_canc_core #(
         begin
             row_widths = {(8 * CHUNK_TAPS) {1'b0}};
             for (j = 0; j < CHUNK_TAPS; j = j + 1) begin
-                row_widths[8*j+:8] = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1;
+                row_widths[8*j+:8] = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 + FINE_W8;
             end
         end
     endfunction
@@ -99,7 +102,7 @@ module alp_canc_core #(
         begin
             row_offset = 0;
             for (j = 0; j < tap; j = j + 1) begin
-                row_offset = row_offset + tap_w(j) + 1;
+                row_offset = row_offset + tap_w(j) + 1 + FINE;
             end
         end
     endfunction
@@ -132,8 +135,8 @@ module alp_canc_core #(
         begin
             chunk_w8 = 8'd0;
             for (j = 0; j < CHUNK_TAPS; j = j + 1) begin
-                if (SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 > chunk_w8) begin
-                    chunk_w8 = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1;
+                if (SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 + FINE_W8 > chunk_w8) begin
+                    chunk_w8 = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 + FINE_W8;
                 end
             end
             chunk_w8 = chunk_w8 + CHUNK_LEVELS;
@@ -154,6 +157,7 @@ module alp_canc_core #(
 
     localparam integer ROWS_W = row_offset(TAPS);
     localparam integer PARTS_W = part_offset(CHUNKS) + CORR_W;
+    localparam [CORR_W-1:0] ROUND = FINE[CORR_W-1:0];
 
     wire [       TAPS*STATE_W-1:0] coef;
     wire [          POSITIONS-1:0] sym_one;
@@ -269,7 +273,7 @@ module alp_canc_core #(
     // even output and k for the odd
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_row
-            localparam integer USE_W = tap_w(k);
+            localparam integer USE_W = tap_w(k) + FINE;
             localparam integer ROW_W = USE_W + 1;
             localparam integer ROW_AT = row_offset(k);
 
@@ -337,9 +341,10 @@ module alp_canc_core #(
         .sum  (neg_sum)
     );
 
-    // Collect the +1 of every inverted row into one correction per output
-    assign part_even[PARTS_W-1-:CORR_W] = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[TAPS]};
-    assign part_odd[PARTS_W-1-:CORR_W]  = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[0]};
+    // Collect the +1 of every inverted row into one correction per output, with half an output LSB
+    // when the sum carries a fine bit, so that dropping it rounds to nearest
+    assign part_even[PARTS_W-1-:CORR_W] = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[TAPS]} + ROUND;
+    assign part_odd[PARTS_W-1-:CORR_W]  = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[0]} + ROUND;
 
     // Add the chunks and the correction
     alp_sum_tree #(

@@ -34,6 +34,8 @@ module alp_ec (
     localparam integer LFSR_W = 17;
     localparam integer HIGH_BITS = high_bits(TAPS / SEG_TAPS);
     localparam integer SUM_W = widest(TAPS / SEG_TAPS) + 2 + $clog2(TAPS);
+    localparam integer FINE = `ALP_EC_FINE;
+    localparam integer CORE_W = SUM_W + FINE;
 
     // Bits of the whole parts of the step over all segments, each at most twice the state range
     function integer high_bits;
@@ -70,8 +72,8 @@ module alp_ec (
     wire [LANES*STATE_W-1:0] write_data;
     wire                     bank_hold;
     wire                     adapt_on;
-    wire [        SUM_W-1:0] total_even;
-    wire [        SUM_W-1:0] total_odd;
+    wire [       CORE_W-1:0] total_even;
+    wire [       CORE_W-1:0] total_odd;
     wire [        SUM_W-1:0] sum_even;
     wire [        SUM_W-1:0] sum_odd;
     wire                     coef_saturated;
@@ -132,10 +134,11 @@ module alp_ec (
         .SEG_TAPS  (SEG_TAPS),
         .SEG_WIDTHS(SEG_WIDTHS),
         .CHUNK_SEGS(CHUNK_SEGS),
+        .FINE      (FINE),
         .STATE_W   (STATE_W),
         .STEP_W    (STEP_W),
         .STEP_SHIFT(`ALP_CANC_STEP_SHIFT),
-        .SUM_W     (SUM_W)
+        .SUM_W     (CORE_W)
     ) u_core (
         .clk           (clk),
         .line          (tx_line),
@@ -155,11 +158,19 @@ module alp_ec (
         .coef_saturated(coef_saturated)
     );
 
-    // Register the exact sums
+    // Register the sums, rounded to the estimate LSB
     always @(posedge clk) begin
-        sum_even_reg <= total_even;
-        sum_odd_reg  <= total_odd;
+        sum_even_reg <= total_even[CORE_W-1:FINE];
+        sum_odd_reg  <= total_odd[CORE_W-1:FINE];
     end
+
+    generate
+        if (FINE > 0) begin : g_round
+            wire [2*FINE-1:0] unused_round;
+
+            assign unused_round = {total_odd[FINE-1:0], total_even[FINE-1:0]};
+        end
+    endgenerate
 
     assign sum_even = sum_even_reg;
     assign sum_odd = sum_odd_reg;

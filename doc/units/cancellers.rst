@@ -63,7 +63,10 @@ the tap. The taps fall into segments of ``ALP_CANC_SEG_TAPS`` (8) taps, and
 segment *s* has a used width *W_s* from the taper table in
 ``rtl/alp_canc_taper.vh``. The state of a tap in segment *s* is its used value
 with 16 - *W_s* bits below it, so the state saturates at exactly the range of
-the used value and needs no clamp of its own in the filter.
+the used value and needs no clamp of its own in the filter. The echo filter
+also reads the first state bit below the used LSB (``ALP_EC_FINE``), so it
+sums in 1/32 slicer unit and rounds the sum back to 1/16 slicer unit. The
+NEXT filter reads the used value alone.
 
 ==================  ===================================  ======================
 Segment (taps)      ``alp_ec`` *W_s*, range              ``alp_next`` *W_s*,
@@ -82,6 +85,8 @@ Quantity                 Format
 =======================  ==================================================
 state *C_k*              16 bits, LSB 2^(W_s - 20) slicer unit, saturating
 used value *u_k*         *C_k* ``>>>`` (16 - *W_s*), *W_s* bits
+read value *r_k*         *C_k* ``>>>`` (16 - *W_s* - *F*), *W_s* + *F* bits,
+                         with *F* = 1 in ``alp_ec`` and 0 in ``alp_next``
 symbol *a*               -2..+2, 3-bit code on the line
 estimate                 16 bits, 1/16 slicer unit, one saturation point
 error *e*                6 bits from ``canc_err``
@@ -113,32 +118,33 @@ update.
 Estimate
 --------
 
-Let *L_t[i]* be the symbol at line position *i* in clock *t* and *u_k(t)* the
-used value of tap *k* as the bank holds it at the end of clock *t*. The bank
+Let *L_t[i]* be the symbol at line position *i* in clock *t* and *r_k(t)* the
+read value of tap *k* as the bank holds it at the end of clock *t*. The bank
 holds, at the end of clock *t*, every write issued by the lanes in clock *t - 1*
 or earlier. The echo estimate on ``est`` in clock *t* is
 
 .. math::
 
-   \mathrm{est}_{even}(t) = \mathrm{sat}_{16}\Big(\sum_{k=0}^{95} u_k(t-2)\, L_{t-2}[k+1]\Big),
+   \mathrm{est}_{even}(t) = \mathrm{sat}_{16}\Big(\Big\lfloor \frac{1 + \sum_{k=0}^{95} r_k(t-2)\, L_{t-2}[k+1]}{2} \Big\rfloor\Big),
    \qquad
-   \mathrm{est}_{odd}(t) = \mathrm{sat}_{16}\Big(\sum_{k=0}^{95} u_k(t-2)\, L_{t-2}[k]\Big)
+   \mathrm{est}_{odd}(t) = \mathrm{sat}_{16}\Big(\Big\lfloor \frac{1 + \sum_{k=0}^{95} r_k(t-2)\, L_{t-2}[k]}{2} \Big\rfloor\Big)
 
-where sat16 clamps to -32768..32767. The NEXT estimate is the same sum over the
-three cancellers, each with 40 taps over its own line, added before the one
-saturation. When ``canc_off`` is high in clock *t - 1*, ``est`` is zero in
+where sat16 clamps to -32768..32767, so the sum in 1/32 slicer unit is rounded
+to nearest, half up. The NEXT estimate is the plain sum of the used values
+over the three cancellers, each with 40 taps over its own line, added before
+the one saturation. When ``canc_off`` is high in clock *t - 1*, ``est`` is zero in
 clock *t*.
 
 The hardware computes the sum without any intermediate rounding or clamping,
-so the formula above is bit-exact. Each product is a row of *W_s* + 1 bits
-holding 0, *u* or 2\ *u*. For a negative symbol the row is inverted and the
-missing +1 is counted. The counts of positions 1 to 95 (1 to 39 in a NEXT
+so the formula above is bit-exact. Each product is a row of *W_s* + *F* + 1
+bits holding 0, *r* or 2\ *r*. For a negative symbol the row is inverted and
+the missing +1 is counted, together with the rounding +1 in ``alp_ec``. The counts of positions 1 to 95 (1 to 39 in a NEXT
 canceller) are shared by both outputs, and the even output adds position 96
 while the odd output adds position 0. In the first clock the rows are summed
 by trees whose adders are only as wide as their rows need (three chunks of 32
 taps in ``alp_ec``, one chunk of 40 taps per NEXT canceller), the chunks, the
-counts and in ``alp_next`` the three cancellers are added, and the exact sum is
-registered. In the second clock it is saturated and registered on ``est``.
+counts and in ``alp_next`` the three cancellers are added, and the sum is
+registered without its fine bit. In the second clock it is saturated and registered on ``est``.
 
 Adaptation
 ----------
@@ -348,11 +354,11 @@ and from the echo test run directly with the seeds named
 =================================  ==============================================
 Run                                Result
 =================================  ==============================================
-``canc_`` tests, registered seeds  6 passed, ``canc_ec_echo`` failed
-``canc_ec_echo``, seed 4           44.58 dB after 2^18 symbols (target 45 dB),
-                                   45.11 dB with the earlier taper
-echo test, seeds 1 and 2           44.17 and 44.58 dB, 44.33 and 44.89 dB with
-                                   the earlier taper
+``canc_`` tests, registered seeds  7 passed
+``canc_ec_echo``, seed 4           49.07 dB after 2^18 symbols (target 45 dB),
+                                   44.58 dB without the fine bit
+echo test, seeds 1 and 2           48.57 and 49.44 dB, 44.17 and 44.58 dB
+                                   without the fine bit
 ``alp_ec`` tracking, taps 0 to 7,  mean deviation +5.75 LSB of a 32 LSB move
 ``mu`` 4, error +1                 (limit 23.04)
 ``alp_ec`` tracking, taps 0 to 7,  mean deviation +0.25 LSB of a -32 LSB move
@@ -363,20 +369,16 @@ bits, ``mu`` 0, error +1 and -1    +-512 LSB moves (limit 85.16)
 7, ``mu`` 0, error +1 and -1       +-128 LSB moves (limit 45.04)
 =================================  ==============================================
 
-The echo test is limited by the used-coefficient LSB of 1/16 slicer unit. With
-the earlier taper, at the end of the seed 1 run the used coefficients were off
-the echo path by 0.075 slicer units^2 per unit symbol power, which with the
-test's symbol power of 2/3 and the quarter-unit FFE output accounts for the
-whole residual of 0.054 slicer units^2. Each state settles where its used value
-toggles between two neighbouring levels, which costs about twice the 0.031
-that a fixed rounding of 96 used values to the nearest level would. With the
-present taper segment 0 keeps three state bits below its used LSB instead of
-four. A dithered update moves a state by whole state LSBs, so the states of
-that segment wander further around their mean, and the three seeds above lose
-0.16 to 0.53 dB. With the earlier taper and seed 4, final steps of 2^-11,
-2^-10 and 2^-13 (``mu`` 5, 6 and 3) gave 44.81, 44.61 and 44.88 dB, and with
-seed 1 a longer last gear, earlier gear changes or an error shift of 1 in the
-last gear gave 44.31 to 44.58 dB.
+Without the fine bit the echo test is limited by the used-coefficient LSB of
+1/16 slicer unit. At the end of a run the used coefficients are off the echo
+path by about 0.067 slicer units^2 per unit symbol power, which with the
+test's symbol power and the quarter-unit FFE output accounts for the whole
+residual. Each state settles where its used value toggles between two
+neighbouring levels, which costs about 1/6 LSB^2 per tap, twice what a fixed
+rounding to the nearest level would. The fine bit does not change the states
+or their updates, but it halves the step between the levels that the filter
+sees, and the sum is rounded once at its register, so that cost falls to about
+a quarter and the test gains about 4.5 dB.
 
 Area and timing
 ---------------
@@ -416,9 +418,12 @@ one lane                                   3,487       2,751 to    3,275        
                                            (3,614)     2,878
 =========================================  ==========  ==========  ============  ============
 
-For the four instances of each, ``alp_ec`` comes to 1.034 mm^2 against a
-budget of 1.05 mm^2 and ``alp_next`` to 1.209 mm^2 against 1.10 mm^2, so the
-two together are 2.243 mm^2 against 2.15 mm^2. With the earlier taper (EC 12,
+The table predates the fine bit of the echo filter. With it the same script
+gives 272,959 um^2 for ``alp_ec``, 14,490 um^2 more, nearly all in the rows and
+trees, which are one bit wider. For the four instances of each, ``alp_ec``
+then comes to 1.092 mm^2 against a budget of 1.05 mm^2 and ``alp_next`` to
+1.209 mm^2 against 1.10 mm^2, so the two together are 2.301 mm^2 against 2.15
+mm^2. With the earlier taper (EC 12,
 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3 and NEXT 6, 5, 5, 4, 4) the same script gave
 243,264 and 282,250 um^2, so the present widths add 15,205 um^2 per echo
 canceller and 20,021 um^2 per NEXT unit, 0.141 mm^2 over the four pair

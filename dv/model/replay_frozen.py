@@ -28,6 +28,8 @@ SETTLE = 16
 SEGMENT_TAPS = 8
 EC_TAPER = (13, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5)
 NEXT_TAPER = (7, 6, 6, 5, 5)
+# State bits below the used LSB that the echo filter reads before it rounds its sum
+EC_FINE = 1
 
 
 def sat(value, bits):
@@ -85,9 +87,10 @@ class Formats:
         self.ffe_lat = defines.get("FFE_LAT", 3)
 
     def ec_used(self, state):
+        """Values that the echo filter reads, with its fine bits in the revised formats."""
         state = np.asarray(state, dtype=np.int64)
         if self.revised:
-            return state >> (16 - np.repeat(EC_TAPER, SEGMENT_TAPS))
+            return state >> (16 - EC_FINE - np.repeat(EC_TAPER, SEGMENT_TAPS))
         used = state >> 6
         used[:8] = state[:8] >> 2
         return used
@@ -195,7 +198,9 @@ class FrozenCheck:
         canc_off = np.repeat(log.control_timeline(end, pair, "canc_off"), 2)
         off = delayed(canc_off, 2) != 0
         state = fm.state(FILT_EC + pair, preload[FILT_EC + pair])[: fm.ec_taps]
-        expected = sat(delayed(convolve(lines[pair], fm.ec_used(state)), 2 * fm.canc_lat), fm.canc_w)
+        fine = EC_FINE if fm.revised else 0
+        estimate = (convolve(lines[pair], fm.ec_used(state)) + (fine and 1 << (fine - 1))) >> fine
+        expected = sat(delayed(estimate, 2 * fm.canc_lat), fm.canc_w)
         expected[off] = 0
         ok = valid.copy()
         self.compare(end, pair, "ec_est", expected, ec, ok,

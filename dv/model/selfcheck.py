@@ -114,10 +114,11 @@ def check_dfe_clocked(rng):
 
 
 def check_canceller_frozen(rng):
-    """With adaptation off, the echo estimate equals the integer convolution at the datapath alignment."""
+    """With adaptation off, the echo estimate equals the rounded integer convolution at the datapath alignment."""
     unit = CancellerUnit(1, 1, 96)
     unit.coef[0, 0] = rng.integers(-32768, 32768, size=96)
-    used = unit.used()[0, 0]
+    read = unit.read()[0, 0]
+    half = (1 << unit.fine) >> 1
     lines = SymbolLines(1)
     clocks = 400
     symbols = rng.integers(-2, 3, size=2 * clocks)
@@ -132,8 +133,8 @@ def check_canceller_frozen(rng):
     for clock in range(80, clocks):
         # The estimate of clock t uses the line of clock t - 2, whose odd head symbol was chosen in t - 4
         newest = 2 * (clock - 4) + 1
-        odd = sum(int(used[k]) * symbols[newest - k] for k in range(96))
-        even = sum(int(used[k]) * symbols[newest - 1 - k] for k in range(96))
+        odd = (sum(int(read[k]) * symbols[newest - k] for k in range(96)) + half) >> unit.fine
+        even = (sum(int(read[k]) * symbols[newest - 1 - k] for k in range(96)) + half) >> unit.fine
         mismatches += int(not np.array_equal(sat(np.array([even, odd]), 16), seen[clock]))
     check("frozen EC equals convolution", mismatches == 0, f"{clocks - 80} clocks, {mismatches} mismatches")
 

@@ -12,6 +12,9 @@ STEP_SHIFT = 14
 # Used widths per segment of 8 taps, taps 0 to 7 first
 EC_WIDTHS = (13, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5)
 NEXT_WIDTHS = (7, 6, 6, 5, 5)
+# State bits below the used LSB that the filter also reads; the estimate sum drops them with rounding
+EC_FINE = 1
+NEXT_FINE = 0
 # Line positions between the estimate's line and the line of the lane that uses its error
 ALIGN_EVEN = 15
 ALIGN_ODD = 14
@@ -24,12 +27,13 @@ def tap_widths(segment_widths, taps):
 class CancellerUnit:
     """One alp_ec (one canceller of 96 taps) or alp_next (three of 40) per batch row.
 
-    Tap k keeps a 16-bit state whose top widths[k] bits are the used value, in 1/16 slicer unit. With exact
+    Tap k keeps a 16-bit state whose top widths[k] bits are the used value, in 1/16 slicer unit. The filter
+    reads fine more bits of the state and rounds its sums back to 1/16 slicer unit. With exact
     set, the unit is the double-precision twin: the same schedule and partial update, without rounding or
     saturation, and its coefficients are kept as used values.
     """
 
-    def __init__(self, batch, cancellers, taps, exact=False, widths=None):
+    def __init__(self, batch, cancellers, taps, exact=False, widths=None, fine=None):
         self.batch = batch
         self.cancellers = cancellers
         self.taps = taps
@@ -38,6 +42,9 @@ class CancellerUnit:
         if widths is None:
             widths = tap_widths(EC_WIDTHS if taps > 40 else NEXT_WIDTHS, taps)
         self.widths = np.asarray(widths, dtype=np.int64)
+        if fine is None:
+            fine = EC_FINE if taps > 40 else NEXT_FINE
+        self.fine = fine
         self.below = STATE_BITS - self.widths
         self.fraction = self.widths - 2
         dtype = np.float64 if exact else np.int64
@@ -54,6 +61,11 @@ class CancellerUnit:
             return self.coef
         return self.coef >> self.below
 
+    def read(self):
+        if self.exact:
+            return self.coef
+        return self.coef >> (self.below - self.fine)
+
     def output(self):
         return self.sums[0] if self.exact else sat(self.sums[0], EST_BITS)
 
@@ -65,12 +77,14 @@ class CancellerUnit:
         mu: step exponent per row; dither: 17-bit dither register of this clock.
         """
         estimate = self.output()
-        used = self.used()
+        read = self.read()
 
-        # Form both sums from this clock's line and bank
+        # Form both sums from this clock's line and bank, rounding off the fine bits
         total = np.empty_like(self.total)
-        total[:, 0] = np.einsum("bct,bct->b", used, lines[:, :, 1:self.taps + 1])
-        total[:, 1] = np.einsum("bct,bct->b", used, lines[:, :, 0:self.taps])
+        total[:, 0] = np.einsum("bct,bct->b", read, lines[:, :, 1:self.taps + 1])
+        total[:, 1] = np.einsum("bct,bct->b", read, lines[:, :, 0:self.taps])
+        if self.fine and not self.exact:
+            total = (total + (1 << (self.fine - 1))) >> self.fine
         self.sums = [self.sums[1], total]
 
         # Read the group of this slot with its error and aligned symbol

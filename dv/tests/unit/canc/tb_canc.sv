@@ -10,11 +10,13 @@ module tb_canc;
     localparam int TAPS = 40;
     localparam logic [8*TAPS/8-1:0] SEG_WIDTHS = `ALP_NEXT_SEG_WIDTHS;
     localparam string UNIT = "alp_next";
+    localparam int FINE = 0;
 `else
     localparam int NCANC = 1;
     localparam int TAPS = 96;
     localparam logic [8*TAPS/8-1:0] SEG_WIDTHS = `ALP_EC_SEG_WIDTHS;
     localparam string UNIT = "alp_ec";
+    localparam int FINE = `ALP_EC_FINE;
 `endif
     localparam int LANES = TAPS / 4;
     localparam int LINE = `ALP_LINE_SYMS;
@@ -172,8 +174,9 @@ module tb_canc;
         return 2.0 ** (power - lane_frac(k));
     endfunction
 
-    function automatic int used(int c, int k);
-        return c >>> (STATE_W - used_w(k));
+    // Value that the filter reads: the used value and the fine bits below it
+    function automatic int read_value(int c, int k);
+        return c >>> (STATE_W - used_w(k) - FINE);
     endfunction
 
     task automatic fail(string msg);
@@ -334,10 +337,14 @@ module tb_canc;
         sum_o = 0;
         for (int c = 0; c < NCANC; c++) begin
             for (int k2 = 0; k2 < TAPS; k2++) begin
-                sum_e += longint'(used(state[c][k2], k2)) * sym[c][k2+1];
-                sum_o += longint'(used(state[c][k2], k2)) * sym[c][k2];
+                sum_e += longint'(read_value(state[c][k2], k2)) * sym[c][k2+1];
+                sum_o += longint'(read_value(state[c][k2], k2)) * sym[c][k2];
             end
         end
+
+        // Drop the fine bits with rounding to nearest, half up
+        sum_e = (sum_e + FINE) >>> FINE;
+        sum_o = (sum_o + FINE) >>> FINE;
         exp_est[(cycle+EST_LAT)%HIST][0]  = (sum_e > 32767) ? 32767 : (sum_e < -32768) ? -32768 : int'(sum_e);
         exp_est[(cycle+EST_LAT)%HIST][1]  = (sum_o > 32767) ? 32767 : (sum_o < -32768) ? -32768 : int'(sum_o);
         exp_est_sat[(cycle+EST_LAT)%HIST] = (sum_e > 32767) || (sum_e < -32768) || (sum_o > 32767) || (sum_o < -32768);
@@ -834,7 +841,7 @@ module tb_canc;
         adapt = 1'b0;
         snapshot(0);
         misfit = 0.0;
-        for (int k = 0; k < TAPS; k++) misfit += (real'(used(snap_got[k], k)) / 16.0 - h[k]) ** 2;
+        for (int k = 0; k < TAPS; k++) misfit += (real'(read_value(snap_got[k], k)) / real'(16 << FINE) - h[k]) ** 2;
         $display("%s echo: used coefficients off the echo path by %.5f slicer units^2 per unit symbol power", UNIT,
                  misfit);
         db = 10.0 * $log10(echo_power / resid_power);
