@@ -109,7 +109,8 @@ Frozen filters
 
 The test ``replay_frozen`` checks the first invariant of the requirements: with
 adaptation frozen, every filter output equals the integer convolution of its
-logged inputs. Both ends stay idle, so no bank adapts, and every one of the 24
+logged inputs, which the echo canceller rounds once from 1/32 to 1/16 slicer
+unit. Both ends stay idle, so no bank adapts, and every one of the 24
 banks of each end is preloaded through the shadow buffer with random words:
 full-range, small, or only the extremes -32768 and +32767. Both ends then send
 the raw training pattern, the same at the PGA and shaping FIR that clip the
