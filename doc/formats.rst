@@ -301,7 +301,8 @@ Run                                             Pairs A to D (dB)
 ==============================================  ==============================
 fixed point, earlier taper                      16.1 16.2 16.0 16.1
 fixed point, present taper                      46.6 43.6 53.3 51.6
-``tb_echo_target``, present taper               46.4 43.5 54.0 51.8
+fixed point, present taper and fine bit         46.8 43.7 55.0 52.3
+``tb_echo_target``, present taper and fine bit  46.7 43.6 55.2 52.6
 twin                                            47.2 44.0 61.2 54.6
 span limit                                      47.5 44.7 none 55.7
 fixed point, bulk delay 15                      48.4 44.6 53.8 51.5
@@ -314,6 +315,10 @@ fixed point, NEXT three positions later         48.4 45.3 53.5 52.8
 twin, NEXT three positions later                49.7 45.8 60.6 57.6
 span limit, NEXT three positions later          50.7 46.7 none 61.0
 ==============================================  ==============================
+
+The fine bit is the state bit below the used LSB that the echo filter also
+reads (*Echo and NEXT cancellers*, Number formats). The rows with a bulk
+delay of 15 or later NEXT taps were run without it.
 
 With the earlier taper the echo through the cleared FFE, 2,540 in 1/16
 slicer unit at the hybrid tap, passes the 12-bit range of segment 0, and

@@ -17,12 +17,12 @@ Failing tests
    * - Test
      - Reason
    * - ``tb_echo_target``
-     - With the present taper the master's cancellers reach 46.4, 43.5, 54.0
-       and 51.8 dB on pairs A to D of the 100 m-class channel after 2^18
+     - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
+       and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
        symbols in forced W3, taken at the subtraction point with the noise
        through the held FFE removed, so pair B misses the 45 dB target. The
        model run of the same conditions (``check_echo.py --forced``) gives
-       46.6, 43.6, 53.3 and 51.6 dB in fixed point and 47.2, 44.0, 61.2 and
+       46.8, 43.7, 55.0 and 52.3 dB in fixed point and 47.2, 44.0, 61.2 and
        54.6 dB in the twin. With exact taps over the spans, the NEXT
        responses beyond tap 40 limit pair B to 44.7 dB and pair A to 47.5 dB,
        so the NEXT span at bulk delay 14 limits pair B, not the formats or
@@ -97,23 +97,27 @@ Targets
      - Status
      - Figure and reason
    * - Build G area at most 3.5 mm^2
-     - missed, second attempt
-     - ``make synth`` gives 3.781 mm^2 for build G (4.636 before the
-       receiver revision). Against the budget per unit: alp_ec 0.972 of
-       1.05, alp_next 1.129 of 1.10, alp_ffe 0.658 of 0.60, alp_dfe 0.328 of
-       0.20, alp_afe_ctl 0.167 of 0.08, and the control and register units
-       0.528 of 0.42 mm^2. These figures predate the wider canceller taper
-       and the 17-bit DC loop. Synthesis of the units alone
-       (``make synth-units`` and the Yosys script on alp_afe_ctl) gives four
-       alp_ec 1.034, four alp_next 1.209 and four alp_afe_ctl 0.174 mm^2,
-       about 0.15 mm^2 more in all. Build G was not synthesized again. The
-       levers that remain are a taper of the FFE
+     - missed, third attempt
+     - ``make synth`` gives 3.989 mm^2 for build G (3.929 before the fine
+       bit of the echo filter, 4.636 before the receiver revision). Against
+       the budget per unit: alp_ec 1.092 of 1.05, alp_next 1.211 of 1.10,
+       alp_ffe 0.658 of 0.60, alp_dfe 0.328 of 0.20, alp_afe_ctl 0.175 of
+       0.08, and the control and register units 0.526 of 0.42 mm^2. The fine
+       bit costs 0.058 mm^2. Levers tried that keep the behaviour gained
+       nothing: a carry-save form of the canceller trees with one tree per
+       canceller (272,817 against 272,959 um^2 for alp_ec alone, because ABC
+       already maps the adder trees to about one full adder per input bit),
+       area-oriented ABC mapping (``map -a``, 1 % larger) and a delay target
+       for ABC. A delay line of latches needs two latches per position
+       (54.4 um^2 against 49.0 um^2 for a flip-flop), so it does not pay
+       either. The levers that remain change formats: a taper of the FFE
        taps far from the cursor (about 0.019 mm^2 per pair), a taper of DFE
        taps 4 to 15 like the canceller rows, one AGC measurement and log
-       block shared by the four pairs in place of one per alp_afe_ctl (about
-       0.016 mm^2 per pair), merged DC and baseline integrators, and in
-       alp_tx the 1,344 line flip-flops as latches. The first three change
-       formats that the specification fixes today.
+       block shared by the four pairs (about 0.016 mm^2 per pair), merged DC
+       and baseline integrators, and the fine bit on the five tail segments
+       of the echo filter only (about 0.03 mm^2). Configuration registers as
+       latches behind one write register would save about 0.02 mm^2 without
+       a change of behaviour.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
      - missed, second attempt
@@ -131,8 +135,8 @@ Targets
        reach 37.8 to 46.6 dB in fixed point and 38.4 to 54.0 dB in the twin
        at the end of each end's canceller window (*Number formats*,
        Fixed-point study), with the earlier canceller taper. At the top
-       level ``tb_echo_target`` gives 46.4, 43.5, 54.0 and 51.8 dB on pairs A
-       to D with the present taper. Pair B is limited by the NEXT responses
+       level ``tb_echo_target`` gives 46.7, 43.6, 55.2 and 52.6 dB on pairs A
+       to D with the present taper and the fine bit of the echo filter. Pair B is limited by the NEXT responses
        beyond the 40-tap span, to 44.7 dB with exact taps. A bulk delay of 15
        raises that limit to 46.0 dB and the model's fixed-point figure to
        44.6 dB. ``canc_ec_echo`` reaches 49.1 dB on its synthetic echo

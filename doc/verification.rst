@@ -283,7 +283,7 @@ Test                               Result     Figure or reason
 ``replay_frozen``                  pass       every frozen filter output equals the integer
                                               convolution on full-scale inputs
 ``replay_frozen_model``            pass       every unit output and captured bank matches
-``tb_echo_target``                 fail       46.4, 43.5, 54.0 and 51.8 dB on pairs A to D
+``tb_echo_target``                 fail       46.7, 43.6, 55.2 and 52.6 dB on pairs A to D
                                               (target 45 dB)
 ``replay_echo_target``             pass       the master's run matches the model
 ``replay_b2b_long_100m``           pass       both ends of the linking run match the model

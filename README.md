@@ -68,13 +68,13 @@ IHP SG13G2 typical library, before placement.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 3.781 mm^2 before the wider canceller taper and the 17-bit DC loop, which add about 0.15 mm^2 in unit synthesis; missed | `make synth`, `make synth-units` |
-| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.034 / 1.209 mm^2 with the present taper | `make synth-units` |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.174 mm^2 (alp_afe_ctl from a synthesis of the unit alone) | `make synth` |
-| Control and register units (budget 0.42) | | 0.528 mm^2 | `make synth` |
+| Build G standard-cell area | at most 3.5 mm^2 | 3.989 mm^2 (3.929 before the fine bit of the echo filter); missed | `make synth` |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.175 mm^2 | `make synth` |
+| Control and register units (budget 0.42) | | 0.526 mm^2 | `make synth` |
 | Build T standard-cell area | | not run on the revised RTL | `make synth` |
 | Worst setup slack of build G at 16 ns, slow corner, before placement | no negative slack | -8.10 ns, missed | `make synth` |
-| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.4, 43.5, 54.0 and 51.8 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
+| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
