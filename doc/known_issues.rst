@@ -120,15 +120,23 @@ Targets
        a change of behaviour.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - missed, second attempt
-     - ``make synth`` (OpenROAD with high-fanout buffering) reports -8.10 ns.
-       The path starts at the group phase register of alp_coef_ctl, whose
-       two bits reach 1,008 and 456 lane and bank loads that the buffering
-       step leaves alone, and ends in the DFE, NEXT and echo lane registers.
-       The fix is a registered copy of the next group phase in every filter.
-       The first attempt removed a -59.8 ns path through the shadow buffer
-       by registering the preload words. The configuration path through the
-       sequencer's gear multiplexer into the DFE has 0.78 ns of slack.
+     - met, with a small margin
+     - ``make synth`` reports +0.462 ns over the flop data pins, with 0.3625
+       ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
+       path runs from a configuration register of alp_regs through the
+       sequencer's gear multiplexer into the error scaling and a lane
+       saturation flag of alp_dfe, and alp_ffe follows with 1.764 ns. The
+       group slot no longer drives every lane and bank from one register:
+       alp_coef_ctl sends the next slot and every canceller core, alp_ec,
+       alp_next and pair slice registers its own copy. The same script on
+       the branch before that change gave +0.788 ns, so the -8.10 ns of the
+       earlier run, whose buffering step left the slot net alone, did not
+       recur with this OpenROAD build. Why it differed was not traced. Wire
+       delay is not included before
+       placement, so the DFE path may fail after it. The lever is a register
+       on the step exponents behind the gear multiplexer, which delays a
+       gear change by one clock and so changes the specification and the
+       model.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers

@@ -72,8 +72,8 @@ IHP SG13G2 typical library, before placement.
 | Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` |
 | Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.175 mm^2 | `make synth` |
 | Control and register units (budget 0.42) | | 0.526 mm^2 | `make synth` |
-| Build T standard-cell area | | not run on the revised RTL | `make synth` |
-| Worst setup slack of build G at 16 ns, slow corner, before placement | no negative slack | -8.10 ns, missed | `make synth` |
+| Build T standard-cell area | | 3.995 mm^2 | `make synth` |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
