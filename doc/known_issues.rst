@@ -206,12 +206,21 @@ Weaknesses
   notices the collapsed pair only at the end of W3, through energy detect.
   The start also depends on the sampling phase: far from the best phase most
   pairs collapse, in the RTL and in the model alike.
-* The baseline-wander loop of *Converter control* adds the error of zero
-  decisions with a fixed sign, so it is negative feedback only while the FFE
-  has a positive gain at DC. On a pair whose decision-directed start locks onto
-  the inverted solution, the loop runs away toward the limit of ``blw_acc``.
-  The model's link on ``long_100m`` had no inverted pair, so this has not been
-  seen in a run.
+* The baseline-wander loop of *Converter control* takes its sign from the
+  FFE's cursor tap, as a stand-in for the sign of the FFE's gain at DC, which
+  the loop needs. The two agree only while the other taps do not outweigh the
+  cursor at DC. In the twin's link on ``short_5m``
+  (``model_link_short_twin``) the gain at DC is 22 to 68 % of the cursor, and
+  a fixed-point run on ``long_100m_inv`` gave 12 to 25 %, so the margin is
+  smaller on the long cable. In the model link on ``long_100m_inv`` with the
+  FFE started at a negative cursor (``model_link_inverted_cursor``) every pair
+  trains with a negative cursor and the largest estimate is 0.95 ADC LSB.
+* alp_deskew's frame checker and the PCS take each pair's decisions with their
+  sign. A pair received inverted whose start keeps the positive cursor preset
+  (as every pair of the model link on ``long_100m_inv`` does) delivers
+  inverted decisions, so no frame is found on it and the ready state ends with
+  ``ALP_RSN_MARKER``. The model's deskew takes the polarity from its
+  correlation and inverts such a pair. No top-level run uses an inverted pair.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the

@@ -18,6 +18,7 @@ module alp_afe_ctl #(
     input  wire                      agc_meas_far,
     input  wire                      agc_set,
     input  wire                      blw_run,
+    input  wire                      ffe_negative,
     input  wire                      dc_hold,
     input  wire                      gain_hold,
     input  wire                      held_load,
@@ -55,7 +56,7 @@ module alp_afe_ctl #(
     localparam integer BLW_W = BLW_EST_W + BLW_FRAC;
     localparam integer BLW_GAIN_1000T = 8;
     localparam integer BLW_GAIN_MLT3 = 10;
-    localparam integer BLW_STEP_W = EQERR_W + 1 + BLW_GAIN_MLT3;
+    localparam integer BLW_STEP_W = EQERR_W + 2 + BLW_GAIN_MLT3;
     localparam integer FINE_MULT_W = 8;
     localparam integer FINE_MULT_FRAC = 7;
     localparam integer BASE_W = ADC_W + X_FRAC + 1;
@@ -98,6 +99,8 @@ module alp_afe_ctl #(
     wire                   blw_sat;
     wire [ BLW_STEP_W-1:0] blw_step;
     wire [      EQERR_W:0] err_sum;
+    wire [    EQERR_W+1:0] err_wide;
+    wire [    EQERR_W+1:0] err_signed;
     wire [ BLW_STEP_W-1:0] err_gigabit;
     wire [ BLW_STEP_W-1:0] err_scaled;
     wire [  BLW_EST_W-1:0] blw_est;
@@ -254,11 +257,15 @@ module alp_afe_ctl #(
     assign err_even    = (dec_sym[SYM_W-1:0] == {SYM_W{1'b0}}) ? eq_err[EQERR_W-1:0] : {EQERR_W{1'b0}};
     assign err_odd     = (dec_sym[2*SYM_W-1:SYM_W] == {SYM_W{1'b0}}) ? eq_err[2*EQERR_W-1:EQERR_W] : {EQERR_W{1'b0}};
     assign err_sum     = {err_even[EQERR_W-1], err_even} + {err_odd[EQERR_W-1], err_odd};
-    assign err_gigabit = {{(BLW_GAIN_MLT3 - BLW_GAIN_1000T) {err_sum[EQERR_W]}}, err_sum, {BLW_GAIN_1000T{1'b0}}};
+
+    // Negate the error behind a negative FFE cursor, so the loop stays negative feedback in both polarities
+    assign err_wide    = {err_sum[EQERR_W], err_sum};
+    assign err_signed  = ffe_negative ? {(EQERR_W + 2) {1'b0}} - err_wide : err_wide;
+    assign err_gigabit = {{(BLW_GAIN_MLT3 - BLW_GAIN_1000T) {err_signed[EQERR_W+1]}}, err_signed, {BLW_GAIN_1000T{1'b0}}};
 
     generate
         if (BUILD_T != 0) begin : g_blw_mlt3
-            assign err_scaled = cfg_mode_100tx ? {err_sum, {BLW_GAIN_MLT3{1'b0}}} : err_gigabit;
+            assign err_scaled = cfg_mode_100tx ? {err_signed, {BLW_GAIN_MLT3{1'b0}}} : err_gigabit;
         end else begin : g_blw_1000t
             assign err_scaled = err_gigabit;
         end

@@ -21,6 +21,7 @@ module alp_ffe (
     output wire [  `ALP_GROUP_W-1:0] cap_group,
     output wire [   `ALP_XFER_W-1:0] cap_data,
     output wire [2*`ALP_FFE_Y_W-1:0] y,
+    output wire                      cursor_sign,
     output wire                      sat_event
 );
 
@@ -48,6 +49,7 @@ module alp_ffe (
     localparam integer FILL_W = 4;
     localparam integer FILL_CLOCKS = INPUT_LAT + SUB_TAPS + 2;
     localparam [FILL_W-1:0] FILL_LAST = FILL_CLOCKS[FILL_W-1:0];
+    localparam integer CURSOR_SPAN = 16;
 
     // Sample lines, position 0 newest
     reg  [      SUB_TAPS*X_W-1:0] even_line_reg;
@@ -239,6 +241,21 @@ module alp_ffe (
         .write_data (write_data_reg),
         .coef       (coef)
     );
+
+    // Read the sign of the cursor tap. A cursor past the last tap reads as positive.
+    wire [CURSOR_SPAN-1:0] tap_negative;
+
+    generate
+        for (k = 0; k < CURSOR_SPAN; k = k + 1) begin : g_tap_sign
+            if (k < TAPS) begin : g_in_bank
+                assign tap_negative[k] = coef[k*C_W+C_W-1];
+            end else begin : g_past
+                assign tap_negative[k] = 1'b0;
+            end
+        end
+    endgenerate
+
+    assign cursor_sign = tap_negative[cfg_cursor];
 
     // Decode the slot. Writes are held off in reset, so the bank keeps its values.
     assign preload    = op_sel & op_preload;

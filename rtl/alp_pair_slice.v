@@ -101,6 +101,7 @@ module alp_pair_slice #(
     wire                      ffe_sat;
     wire                      dfe_sat;
     wire                      afe_sat;
+    wire                      ffe_negative;
 
     // Select the other pairs' lines for NEXT, in ascending pair order
     wire [3*LW-1:0]           other_lines;
@@ -132,6 +133,7 @@ module alp_pair_slice #(
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
         .blw_run          (blw_run),
+        .ffe_negative     (ffe_negative),
         .dc_hold          (dc_hold),
         .gain_hold        (gain_hold),
         .held_load        (held_load),
@@ -216,6 +218,7 @@ module alp_pair_slice #(
         .cap_group  (ffe_cap_group),
         .cap_data   (ffe_cap_data),
         .y          (ffe_y),
+        .cursor_sign(ffe_negative),
         .sat_event  (ffe_sat)
     );
 

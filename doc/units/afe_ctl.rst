@@ -32,6 +32,8 @@ Port                   Dir    Meaning
 ``agc_meas_far``       in     measure the far-end level while high
 ``agc_set``            in     one-clock pulse: choose and apply a PGA code
 ``blw_run``            in     let the baseline-wander integrator adapt
+``ffe_negative``       in     the FFE cursor tap is negative (``cursor_sign``
+                              of alp_ffe), so the loop negates its error
 ``dc_hold``            in     hold the DC estimate
 ``gain_hold``          in     freeze the PGA code and the fine gain
 ``held_load``          in     load ``held_pga`` and ``held_fine``
@@ -118,11 +120,16 @@ ADC LSB:
 and *b* is registered. In every clock with ``blw_run`` high, using the
 decisions on ``dec_sym`` and the errors on ``eq_err`` in that clock,
 
-``blw_acc = sat_24(blw_acc + (((e_even + e_odd) << G) >>> blw_mu))``
+``blw_acc = sat_24(blw_acc + ((s * (e_even + e_odd) << G) >>> blw_mu))``
 
 where an error counts only if its decision is zero and is taken as zero
 otherwise. The error of a zero decision carries the baseline offset alone,
-while the other levels add the gain error of the equalizer. *G* is 8, or 10 in
+while the other levels add the gain error of the equalizer. The sign *s* is -1
+while ``ffe_negative`` is high in that clock and +1 otherwise. A baseline
+offset reaches the slicer through the FFE's gain at DC, so without *s* the loop
+would be positive feedback, and run to the limit of ``blw_acc``, on a pair
+whose FFE has a negative cursor (a pair received inverted, or one whose start
+locked onto the inverted solution). The negated sum needs 14 bits. *G* is 8, or 10 in
 build T with ``cfg_mode_100tx`` high, because MLT-3 carries more
 low-frequency energy and needs a faster loop. With ``blw_run`` low the
 integrator holds. A change of ``blw_acc`` at the end of clock *c* reaches
@@ -362,7 +369,9 @@ baseline-wander loops and the sample subtractions take the rest.
 At the slow corner before placement (OpenSTA with ``syn/sta_unit.tcl`` on the
 netlist of the command above), the longest path into ``ffe_x`` takes 9.2 ns
 and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit, 10.9
-ns, runs from ``dec_sym`` into the baseline-wander integrator.
+ns, runs from ``dec_sym`` into the baseline-wander integrator. The area and
+timing figures were measured before ``ffe_negative`` was added, which puts a
+14-bit negation on that path.
 
 Verification
 ------------
@@ -381,8 +390,9 @@ Test                   Pass criterion
 =====================  ==========================================================================
 afe_datapath_g         ``rx_dc``, ``ffe_x``, ``clip_inc``, ``sat_event``, the PGA code and the
                        fine gain equal a reference written from this page in every one of
-                       200,000 clocks of random traffic with loopback, baseline wander, DC hold,
-                       gain hold, clears and held loads; an impulse shows the latency of 3 clocks
+                       200,000 clocks of random traffic with loopback, baseline wander of both
+                       signs of ``ffe_negative``, DC hold, gain hold, clears and held loads; an
+                       impulse shows the latency of 3 clocks
                        from ``adc_sample`` to ``ffe_x``; after a step of the DC offset to 37.5
                        LSB under zero-mean noise, ``dc_acc`` lies within 0.5 LSB plus 2 % of the
                        step of an exponential with a time constant of 65,536 clocks at clock
@@ -412,6 +422,14 @@ afe_agc_fine_step      a step after a far-end measurement keeps ``cfg_fine_init`
                        own-echo measurements of +4 and -4 codes leave the RMS of ``ffe_x``
                        within 1 % of its value before them; a large step down stops the fine
                        gain at 1.0 with a ``sat_event`` pulse
+afe_blw_polarity       the loop closed through a one-tap FFE of gain +3 and -3 slicer units per
+                       LSB, six clocks of FFE and DFE latency and a quarter of nonzero decisions
+                       (whose errors it must ignore) removes a 20 LSB offset at the ADC: the
+                       mean ``ffe_x`` over the last 10,000 of 40,000 clocks is within 0.5 LSB
+                       of zero and the estimate within 0.5 LSB of 20, with ``ffe_negative``
+                       following the sign of the gain; with the gain at -3 and
+                       ``ffe_negative`` low the estimate runs to its limit, which shows that
+                       the test sees the sign
 afe_agc_fine_track     with ``gain_hold`` high, measurements, clipping, ``agc_clear`` and five
                        ``agc_set`` pulses leave the code and the fine gain unchanged and
                        ``agc_settled`` high; a step running when the hold rises is abandoned;

@@ -55,6 +55,7 @@ Port                 Width  Use
 ``cap_valid``        1      capture word valid
 ``cap_group``        2      group of the capture word
 ``cap_data``         384    capture words, lane *l* in bits 16 *l* + 15 : 16 *l*
+``cursor_sign``      1      the FFE tap ``cfg_cursor`` is negative (alp_ffe)
 ``sat_event``        1      an output, slicer input or coefficient saturated
 ===================  =====  ===========================================================
 
@@ -77,6 +78,11 @@ the levels in ``x`` sit at 0, +-128 and +-256 slicer units, and with the cursor
 at 4096 at half those values. The output range of +-2048 slicer units leaves
 room for the echo and NEXT that reach the FFE uncancelled. The sum needs at
 most 27 bits, because 12 x 512 x 8192 is below 2^26.
+
+``cursor_sign`` is the sign bit of *C_c(t)*, with *c* the value of
+``cfg_cursor`` in clock *t*, and is 0 when ``cfg_cursor`` is 12 or more. It is
+not registered. The baseline-wander loop of *Converter control* takes the
+sign of the FFE's gain at DC from it, because the cursor is the largest tap.
 
 Structure
 ~~~~~~~~~

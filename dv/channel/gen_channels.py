@@ -63,6 +63,8 @@ CASES = {
         noise_lsb=0.10,
         seed=14,
     ),
+    # The long_100m cable with the wires of pair C crossed, so its far-end signal arrives inverted
+    "long_100m_inv": dict(length_m=100.0, connectors=(), noise_lsb=0.10, seed=12, inverted=(2,)),
 }
 
 
@@ -133,6 +135,8 @@ def through_spectrum(freq, pulse, case, pair):
         for far_m, far_gamma in connectors[i + 1:]:
             gap = (far_m - near_m) * PAIR_LENGTH_RATIO[pair]
             spectrum = spectrum + near_gamma * far_gamma * cable_response(freq, length + 2 * gap, delay)
+    if pair in case.get("inverted", ()):
+        spectrum = -spectrum
     return pulse * spectrum
 
 
@@ -224,6 +228,8 @@ def build_case(name, case, fault=None):
         ("fault_cm", "0" if fault is None else str(int(round(fault[1] * 100)))),
         ("noise_rms_q16", str(int(round(case["noise_lsb"] * (1 << SCALE_LOG2))))),
     ]
+    if case.get("inverted"):
+        meta.append(("inverted_pairs", ",".join(str(pair) for pair in case["inverted"])))
     delays = [
         int(round(case["length_m"] * PAIR_LENGTH_RATIO[pair] * pair_delay_ns_per_m(pair) * 1e-9 / STEP))
         for pair in range(PAIRS)

@@ -15,12 +15,15 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from alphard_model.afe import BLW_BITS, BLW_FRAC, BLW_UNIT_FRAC  # noqa: E402
 from alphard_model.canceller import tap_widths  # noqa: E402
 from alphard_model.channel import Case  # noqa: E402
-from alphard_model.link import Link, Schedule  # noqa: E402
+from alphard_model.link import ROWS, Link, Schedule  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 GIGABIT = ("short_5m", "long_100m", "long_100m_refl")
+BLW_LIMIT = (1 << (BLW_BITS - 1)) - 1
+BLW_PER_LSB = 1 << (BLW_FRAC + BLW_UNIT_FRAC)
 
 
 def parse_schedule(pairs):
@@ -64,6 +67,12 @@ def main():
     results = link.run()
     elapsed = time.time() - start
     failures = 0
+
+    # Give the FFE's gain at DC over its cursor tap, whose sign the baseline loop takes
+    coef = np.asarray(link.slice.ffe.coef, dtype=np.float64)
+    dc_ratio = coef.sum(axis=1) / coef[:, link.slice.ffe.cursor]
+    for index, result in enumerate(results):
+        result["ffe dc over cursor, %"] = (100 * dc_ratio[ROWS * index:ROWS * index + ROWS]).tolist()
     for result in results:
         print(f"link: {result['case']} ({label}), rows master A-D then slave A-D")
         for key, value in result.items():
@@ -72,7 +81,12 @@ def main():
             shown = np.round(value, 1).tolist() if isinstance(value, list) and value and \
                 isinstance(value[0], float) else value
             print(f"link:   {key} = {shown}")
-        failures += not result["linked"]
+        # Count a baseline integrator that reached its limit as a failure, because the loop then ran away
+        peak = max(result["peak blw_acc"])
+        bounded = peak < BLW_LIMIT
+        print(f"link: {result['case']}: baseline loop {'bounded' if bounded else 'AT ITS LIMIT'}, "
+              f"largest estimate {peak / BLW_PER_LSB:.2f} ADC LSB")
+        failures += not (result["linked"] and bounded)
         print(f"link: {result['case']}: {'linked' if result['linked'] else 'NOT LINKED'}")
     print(f"link: {elapsed:.0f} s")
     if args.out:

@@ -223,8 +223,9 @@ class EndReplay:
         # Run baseline wander on the decisions and errors on the DFE ports, with the MLT-3 gain in 100BASE-TX mode
         blw_dec, blw_err = (dec, err) if self.chained else (logged["dec_sym"], logged["eq_err"])
         blw_gain = np.where(ctl("cfg_mode_100tx") != 0, BLW_GAIN_100TX, BLW_GAIN)
+        negative = self.ffe.cursor_sign(int(ctl("cfg_ffe_cursor")[0]))
         ffe_x, _ = self.afe.clock(self.adc[index], ctl("dc_hold") != 0, self.fine[index], ctl("blw_run") != 0,
-                                  ctl("blw_mu"), blw_dec, blw_err, blw_gain)
+                                  ctl("blw_mu"), blw_dec, blw_err, blw_gain, negative)
         expected["ffe_x"] = ffe_x
         self.set_ffe_clear(index)
         ffe_in = ffe_x if self.chained else logged["ffe_x"]

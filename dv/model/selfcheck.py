@@ -274,19 +274,32 @@ def check_blw():
     check("BLW integrator saturates", int(afe.blw_acc[0]) == limit and int(ffe_x[0, 0]) == -256,
           f"blw_acc {int(afe.blw_acc[0])}, ffe_x {int(ffe_x[0, 0])}")
 
-    # Close the loop with 3 slicer units per LSB and the FFE and DFE latency
+    # Close the loop with 3 slicer units per LSB of either sign and the FFE and DFE latency
+    for gain, label in ((3, "a positive"), (-3, "a negative")):
+        mean, estimate = blw_closed_loop(gain, gain < 0)
+        check(f"BLW loop removes a 20 LSB offset behind {label} FFE", abs(mean) < 0.5 and abs(estimate - 20) < 0.5,
+              f"mean ffe_x {mean:.3f} LSB, estimate {estimate:.3f} LSB")
+
+    # Show that the sign matters: a negative FFE with the sign ignored drives the integrator to its limit
+    mean, estimate = blw_closed_loop(-3, False)
+    check("BLW loop with the cursor sign ignored runs away", abs(estimate) > 255,
+          f"mean ffe_x {mean:.3f} LSB, estimate {estimate:.3f} LSB")
+
+
+def blw_closed_loop(gain, negative):
+    """Mean ffe_x over the last 10,000 of 40,000 clocks and the estimate in LSB, with a 20 LSB offset at the ADC
+    and a slicer error of gain slicer units per ffe_x LSB, six clocks later."""
     afe = AfeRx(1)
+    zero = np.zeros((1, 2), dtype=np.int64)
     delay = [zero] * 6
     tail = []
     for clock in range(40000):
         ffe_x, _ = afe.clock(np.full((1, 2), 20), dc_hold=True, blw_run=True, blw_mu=6, dec_sym=zero,
-                             eq_err=3 * delay[0])
+                             eq_err=np.clip(gain * delay[0], -2048, 2047), ffe_negative=negative)
         delay = delay[1:] + [ffe_x]
         if clock >= 30000:
             tail.append(ffe_x[0])
-    mean = float(np.mean(tail))
-    check("BLW loop removes a 20 LSB offset", abs(mean) < 0.5 and abs(int(afe.blw_acc[0]) / 2 ** 15 - 20) < 0.5,
-          f"mean ffe_x {mean:.3f} LSB, estimate {int(afe.blw_acc[0]) / 2 ** 15:.3f} LSB")
+    return float(np.mean(tail)), int(afe.blw_acc[0]) / 2 ** 15
 
 
 def check_frame():

@@ -45,11 +45,11 @@ class AfeRx:
         self.blw_acc = np.zeros(batch, dtype=dtype)
 
     def clock(self, adc, dc_hold=False, fine_gain=FINE_ONE, blw_run=False, blw_mu=0, dec_sym=None, eq_err=None,
-              blw_gain=BLW_GAIN):
+              blw_gain=BLW_GAIN, ffe_negative=False):
         """Return (ffe_x, rx_dc) on the ports in this clock; rx_dc is the DC-removed sample of this clock in ADC LSB.
 
         dec_sym and eq_err are the DFE's port values in this clock, which the baseline integrator takes while
-        blw_run is high.
+        blw_run is high. ffe_negative is high in a row whose FFE cursor tap is negative in this clock.
         """
         ffe_x = self.ffe_x_reg
         batch = self.dc_acc.shape[0]
@@ -74,7 +74,8 @@ class AfeRx:
             self.dc_acc = np.where(hold, self.dc_acc, sat(self.dc_acc + x_dc[:, 0] + x_dc[:, 1], self.dc_bits))
             rx_dc = x_dc / (1 << self.x_frac)
         if run.any():
-            self.blw_acc = np.where(run, self.blw_update(dec_sym, eq_err, blw_mu, blw_gain), self.blw_acc)
+            self.blw_acc = np.where(run, self.blw_update(dec_sym, eq_err, blw_mu, blw_gain, ffe_negative),
+                                    self.blw_acc)
 
         # Load the pipeline registers
         self.in_reg = np.asarray(adc, dtype=np.int64)
@@ -82,11 +83,16 @@ class AfeRx:
         self.ffe_x_reg = x_new
         return ffe_x, rx_dc
 
-    def blw_update(self, dec_sym, eq_err, mu, gain):
-        """Integrator after this clock, from the slicer errors of zero decisions only."""
+    def blw_update(self, dec_sym, eq_err, mu, gain, negative=False):
+        """Integrator after this clock, from the slicer errors of zero decisions only.
+
+        The error sum is negated in the rows with a negative FFE cursor, so the loop is negative feedback in both
+        polarities.
+        """
         batch = self.blw_acc.shape[0]
         error = np.where(np.asarray(dec_sym) == 0, np.asarray(eq_err, dtype=np.int64), 0)
         total = error[:, 0] + error[:, 1]
+        total = np.where(per_row(negative, batch, bool), -total, total)
         mu = per_row(mu, batch, np.int64)
         gain = per_row(gain, batch, np.int64)
         if self.exact:

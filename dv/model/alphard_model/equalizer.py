@@ -139,6 +139,13 @@ class Ffe:
     def output(self):
         return self.pipe[0]
 
+    def cursor_sign(self, cursor=None):
+        """Port cursor_sign in this clock, before the clock's update. A cursor past the last tap reads positive."""
+        cursor = self.cursor if cursor is None else cursor
+        if cursor >= FFE_TAPS:
+            return np.zeros(self.batch, dtype=bool)
+        return self.coef[:, cursor] < 0
+
     def clock(self, x, eq_err, mu, group, adapt=True, clear=False):
         """x, eq_err: (batch, 2) port values of this clock. Returns y on the port in this clock."""
         out = self.pipe[0]

@@ -391,7 +391,8 @@ class Link:
         self.x_log = np.zeros((self.rows, count), dtype=np.float32)
         self.clips = np.zeros((self.rows, count // FRAME_SYMS + 1), dtype=np.int64)
         self.coef_marks = {}
-        self.peaks = {name: np.zeros(self.rows) for name in ("y", "ec_est", "next_est", "residual", "eq_err")}
+        self.peaks = {name: np.zeros(self.rows)
+                      for name in ("y", "ec_est", "next_est", "residual", "eq_err", "blw_acc")}
         self.canc_used = {name: np.zeros((self.rows, taps)) for name, taps in (("ec", 96), ("next", 120))}
         self.cerr_count = np.zeros((self.rows, 4, 2))
 
@@ -454,7 +455,7 @@ class Link:
             self.x_log[:, index:index + 2] = ports["ffe_x"]
             window_err += np.sum(np.asarray(err, dtype=np.float64) ** 2, axis=1)
             for name, value in (("y", ports["y"]), ("ec_est", ports["ec_est"]), ("next_est", ports["next_est"]),
-                                ("residual", residual), ("eq_err", err)):
+                                ("residual", residual), ("eq_err", err), ("blw_acc", self.slice.afe.blw_acc[:, None])):
                 self.peaks[name] = np.maximum(self.peaks[name], np.abs(value).max(axis=1))
             adapting = ctl.canc_adapt
             if adapting.any():

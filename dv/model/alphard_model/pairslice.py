@@ -54,7 +54,8 @@ class PairSlice:
         next_est = self.next.clock(other_lines, cerr, ctl.next_mu, self.group, self.dither, ctl.canc_adapt,
                                    ctl.canc_clear)
         fine = ctl.fine_gain if self.exact else ctl.fine_gain.astype(np.int64)
-        ffe_x, rx_dc = self.afe.clock(adc, ctl.dc_hold, fine, ctl.blw_run, ctl.blw_mu, dec, err, ctl.blw_gain)
+        ffe_x, rx_dc = self.afe.clock(adc, ctl.dc_hold, fine, ctl.blw_run, ctl.blw_mu, dec, err, ctl.blw_gain,
+                                      self.ffe.cursor_sign())
         y = self.ffe.clock(ffe_x, err, ctl.ffe_mu, self.group, ctl.ffe_adapt, ctl.eq_clear)
         self.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, self.group,
                        ctl.dfe_adapt, ctl.eq_clear)

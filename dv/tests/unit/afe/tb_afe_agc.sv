@@ -55,6 +55,7 @@ module tb_afe_agc;
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
         .blw_run          (1'b0),
+        .ffe_negative     (1'b0),
         .dc_hold          (1'b0),
         .gain_hold        (gain_hold),
         .held_load        (held_load),

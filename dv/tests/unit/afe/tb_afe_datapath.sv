@@ -26,6 +26,7 @@ module tb_afe_datapath;
     logic [ 3:0] agc_mu;
     logic [ 3:0] blw_mu;
     logic        blw_run;
+    logic        ffe_negative;
     logic        held_load;
     logic        dc_hold;
     logic        gain_hold;
@@ -62,6 +63,7 @@ module tb_afe_datapath;
         .agc_meas_far     (1'b0),
         .agc_set          (1'b0),
         .blw_run          (blw_run),
+        .ffe_negative     (ffe_negative),
         .dc_hold          (dc_hold),
         .gain_hold        (gain_hold),
         .held_load        (held_load),
@@ -188,6 +190,7 @@ module tb_afe_datapath;
                 for (int i = 0; i < 2; i++) begin
                     if (field(dec_sym, i, 3) == 0) error_sum += field(eq_err, i, 12);
                 end
+                if (ffe_negative) error_sum = -error_sum;
                 gain_shift = (BUILD_T != 0 && cfg_mode_100tx) ? 10 : 8;
                 hit = 1'b0;
                 ref_blw = clamp(ref_blw + floor_div(error_sum * (longint'(1) << gain_shift), blw_mu), 24, hit);
@@ -286,6 +289,7 @@ module tb_afe_datapath;
             24'($urandom) : {12'($urandom_range(0, 120)) - 12'd60, 12'($urandom_range(0, 120)) - 12'd60};
         if (cycle % 200 == 0) blw_mu = 4'($urandom_range(2, 15));
         if (cycle % 300 == 0) blw_run = $urandom_range(0, 3) != 0;
+        if (cycle % 400 == 0) ffe_negative = $urandom_range(0, 1) != 0;
         if (cycle % 500 == 0) dc_hold = $urandom_range(0, 3) == 0;
         if (cycle % 700 == 0) gain_hold = $urandom_range(0, 2) == 0;
         if (cycle % 7000 == 0) cfg_loopback = $urandom_range(0, 3) == 0;
@@ -316,6 +320,7 @@ module tb_afe_datapath;
         eq_err       = 24'd0;
         dec_sym      = 6'd0;
         blw_run      = 1'b0;
+        ffe_negative = 1'b0;
         dc_hold      = 1'b0;
         gain_hold    = 1'b0;
         held_load    = 1'b0;
@@ -351,6 +356,7 @@ module tb_afe_datapath;
         agc_mu         = 4'd8;
         blw_mu         = 4'd10;
         blw_run        = 1'b0;
+        ffe_negative   = 1'b0;
         dc_hold        = 1'b0;
         gain_hold      = 1'b0;
         cfg_loopback   = 1'b0;
