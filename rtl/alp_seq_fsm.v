@@ -431,6 +431,9 @@ module alp_seq_fsm (
                 end else if (dsk_fail_timeout) begin
                     restart        = 1'b1;
                     restart_reason = `ALP_RSN_MARKER;
+                end else if (!energy_all) begin
+                    restart        = 1'b1;
+                    restart_reason = `ALP_RSN_ENERGY;
                 end else if (ready_done) begin
                     state_next   = ST_LINK;
                     window_enter = 1'b1;

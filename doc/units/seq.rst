@@ -383,7 +383,11 @@ last training frames in link. Neither end can switch before the other has seen
 its flag.
 
 ``cfg_t_ready`` bounds the whole ready state. A deskew skew failure restarts with
-``ALP_RSN_SKEW`` and a deskew marker timeout with ``ALP_RSN_MARKER``.
+``ALP_RSN_SKEW`` and a deskew marker timeout with ``ALP_RSN_MARKER``. A loss of
+energy on any used pair restarts with ``ALP_RSN_ENERGY``, as in the link. Both
+ends transmit in the ready state, so the far end is silent there only because it
+has restarted, and an end that waited for ``cfg_t_ready`` instead would start
+its next W1 up to ``cfg_t_ready`` after the far end's.
 
 Link monitor
 ------------
@@ -433,7 +437,7 @@ quiet state. ``reason`` keeps its value until the next restart and reads
    * - ``ALP_RSN_ENERGY``
      - the slave hears no far end for ``cfg_t_w1`` after the quiet time, the
        far energy in slave W3 goes away after it appeared or never appears, or
-       energy is lost in link
+       energy is lost in the ready state or in link
    * - ``ALP_RSN_CLIP``
      - ``clip_over`` in link
    * - ``ALP_RSN_W1_TIMEOUT``
@@ -629,6 +633,10 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        ``seq_timeout_w2``, ``seq_timeout_ready``, ``seq_timeout_skew``,
        ``seq_timeout_marker``, ``seq_w3_energy``
      - every wait's timeout and its reason
+   * - ``seq_ready_energy``
+     - the master restarts from the ready state on a deskew marker timeout,
+       and the slave, still in the ready state, restarts with
+       ``ALP_RSN_ENERGY`` within the master's quiet time; both then link
    * - ``seq_monitor_mse``, ``seq_monitor_marker``, ``seq_monitor_clip``,
        ``seq_monitor_stuck``, ``seq_software``
      - link loss by MSE, by a training frame and by ``clip_over`` (ignored

@@ -487,6 +487,24 @@ module tb_seq;
         end
     endtask
 
+    // A far end that restarts from the ready state is followed within its quiet time
+    task automatic test_ready_energy;
+        integer restart_cycle;
+        begin
+            u_m.inject_dsk_timeout = 1'b1;
+            start_both();
+            wait_restart_m(60000);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_MARKER);
+            u_m.inject_dsk_timeout = 1'b0;
+            restart_cycle = u_m.cycle;
+            wait_restart_s(u_m.cfg_t_quiet * 16);
+            $display("[%0d] slave restarted %0d clocks after the master, reason %0d", u_s.cycle,
+                     u_s.cycle - restart_cycle, u_s.last_reason);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
+            wait_both_link(100000);
+        end
+    endtask
+
     // Link monitor
     task automatic test_monitor_mse;
         begin
@@ -938,6 +956,7 @@ module tb_seq;
             "timeout_ready":   test_timeout_ready();
             "timeout_skew":    test_timeout_deskew(1'b1);
             "timeout_marker":  test_timeout_deskew(1'b0);
+            "ready_energy":    test_ready_energy();
             "monitor_mse":     test_monitor_mse();
             "monitor_marker":  test_monitor_marker();
             "monitor_stuck":   test_monitor_stuck();
