@@ -79,12 +79,22 @@ Failing tests
        exercised.
    * - ``top_b2b_short_reset_master``, ``top_b2b_echo_rmax`` (long list, not
        in CI)
-     - Both ends train through W4 to the ready state, and the master then
-       restarts on a deskew marker timeout (reason 8), after the four-clock
-       reset of the master in link (the first link had no symbol error) and on
-       the channel with the echo at the r_max limit. Neither run was traced,
-       so the clipping and saturation checks of the r_max case and the
-       retrain after a reset of the master are not shown.
+     - Both ends train through W4 to the ready state with one or two master
+       pairs that never acquired in the equalizer start of the master's W2.
+       After the four-clock reset of the master in link (seed 14, the first
+       link had no symbol error), master pairs B and C collapse to all-zero
+       decisions in the second attempt's W2. On ``long_100m_rmax`` (seed 16)
+       master pair C collapses to all-zero decisions in W2. The master then
+       restarts from the ready state on lost energy (reason 1), because the
+       slicer input of a collapsed pair is below the energy threshold (about 4
+       slicer units rms in W4 in the probe log of the seed-16 run), and the slave
+       follows on lost energy, so both retrain in step and fail again. Without
+       the energy rule of the ready state, the master restarted on the deskew
+       marker timeout (reason 8), which found no frame on those pairs, and the
+       slave waited out its ready timeout. The sequencer has no per-pair check
+       or retry of the master's W2 start. The clipping and saturation checks of
+       the r_max case and the retrain after a reset of the master are
+       therefore not shown.
    * - ``mutants_eq``
      - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
        of which widen a sign extension that the assignment cuts back. Yosys
@@ -167,7 +177,11 @@ Targets
        of its W3, which the seed-13 run traces to one slave pair that failed
        to acquire in W1 (rows above), and two (seed 15 on ``long_100m`` and
        seed 16 on the r_max channel) because the ends restart on a deskew
-       marker timeout in the ready state, which was not traced. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
+       marker timeout in the ready state. Both trace to pairs that never
+       acquired: in the seed-15 run master pair B does not converge in its W2
+       start (``eq_err`` power stays near 5,500 squared slicer units) and
+       slave pair C collapses to all-zero decisions in W1, and in the seed-16
+       run master pair C collapses in W2. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
        are a per-pair acquisition check in W1 with a retry of that pair's
        equalizer (eq_err or the fraction of zero decisions), and a phase
        search of pair A before the slave's equalizers start.
@@ -209,12 +223,11 @@ Weaknesses
 * The baseline-wander loop of *Converter control* takes its sign from the
   FFE's cursor tap, as a stand-in for the sign of the FFE's gain at DC, which
   the loop needs. The two agree only while the other taps do not outweigh the
-  cursor at DC. In the twin's link on ``short_5m``
+  cursor at DC. At the end of the twin's link on ``short_5m``
   (``model_link_short_twin``) the gain at DC is 22 to 68 % of the cursor, and
-  a fixed-point run on ``long_100m_inv`` gave 12 to 25 %, so the margin is
-  smaller on the long cable. In the model link on ``long_100m_inv`` with the
-  FFE started at a negative cursor (``model_link_inverted_cursor``) every pair
-  trains with a negative cursor and the largest estimate is 0.95 ADC LSB.
+  at the end of the fixed-point links on ``long_100m_inv``
+  (``model_link_inverted``, ``model_link_inverted_cursor``) 12 to 26 %, so the
+  margin is smaller on the long cable.
 * alp_deskew's frame checker and the PCS take each pair's decisions with their
   sign. A pair received inverted whose start keeps the positive cursor preset
   (as every pair of the model link on ``long_100m_inv`` does) delivers

@@ -294,7 +294,12 @@ Test                               Result     Figure or reason
 ``top_b2b_slave_last``                        the handshake order is not reached
 ``top_b2b_short_reset``            fail       seed 13: one slave pair does not acquire in W1,
                                               and the slave restarts at the end of its W3
-``top_b2b_echo_rmax``              fail       no link within the budget
+``top_b2b_short_reset_master``     fail       seed 14: after the reset of the master, two
+                                              master pairs collapse in its W2 start, and both
+                                              ends restart from the ready state on lost energy
+``top_b2b_echo_rmax``              fail       master pair C collapses in its W2 start, and
+                                              both ends restart from the ready state on lost
+                                              energy
 ``top_b2b_long_100m_any_phase``    fail       three slave pairs collapse in W1 at a sampling
                                               phase far from the best one
 =================================  =========  ==================================================

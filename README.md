@@ -78,6 +78,7 @@ IHP SG13G2 typical library, before placement.
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
+| Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
