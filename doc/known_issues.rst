@@ -123,7 +123,7 @@ Targets
        0.528 of 0.42 mm^2. These figures predate the wider canceller taper
        and the 17-bit DC loop. Synthesis of the units alone
        (``make synth-units`` and the Yosys script on alp_afe_ctl) gives four
-       alp_ec 1.034, four alp_next 1.209 and four alp_afe_ctl 0.174 mm^2,
+       alp_ec 1.034, four alp_next 1.209 and four alp_afe_ctl 0.176 mm^2,
        about 0.15 mm^2 more in all. Build G was not synthesized again. The
        levers that remain are a taper of the FFE
        taps far from the cursor (about 0.019 mm^2 per pair), a taper of DFE

@@ -355,23 +355,24 @@ with the canceller subtraction and the     0.0721 mm^2      0.288 mm^2
 fine-gain tracking loop
 with the 13-bit DC estimate and integer    0.0419 mm^2      0.168 mm^2
 DC subtraction
-this page                                  0.0436 mm^2      0.174 mm^2
+before ``ffe_negative``                    0.0436 mm^2      0.174 mm^2
+this page                                  0.0439 mm^2      0.176 mm^2
 budget                                     0.020 mm^2       0.080 mm^2
 =========================================  ===============  ================
 
 The command is ``ALP_TOP=alp_afe_ctl ALP_FLIST=rtl/alp_build_g.f
 ALP_LIBERTY=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 yosys -q -c syn/synth.tcl``, read with ``syn/area_report.py``. Of one instance,
-195 flip-flops take 9,550 um^2 and the level measurement, logs and step logic
-(``alp_afe_agc``) 11,400 um^2. The two fine-gain multipliers, the DC and
+196 flip-flops take 9,600 um^2 and the level measurement, logs and step logic
+(``alp_afe_agc``) 11,300 um^2. The two fine-gain multipliers, the DC and
 baseline-wander loops and the sample subtractions take the rest.
 
 At the slow corner before placement (OpenSTA with ``syn/sta_unit.tcl`` on the
 netlist of the command above), the longest path into ``ffe_x`` takes 9.2 ns
-and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit, 10.9
-ns, runs from ``dec_sym`` into the baseline-wander integrator. The area and
-timing figures were measured before ``ffe_negative`` was added, which puts a
-14-bit negation on that path.
+and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit runs
+from ``dec_sym`` through the baseline-wander integrator and its clamp into the
+``sat_event`` register. It took 10.9 ns before ``ffe_negative`` put a 14-bit
+negation on it, and takes 11.7 ns (4.1 ns of slack) with it.
 
 Verification
 ------------

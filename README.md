@@ -70,7 +70,7 @@ IHP SG13G2 typical library, before placement.
 | --- | --- | --- | --- |
 | Build G standard-cell area | at most 3.5 mm^2 | 3.781 mm^2 before the wider canceller taper and the 17-bit DC loop, which add about 0.15 mm^2 in unit synthesis; missed | `make synth`, `make synth-units` |
 | Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.034 / 1.209 mm^2 with the present taper | `make synth-units` |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.174 mm^2 (alp_afe_ctl from a synthesis of the unit alone) | `make synth` |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.176 mm^2 (alp_afe_ctl from a synthesis of the unit alone) | `make synth` |
 | Control and register units (budget 0.42) | | 0.528 mm^2 | `make synth` |
 | Build T standard-cell area | | not run on the revised RTL | `make synth` |
 | Worst setup slack of build G at 16 ns, slow corner, before placement | no negative slack | -8.10 ns, missed | `make synth` |
