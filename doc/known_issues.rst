@@ -234,6 +234,9 @@ Weaknesses
   inverted decisions, so no frame is found on it and the ready state ends with
   ``ALP_RSN_MARKER``. The model's deskew takes the polarity from its
   correlation and inverts such a pair. No top-level run uses an inverted pair.
+  In ``replay_b2b_negative_cursor`` every FFE starts at a negative cursor, so
+  every slave pair decides inverted, and the slave restarts on its W1 timeout
+  because it finds no frame.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the

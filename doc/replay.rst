@@ -268,6 +268,13 @@ master only                                     values, 16 captured
                                                 bank groups
 ==============================  ==============  ====================  ====================
 
+``replay_b2b_negative_cursor`` starts every FFE at a negative cursor, so the
+baseline-wander loop runs with ``ffe_negative`` high. The slave's decisions come
+out inverted, no frame is found, and the slave restarts on its W1 timeout,
+which fails the test's own checks, but its W1 runs the loop for 63,549 clocks
+per pair. Every one of the 12.8 million unit output values of each end over
+the 200,000 clocks matches the model (6 minutes).
+
 Before the model had baseline-wander correction, its ``ffe_x`` differed from
 the RTL from the slave's W1 on (clock 18,922 of the back-to-back run, 30
 clocks after ``blw_run`` rose, pair C: model [-170, -192], RTL [-170, -193]).
@@ -314,5 +321,9 @@ Test                        What it runs
                             every 4096 clocks, replayed through the model's units
                             by ``replay_run.py`` (long list)
 ``replay_echo_target``      the run of ``tb_echo_target`` replayed at the master
+                            (long list)
+``replay_b2b_negative_``    200,000 clocks of the back-to-back run on ``long_100m``
+``cursor``                  with ``FFE_INIT`` at a cursor of -4608
+                            (``+ffe_init=00022e00``), replayed by ``replay_run.py``
                             (long list)
 ==========================  ========================================================

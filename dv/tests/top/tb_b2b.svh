@@ -33,10 +33,18 @@ endtask
 // Configure both ends for a link and enable them
 task automatic start_link();
   logic [31:0] energy_thresh;
+  logic [31:0] ffe_init;
   if ($value$plusargs("energy_thresh=%h", energy_thresh)) begin
     $display("%s: ENERGY_THRESH 0x%08x at both ends", test_name, energy_thresh);
     reg_write(MASTER, REG_ENERGY_THRESH, energy_thresh);
     reg_write(SLAVE, REG_ENERGY_THRESH, energy_thresh);
+  end
+
+  // Start the FFEs from another cursor preset, a negative one to exercise the baseline-wander sign
+  if ($value$plusargs("ffe_init=%h", ffe_init)) begin
+    $display("%s: FFE_INIT 0x%08x at both ends", test_name, ffe_init);
+    reg_write(MASTER, REG_FFE_INIT, ffe_init);
+    reg_write(SLAVE, REG_FFE_INIT, ffe_init);
   end
   alp_probe_pkg::clear_stats(MASTER);
   alp_probe_pkg::clear_stats(SLAVE);
