@@ -101,6 +101,7 @@ module alp_pair_slice #(
     wire                      ffe_sat;
     wire                      dfe_sat;
     wire                      afe_sat;
+    wire                      ffe_negative;
 
     // Register the update slot for the equalizers; the cancellers keep their own copies
     wire [`ALP_GROUP_W-1:0]   grp_phase;
@@ -142,6 +143,7 @@ module alp_pair_slice #(
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
         .blw_run          (blw_run),
+        .ffe_negative     (ffe_negative),
         .dc_hold          (dc_hold),
         .gain_hold        (gain_hold),
         .held_load        (held_load),
@@ -226,6 +228,7 @@ module alp_pair_slice #(
         .cap_group  (ffe_cap_group),
         .cap_data   (ffe_cap_data),
         .y          (ffe_y),
+        .cursor_sign(ffe_negative),
         .sat_event  (ffe_sat)
     );
 
