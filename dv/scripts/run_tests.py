@@ -5,10 +5,11 @@ Each dv/tests/*.tests file holds one test per line as "name: command",
 run from the repository root. A test passes when its command exits 0.
 Known failures are listed in dv/tests/known_failures.txt as
 "name: reason"; they run and are reported, but do not fail the suite.
-Tests that call the same script share its build folder, so they run one
-after another; different scripts run in parallel. The top-level
-testbench is built once per target before its tests, which then run in
-parallel.
+Tests that write the same build folder run one after another, in listed
+order, and the rest run in parallel. The folders of each script are
+declared in BUILD_FOLDERS below. A top-level testbench is built once
+before its tests, which then run in parallel. Every test runs under
+process_tree.py, which kills all of its processes at its time limit.
 """
 import argparse
 import glob
@@ -16,21 +17,80 @@ import heapq
 import os
 import shlex
 import signal
-import subprocess
 import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import process_tree  # noqa: E402
+
 TOP_SCRIPT = "dv/tb/run.sh"
 MUTANT_SCRIPT = "dv/mutants/run.py"
-# Scripts that run the probe testbench through the top-level script
-PROBE_USERS = ("dv/model/replay_run.py",)
 
 
-def read_tests(root, suite="tests"):
+def option(args, name):
+    """Value of an option given as "--name value" or "--name=value", as a list."""
+    for index, word in enumerate(args):
+        if word == name and index + 1 < len(args):
+            return [args[index + 1]]
+        if word.startswith(name + "="):
+            return [word.split("=", 1)[1]]
+    return []
+
+
+def plusarg(args, name):
+    return [word.split("=", 1)[1] for word in args if word.startswith(f"+{name}=")]
+
+
+# Folders and files that each script writes, from its arguments (args[0] is its first
+# argument), as its own source sets them with no *_BUILD_DIR variable. Two tests whose
+# paths start alike (one path a prefix of the other) are run one after another.
+BUILD_FOLDERS = {
+    TOP_SCRIPT: lambda args: plusarg(args, "probe"),
+    "dv/model/replay_run.py": lambda args: args[:1],
+    "dv/model/replay_frozen.py": lambda args: [],
+    "dv/model/replay_top.py": lambda args: [],
+    "dv/model/replay_selftest.py": lambda args: [],
+    "dv/model/selfcheck.py": lambda args: [],
+    "dv/model/link.py": lambda args: option(args, "--out"),
+    "dv/model/study.py": lambda args: option(args, "--out") or ["build/model/study.json"],
+    "dv/model/check_echo.py": lambda args: [],
+    "dv/channel/check_cases.py": lambda args: [],
+    "dv/tests/unit/afe/run.sh": lambda args: [f"build/afetim/{args[1]}-"],
+    "dv/tests/unit/timing/run.sh": lambda args: [f"build/afetim/{args[1]}-"],
+    "dv/formal/timing/run.sh": lambda args: ["build/afetim/formal_timing"],
+    "dv/tests/unit/canc/run.sh": lambda args: [f"build/canc/{args[0]}"],
+    "dv/tests/unit/eq/run.sh": lambda args: [f"build/eq/{args[0]}"],
+    "dv/formal/dfe/run.sh": lambda args: ["build/eq/formal_dfe"],
+    "dv/tests/unit/seq/run.sh": lambda args: ["build/seqdiag/seq"],
+    "dv/tests/unit/diag/run.sh": lambda args: ["build/seqdiag/diag"],
+    "dv/tests/regs/run.sh": lambda args: [f"build/regs/tb_{args[0]}"],
+    "dv/tests/unit/tx/gen_prbs_masks.py": lambda args: [] if "--check" in args else ["rtl/alp_tx_prbs_masks.vh"],
+    "dv/tests/unit/tx/run_tx.sh": lambda args: [f"build/txdsk/tx_{args[1]}"],
+    "dv/tests/unit/deskew/run_deskew.sh": lambda args: [f"build/txdsk/deskew_{args[1]}"],
+    "dv/tests/unit/deskew/run_chain.sh": lambda args: ["build/txdsk/chain"],
+    "dv/formal/deskew/run.sh": lambda args: ["build/txdsk/formal_deskew"],
+    # Each mutant runs in a copy of its own under a lock, so the groups run in parallel
+    MUTANT_SCRIPT: lambda args: [],
+    "dv/mutants/tests/run_seq.sh": lambda args: ["build/mutants/tests/seq"],
+}
+
+# Top-level testbench target that a script runs, built once before its tests
+TOP_TARGETS = {
+    TOP_SCRIPT: lambda args: args[0],
+    "dv/model/replay_run.py": lambda args: "probe",
+}
+
+# Commands that write nothing that another test reads or builds
+PLAIN_COMMANDS = ("mkdir", "true", "test", "cmp", "diff", "grep")
+INTERPRETERS = ("bash", "sh", "python3", "python")
+SEPARATORS = ("&&", "||", ";", "|", "&", "(", ")", ";;")
+
+
+def read_tests(root, suite="tests", paths=None):
     tests = []
     pattern = "*.tests" if suite == "tests" else "long.list"
-    for path in sorted(glob.glob(os.path.join(root, "dv", "tests", pattern))):
+    for path in paths or sorted(glob.glob(os.path.join(root, "dv", "tests", pattern))):
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.strip()
@@ -76,42 +136,124 @@ def read_timeouts(root):
     return limits
 
 
-def group_key(command):
-    words = shlex.split(command)
-    for index, word in enumerate(words):
-        # Each mutant group builds its copies in folders of its own, so the groups run in parallel
-        if word == MUTANT_SCRIPT:
-            return command
-        if word == TOP_SCRIPT and index + 1 < len(words):
-            return f"{word} {words[index + 1]}"
-        if word in PROBE_USERS:
-            return f"{TOP_SCRIPT} probe"
-        if word.endswith((".sh", ".py")):
-            return word
-    return command
+def simple_commands(command):
+    """Split a shell command line into its simple commands, each a list of words."""
+    lexer = shlex.shlex(command, posix=True, punctuation_chars=True)
+    lexer.whitespace_split = True
+    parts = [[]]
+    for word in lexer:
+        if word in SEPARATORS:
+            parts.append([])
+        else:
+            parts[-1].append(word)
+    return [part for part in parts if part]
 
 
-def priority(key):
-    """Start the top-level builds first, then the mutant groups, then the rest in listed order."""
-    if key.startswith(TOP_SCRIPT):
+def footprint(command):
+    """Return the folders, the top-level targets and the undeclared steps of a command."""
+    folders, targets, undeclared = set(), set(), []
+    for words in simple_commands(command):
+        if "=" in words[0] and not words[0].startswith(("-", "+", "/", ".")):
+            undeclared.append(f"variable {words[0]}")
+            continue
+        for index, word in enumerate(words):
+            if word.startswith(">") and word != ">&":
+                target = words[index + 1] if word in (">", ">>") and index + 1 < len(words) else word.lstrip(">")
+                folders.add(os.path.normpath(target))
+        words = [word for index, word in enumerate(words)
+                 if not word.startswith(">") and not (index and words[index - 1] in (">", ">>"))]
+        program = words[0]
+        args = words[1:]
+        if program in INTERPRETERS:
+            scripts = [word for word in args if not word.startswith("-")]
+            if not scripts:
+                undeclared.append(program)
+                continue
+            program = scripts[0]
+            args = args[args.index(program) + 1:]
+        elif program in PLAIN_COMMANDS:
+            continue
+        script = os.path.normpath(program)
+        if script not in BUILD_FOLDERS:
+            undeclared.append(script)
+            continue
+        try:
+            folders.update(os.path.normpath(path) + ("/" if path.endswith("/") else "")
+                           for path in BUILD_FOLDERS[script](args))
+            if script in TOP_TARGETS:
+                targets.add(TOP_TARGETS[script](args))
+        except IndexError:
+            undeclared.append(f"{script} with too few arguments")
+    return folders, targets, undeclared
+
+
+def overlap(first, second):
+    """True if one path begins with the other, which also covers a folder and its files."""
+    return first.startswith(second) or second.startswith(first)
+
+
+def make_groups(tests):
+    """Join tests that write overlapping paths into groups, each kept in listed order."""
+    parent = list(range(len(tests)))
+
+    def find(index):
+        while parent[index] != index:
+            parent[index] = parent[parent[index]]
+            index = parent[index]
+        return index
+
+    for first in range(len(tests)):
+        for second in range(first + 1, len(tests)):
+            if any(overlap(a, b) for a in tests[first]["folders"] for b in tests[second]["folders"]):
+                parent[find(second)] = find(first)
+    groups = {}
+    for index, test in enumerate(tests):
+        groups.setdefault(find(index), []).append(test)
+    return list(groups.values())
+
+
+def priority(group):
+    """Start the top-level tests once built, then the mutant groups, then the rest in listed order."""
+    if any(test["targets"] for test in group):
         return 0
-    if MUTANT_SCRIPT in key:
+    if any(MUTANT_SCRIPT in test["command"] for test in group):
         return 1
     return 2
 
 
+def test_environment():
+    """Environment of a test, without the variables that move the declared build folders."""
+    env = dict(os.environ)
+    for name in list(env):
+        if name.endswith("BUILD_DIR") or name == "ALP_REGS_FLIST":
+            del env[name]
+    return env
+
+
+live_wrappers = set()
+stopping = []
+
+
+def stop_wrappers(number, frame):
+    # Ask every running test's wrapper to kill its tree, then leave without starting another test
+    stopping.append(number)
+    for process in list(live_wrappers):
+        try:
+            process.terminate()
+        except ProcessLookupError:
+            pass
+    for process in list(live_wrappers):
+        process.wait()
+    print(f"stopped by signal {number}", flush=True)
+    os._exit(128 + number)
+
+
 def run_one(command, log_path, timeout):
     start = time.time()
+    if stopping:
+        return "stopped", 0.0
     with open(log_path, "w") as log:
-        # Kill the whole process group on a time-out, so that no simulator is left running
-        with subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                              start_new_session=True) as process:
-            try:
-                code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                code = "timeout"
+        code = process_tree.run(command, log, timeout, env=test_environment(), live=live_wrappers)
     return code, time.time() - start
 
 
@@ -160,16 +302,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
     parser.add_argument("--long", action="store_true", help="run the long list instead of the CI suite")
+    parser.add_argument("--list", action="append", help="run the tests of this list file instead")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--timeout", type=int, default=1500, help="seconds per test")
     parser.add_argument("--jobs", type=int, default=max(2, os.cpu_count() or 2),
                         help="tests run at the same time")
+    parser.add_argument("--groups", action="store_true", help="print the groups and their paths, run nothing")
     args = parser.parse_args()
 
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+    lists = [os.path.abspath(path) for path in args.list or []]
     os.chdir(root)
     suite = "long" if args.long else "tests"
-    tests = read_tests(root, suite)
+    tests = read_tests(root, suite, lists)
     known = read_known(root)
     limits = read_timeouts(root)
     if args.patterns:
@@ -186,19 +331,47 @@ def main():
                 print("0 passed, 1 failed")
                 return 1
 
+    # Find what each test writes; a test with an undeclared step runs alone after the others
+    entries, alone = [], []
+    for index, (name, command) in enumerate(tests, 1):
+        folders, targets, undeclared = footprint(command)
+        entry = dict(index=index, name=name, command=command, folders=folders, targets=targets)
+        if undeclared:
+            print(f"{name}: no build folder declared for {', '.join(undeclared)}, so it runs alone", flush=True)
+            alone.append(entry)
+        else:
+            entries.append(entry)
+    groups = make_groups(entries)
+    if args.groups:
+        for group in groups:
+            targets = sorted(set().union(*(test["targets"] for test in group)))
+            print(f"group of {len(group)}{' after build ' + ', '.join(targets) if targets else ''}:")
+            for test in group:
+                print(f"    {test['name']}: {' '.join(sorted(test['folders'])) or '-'}")
+        for test in alone:
+            print(f"alone: {test['name']}")
+        return 0
+
+    # Keep every descendant of the runner, so that anything a wrapper leaves behind can be ended
+    process_tree.set_subreaper()
+    signal.signal(signal.SIGTERM, stop_wrappers)
+    signal.signal(signal.SIGINT, stop_wrappers)
     os.makedirs(args.log_dir, exist_ok=True)
     passed, failed, known_failed, known_passed = [], [], [], []
     seconds_of = {}
     build_seconds = {}
     lock = threading.Lock()
-    groups = {}
-    for index, (name, command) in enumerate(tests, 1):
-        groups.setdefault(group_key(command), []).append((index, name, command))
-    print(f"running {len(tests)} tests in {len(groups)} groups, {args.jobs} at a time", flush=True)
+    print(f"running {len(tests)} tests in {len(groups) + len(alone)} groups, {args.jobs} at a time", flush=True)
     suite_start = time.time()
 
-    def run_test(member):
-        index, name, command = member
+    def record_failure(test, reason):
+        with lock:
+            seconds_of[test["name"]] = (0.0, False)
+            (known_failed if test["name"] in known else failed).append(test["name"])
+            print(f"[{test['index']}/{len(tests)}] {test['name']}: FAIL ({reason})", flush=True)
+
+    def run_test(test):
+        index, name, command = test["index"], test["name"], test["command"]
         log_path = os.path.join(args.log_dir, name + ".log")
         with lock:
             print(f"[{index}/{len(tests)}] {name} ...", flush=True)
@@ -220,43 +393,61 @@ def main():
                 sys.stdout.flush()
         return ok
 
-    def run_serial(members):
-        for member in members:
-            run_test(member)
+    built = {}
 
-    def run_top(key, members):
-        # Build the target once, then run its tests in parallel; without a build every one fails
-        target = key.split()[1]
+    def run_group(group):
+        for test in group:
+            missing = sorted(target for target in test["targets"] if not built.get(target))
+            if missing:
+                record_failure(test, f"no build of {', '.join(missing)}")
+            else:
+                run_test(test)
+
+    # Hold each group that needs a top-level build until every build it needs has ended
+    waiting = []
+
+    def release():
+        with lock:
+            ready = [group for group in waiting
+                     if all(target in built for test in group for target in test["targets"])]
+            for group in ready:
+                waiting.remove(group)
+        for group in ready:
+            scheduler.add(priority(group), lambda group=group: run_group(group))
+
+    def build_top(target):
+        # Build the target once, then let its tests run in parallel; without a build every one fails
         log_path = os.path.join(args.log_dir, f"build_{target}.log")
         with lock:
-            print(f"[build] {key} ...", flush=True)
+            print(f"[build] {TOP_SCRIPT} {target} ...", flush=True)
         code, seconds = run_one(f"bash {TOP_SCRIPT} {target} --build-only", log_path, args.timeout)
         with lock:
-            print(f"[build] {key}: {'done' if code == 0 else f'FAIL ({code})'} in {seconds:.1f} s", flush=True)
+            print(f"[build] {TOP_SCRIPT} {target}: {'done' if code == 0 else f'FAIL ({code})'} in {seconds:.1f} s",
+                  flush=True)
             build_seconds[target] = seconds
-        if code == 0:
-            for member in members:
-                scheduler.add(priority(key), lambda member=member: run_test(member))
-            return
-        with open(log_path) as log:
-            tail = log.readlines()[-25:]
-        with lock:
-            sys.stdout.write("".join("    " + line for line in tail))
-            for index, name, _ in members:
-                seconds_of[name] = (0.0, False)
-                if name in known:
-                    known_failed.append(name)
-                else:
-                    failed.append(name)
-                print(f"[{index}/{len(tests)}] {name}: FAIL (no build of {target})", flush=True)
+            built[target] = code == 0
+            if code != 0:
+                with open(log_path) as log:
+                    sys.stdout.write("".join("    " + line for line in log.readlines()[-25:]))
+        release()
 
     scheduler = Scheduler(args.jobs)
-    for key, members in groups.items():
-        if key.startswith(TOP_SCRIPT):
-            scheduler.add(priority(key), lambda key=key, members=members: run_top(key, members))
+    targets = sorted(set().union(*(test["targets"] for test in entries)))
+    for target in targets:
+        scheduler.add(0, lambda target=target: build_top(target))
+    for group in groups:
+        if any(test["targets"] for test in group):
+            waiting.append(group)
         else:
-            scheduler.add(priority(key), lambda members=members: run_serial(members))
+            scheduler.add(priority(group), lambda group=group: run_group(group))
     scheduler.run()
+    for test in alone:
+        run_test(test)
+
+    # End whatever a killed wrapper may have left behind
+    strays = process_tree.kill_tree(os.getpid())
+    if strays:
+        print(f"killed {strays} processes left running after the tests")
 
     # Keep the build and run times for the test-time table
     with open(os.path.join(args.log_dir, "times.txt"), "w") as handle:
@@ -277,7 +468,7 @@ def main():
     print(f"known failures that ran and failed, not counted below: {len(known_failed)}")
     print(f"{len(passed) + len(known_passed)} passed, {len(failed) + len(missing)} failed "
           f"in {time.time() - suite_start:.0f} s")
-    return 1 if failed or missing else 0
+    return 1 if failed or missing or strays else 0
 
 
 if __name__ == "__main__":

@@ -94,9 +94,15 @@ missed targets with their best figures and the levers that remain.
 `make test` runs 126 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
-test on it in parallel. The tests of any other script run one after another,
-because they share that script's build folder. One test or group per core runs
-at a time, and `--jobs` changes that. `make test-long` runs the long list in
+test on it in parallel. Tests that write the same build folder run one after
+another in listed order, and the others run in parallel. The folders that each
+test script writes are declared in `BUILD_FOLDERS` of `dv/scripts/run_tests.py`,
+and `--groups` prints the groups without running them. A test whose command
+names a script with no declaration runs alone after all others. One test or
+group per core runs at a time, and `--jobs` changes that. Every test runs under
+`dv/scripts/process_tree.py`, which kills each process that the test started,
+including those in sessions of their own, at the test's time limit and when
+the test ends. `make test-long` runs the long list in
 the same way. Each run writes the time of every build and test to `times.txt`
 in its log folder.
 
