@@ -24,6 +24,7 @@ help:
 	@echo "test-long  top-level runs past the CI time aim"
 	@echo "synth  Yosys synthesis of both builds on IHP SG13G2 with area per unit"
 	@echo "synth-units  Yosys synthesis of alp_ec, alp_next and alp_ffe alone"
+	@echo "coverage  line, branch and cover-point coverage of the RTL"
 	@echo "formal SymbiYosys proofs"
 	@echo "mutants  the mutant table, each mutant against its test"
 
@@ -86,8 +87,12 @@ formal:
 	  echo "formal: $$proof"; bash $$proof; \
 	done
 
+# Line, branch and cover-point coverage of the RTL over the unit and top-level tests
+coverage:
+	$(PYTHON) dv/scripts/coverage.py
+
 # Targets not built yet
-coverage pnr gls xreset:
+pnr gls xreset:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:

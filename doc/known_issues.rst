@@ -175,8 +175,8 @@ Targets
 Not built yet
 -------------
 
-* ``make coverage``, ``make pnr``, ``make gls`` and ``make xreset`` stop
-  with a message that they are not built. ``make formal`` runs the three
+* ``make pnr``, ``make gls`` and ``make xreset`` stop with a message that
+  they are not built. ``make formal`` runs the three
   proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
   also run in ``make test``. Bounded sequencer progress and snapshot
   consistency are not proved yet.
@@ -247,6 +247,11 @@ Weaknesses
 * After ``mutants_eq`` reaches its time limit, the Yosys process of the m43
   equivalence proof keeps running. One such process was left after each of
   two ``.ci/run`` runs on this machine and had to be stopped by hand.
+* ``make coverage`` measures Verilator line and branch points only.
+  Continuous assignments carry no line point and no toggle or expression
+  coverage is taken, so most of the datapath is measured only through its
+  ``?:`` arms. Nine case items of the log tables of ``alp_afe_agc`` and
+  ``alp_diag_log`` are never reached by a test.
 * The training pattern maps two PRBS bits to 2(b0 - b1), so 0 has
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still

@@ -245,23 +245,63 @@ of CPU time on this machine and one end at about 6,500. A back-to-back run
 with its budget of 2^19 clocks plus the quiet time therefore takes about four
 minutes of CPU time, and 6 to 14 minutes on a machine loaded by other builds.
 
+Coverage
+--------
+
+``make coverage`` measures Verilator line and branch coverage of the RTL and
+counts the cover properties of the bound checkers. It copies ``rtl/``, ``dv/``
+and ``sw/`` into ``build/coverage/`` once per group of tests that share a
+build folder, puts a ``verilator`` in front of the path that adds
+``--coverage-line --coverage-user`` to every build, and runs every registered
+test that simulates the RTL, two groups at a time. ``replay_b2b_long_100m`` is
+left out, because it repeats the simulation of ``top_b2b_long_100m`` with
+snapshots and adds 25 minutes of replay. A failing test still adds what it
+reached. The points of every test, testbench and instance are merged by file,
+line and column, so a point counts as reached if any instance reached it in
+any test. The target fails below 90% of line or branch points, on a cover
+point never reached, and on a passing test that wrote no coverage data.
+
+Verilator places a line point on each procedural block and case item and a
+branch point on each ``if``, ``else`` and ``?:`` arm. Continuous assignments
+carry no line point, so a file of assignments and instances only
+(``alp_pair_slice``, ``alp_seq``, ``alp_afe_mean``, ``alp_canc_select``) has no
+figure. No point is excluded. ``build/coverage/report.txt`` gives the figure
+of every file and lists the points never reached.
+
+=========================  ===============  ================  ===================
+Figure                     Aim              Measured          Command
+=========================  ===============  ================  ===================
+RTL line points reached    at least 90%     532 of 576, 92.4%  ``make coverage``
+RTL branch points reached  at least 90%     857 of 882, 97.2%  ``make coverage``
+Cover points reached       every one        8 of 8             ``make coverage``
+=========================  ===============  ================  ===================
+
+Of the 44 line points missed, 35 lie in functions that compute widths and
+offsets for parameters at elaboration (``alp_canc_core``, ``alp_canc_step``,
+``alp_ec``, ``alp_next``, ``alp_sum_tree``, ``alp_ffe_tree``), which never run
+in simulation. The other nine are case items of the log tables of
+``alp_afe_agc`` (seven) and ``alp_diag_log`` (two) that no test reaches. The
+tests took 1,242 s, two groups at a time at a load of about 15, so
+``make coverage`` is not part of ``.ci/run``.
+
 Cover points
 ------------
 
-The bound checkers carry these cover properties. The tests are built without
-``--coverage-user``, so their counts are not collected yet.
+The bound checkers carry these cover properties. ``make coverage`` gives the
+count of each.
 
-==================  ============================================================
-Checker             Cover point
-==================  ============================================================
-``alp_apb_check``   an access completing with PSLVERR
-``alp_apb_check``   an access phase with a wait state
-``alp_apb_check``   a setup phase in the first clock after the APB reset
-``alp_pcs_check``   a PCS transfer
-``alp_pcs_check``   ready high without valid (symbol 0 sent)
-``alp_pcs_check``   ready falling while the core is not in reset
-``alp_pcs_check``   receive valid rising
-==================  ============================================================
+==========================  ====================================================  =======
+Checker                     Cover point                                           Count
+==========================  ====================================================  =======
+``alp_apb_check``           an access completing with PSLVERR                     443
+``alp_apb_check``           an access phase with a wait state                     8
+``alp_apb_check``           a setup phase in the first clock after the APB reset  4
+``alp_gain_hold_check``     the gain hold set while the AGC is cleared            4
+``alp_pcs_check``           a PCS transfer                                        63,872
+``alp_pcs_check``           ready high without valid (symbol 0 sent)              6,933
+``alp_pcs_check``           ready falling while the core is not in reset          2
+``alp_pcs_check``           receive valid rising                                  2
+==========================  ====================================================  =======
 
 ``tb_afe_contract`` counts its own cases and fails when one is missing:
 forward wraps 127 to 0, backward wraps 0 to 127, steered clocks and clipped

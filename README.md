@@ -57,6 +57,7 @@ SG13G2 kit in `$PDK_ROOT`) and Python 3 with the packages in
 | `make synth-units` | synthesis of alp_ec, alp_next and alp_ffe alone |
 | `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO and the timing code step |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
+| `make coverage` | line and branch coverage of the RTL and the checkers' cover points over the unit and top-level tests, about 21 minutes |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab` and
 `make test`.
@@ -81,6 +82,7 @@ IHP SG13G2 typical library, before placement.
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` |
 | Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), two on a marker timeout in the ready state | `make test-long` (`top_b2b_*`) |
