@@ -85,14 +85,6 @@ Failing tests
        the channel with the echo at the r_max limit. Neither run was traced,
        so the clipping and saturation checks of the r_max case and the
        retrain after a reset of the master are not shown.
-   * - ``mutants_eq``
-     - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
-       of which widen a sign extension that the assignment cuts back. Yosys
-       ``read_verilog`` stops on an internal assertion while reading
-       ``alp_dfe.v`` (m42). For m43 the ``sat`` strategy proves the changed
-       partition at once but does not finish the unchanged slicer partition
-       ``s_even`` of ``alp_dfe_core`` within the time limit, so the entry also
-       runs past its CI share.
 
 Targets
 -------
@@ -244,9 +236,6 @@ Weaknesses
   ``long_100m_refl`` at taps 8 to 23 needs about 310 used LSB against 256.
   The study proposes EC widths 12, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT
   widths 7, 6, 6, 5, 5, at about 0.1 mm^2 more.
-* After ``mutants_eq`` reaches its time limit, the Yosys process of the m43
-  equivalence proof keeps running. One such process was left after each of
-  two ``.ci/run`` runs on this machine and had to be stopped by hand.
 * ``make coverage`` measures Verilator line and branch points only.
   Continuous assignments carry no line point and no toggle or expression
   coverage is taken, so most of the datapath is measured only through its

@@ -128,27 +128,42 @@ line gone       the old text is no longer in the file                     no
 time-out        no result within the wall-clock limit (``--timeout``)     no
 ==============  ========================================================  ============
 
-A build error, a line gone or a time-out is never counted as a kill. The log
-of each mutant is ``build/mutants/<id>.log``. Two runs that select the same
+A build error, a line gone or a time-out is never counted as a kill. At the
+limit the runner kills every process of the test or proof, including those
+that a tool started in a session of its own (``dv/scripts/process_tree.py``).
+The log of each mutant is ``build/mutants/<id>.log``. Two runs that select the same
 mutant wait for each other, because they share its copy.
 
 For an ``equivalent`` row, eqy reads the mutated file and the files of the
-modules below it, with the original file in the gold design, and proves the
-file's module with the ``sat`` strategy. Both designs are flattened
-(``prep -flatten``) and cleaned with ``opt_clean -purge``, because the
-partition step of eqy crashes on the unflattened deskew. ``alp_clock_gate`` and
-``alp_coef_bank`` are read as black boxes, because yosys cannot read the
-two-edge process of the clock gate model and both designs hold the same
-instances. The proof uses the module's default parameters.
+modules below it, with the original file in the gold design, and proves every
+partition of the file's module. It tries the ``sat`` strategy first, with a
+solver limit of 10 s, and hands a partition that ``sat`` does not finish to
+SymbiYosys with ABC's ``pdr`` engine. The sources are read with
+``read_slang``, because ``read_verilog`` stops on an internal assertion in
+``alp_dfe.v``. Both designs are flattened (``prep -flatten``) and cleaned with
+``opt_clean -purge``, because the partition step of eqy crashes on the
+unflattened deskew. ``alp_clock_gate`` and ``alp_coef_bank`` are black boxes
+(``--blackboxed-module``), because yosys cannot take the two-edge process of
+the clock gate model and both designs hold the same instances. The proof uses
+the module's default parameters.
+
+``sat`` alone never finishes the unchanged slicer trees ``s_even`` and
+``s_odd`` of ``alp_dfe_core`` (m43), because it solves a miter of two copies of
+a wide adder tree. ABC hashes the two copies into one structure first and
+proves each tree in about a second. ``pdr`` alone is slower than ``sat`` on
+modules with a thousand small partitions, such as ``alp_canc_core`` (m39). The
+same flow reports a planted difference in the low bits of ``r_odd`` (m43) or of
+``step_single`` (m42) as not equivalent.
 
 Continuous integration
 ----------------------
 
 Each unit group joins CI in ``dv/tests/mutants.tests`` once its own tests pass.
-The test runner runs every entry that calls ``dv/mutants/run.py`` one after
-the other, so the entries add up. The times below were measured on a shared
-machine with a load of 9 to 22, two mutants at a time (``--jobs 2``), so CI
-at four at a time on free cores should need well under half of them.
+The test runner starts the entries in parallel with each other and with the
+other tests, and each entry runs four mutants at a time. The times below were
+measured on a shared machine with a load of 9 to 22, two mutants at a time
+(``--jobs 2``), so CI at four at a time on free cores should need well under
+half of them.
 
 ==========================  ====================================  ==============================================
 Entry                       Rows run                              Time
@@ -156,14 +171,25 @@ Entry                       Rows run                              Time
 ``mutants_tx_deskew``       m01 to m04, m06 to m08, m32           15 min 30 s, with ``--baseline``
 ``mutants_canc``            m37 to m40                            5 min 50 s
 ``mutants_seq_diag``        m13 to m15, m33 to m36, m47           2 min 49 s
-``mutants_eq``              m21, m41 to m43                       not measured as one entry
+``mutants_eq``              m21, m41 to m43                       3 min 0 s
 ``mutants_afe_timing``      m25 to m27                            2 min 17 s
 ``mutants_regs``            m44 to m46                            2 min 35 s
 ``seq_slave_mse_recover``   added sequencer test, with its build  38 s
 ==========================  ====================================  ==============================================
 
-The proof of m39 alone takes 226 to 247 s, and the ``mutants_eq`` entry runs into the
-600 s limit on m43 (see the known issues).
+The proofs of the equivalent rows took these times one at a time
+(``python3 dv/mutants/run.py --ids m07,m39,m41,m42,m43 --jobs 1``) at a load of
+about 20.
+
+======  ==============  =====
+Mutant  Module          Time
+======  ==============  =====
+m07     alp_deskew      51 s
+m39     alp_canc_core   364 s
+m41     alp_ffe_tree    108 s
+m42     alp_dfe         98 s
+m43     alp_dfe_core    35 s
+======  ==============  =====
 
 Results
 -------
@@ -202,17 +228,16 @@ m38     alp_sum_tree   datapath  canc_ec_frozen          killed
 m39     alp_canc_core  datapath  canc_ec_adapt           proved equivalent
 m40     alp_canc_lane  datapath  canc_ec_adapt           killed
 m41     alp_ffe_tree   datapath  eq_ffe_frozen           proved equivalent
-m42     alp_dfe        datapath  eq_adapt                survived, eqy not proved
-m43     alp_dfe_core   datapath  eq_dfe_serial           survived, eqy did not finish
+m42     alp_dfe        datapath  eq_adapt                proved equivalent
+m43     alp_dfe_core   datapath  eq_dfe_serial           proved equivalent
 m44     alp_coef_ctl   control   regs_snapshot_preload   killed
 m45     alp_regs       control   regs_snapshot_preload   killed
 m46     alp_coef_ctl   control   regs_snapshot_preload   killed
 m47     alp_diag       datapath  diag_unit_energy        killed
 ======  =============  ========  ======================  ==============================
 
-Of the 30 rows, 15 are control and 15 datapath. 24 are killed, three are
-proved equivalent, one is waived, and two are equivalent rows that eqy has not
-proved.
+Of the 30 rows, 15 are control and 15 datapath. 24 are killed, five are
+proved equivalent and one is waived.
 
 * ``m36`` sets the count of bad MSE windows to one instead of zero after a
   good window, so the link drops one window early. It survived ``seq_link``.
@@ -228,11 +253,9 @@ proved.
 * ``m39`` gives the count tree of inverted rows two more terms. The
   connection is narrower than the port, so both new terms are zero.
 * ``m41``, ``m42`` and ``m43`` widen a sign extension that the assignment
-  cuts back. eqy proves ``m41``. It cannot read ``alp_dfe.v`` for ``m42``
-  (an internal assertion of ``read_verilog``), and for ``m43`` it proves the
-  changed partition ``r_odd`` at once but does not finish the unchanged
-  partition ``s_even``. Both rows stay ``equivalent`` and ``mutants_eq`` is a
-  known failure.
+  cuts back, so the extra high bits never reach the target. eqy proves all
+  three. ``m42`` needs ``read_slang``, and the slicer trees next to ``m43``
+  need the ``pdr`` engine.
 * ``m26`` changes the reset value of ``search_count_reg`` in ``alp_timing``.
   The value is never read, because ``search_start`` loads zero before the
   search leaves its idle state, so the row is waived.

@@ -9,11 +9,13 @@ import glob
 import os
 import re
 import shutil
-import subprocess
 import sys
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+import process_tree  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 COPY_FOLDERS = ["rtl", "dv", "sw"]
@@ -103,27 +105,27 @@ def prove_equivalent(row, copy, log, timeout):
             for child in re.findall(r"^\s*(alp_\w+)\s+(?:#|u_|\w+\s*\()", handle.read(), re.MULTILINE):
                 if os.path.exists(os.path.join(ROOT, "rtl", child + ".v")):
                     pending.append(f"rtl/{child}.v")
-    # Read the clock gate and the latch bank as black boxes, because yosys cannot read their
-    # simulation models and both designs hold the same instances
+    # Read with slang, because read_verilog stops on an internal assertion in alp_dfe.v. The clock
+    # gate and the latch bank are black boxes: yosys cannot take the two-edge process of the gate
+    # model, and both designs hold the same instances
     boxes = [path for path in files if path in BLACKBOXES and path != row["file"]]
-    files = [path for path in files if path not in boxes]
-    read_boxes = f"read_verilog -sv -lib -I rtl {' '.join(boxes)}\n" if boxes else ""
+    options = " ".join(f"--blackboxed-module {os.path.basename(path)[:-2]}" for path in boxes)
     gold_files = " ".join(f"gold/{name}" if path == row["file"] else path for path in files)
     gate_files = " ".join(files)
     with open(os.path.join(copy, "mutant.eqy"), "w") as config:
-        config.write(f"[gold]\n{read_boxes}read_verilog -sv -I rtl {gold_files}\n"
-                     f"prep -flatten -top {module}\nopt_clean -purge\n\n"
-                     f"[gate]\n{read_boxes}read_verilog -sv -I rtl {gate_files}\n"
-                     f"prep -flatten -top {module}\nopt_clean -purge\n\n"
-                     "[strategy simple]\nuse sat\n")
+        for section, sources in (("gold", gold_files), ("gate", gate_files)):
+            config.write(f"[{section}]\nread_slang -I rtl --top {module} {options} {sources}\n"
+                         f"prep -flatten -top {module}\nopt_clean -purge\n\n")
+        # Hand a partition that sat does not finish to ABC's pdr, whose structural hashing merges
+        # the unchanged logic of the two designs; sat alone never ends on the slicer tree of
+        # alp_dfe_core, and pdr alone is slow on modules of a thousand partitions
+        config.write("[strategy sat]\nuse sat\ntimeout 10\n\n[strategy pdr]\nuse sby\nengine abc pdr\n")
     log.write(f"run: proving {row['file']} equal to the original with eqy\n")
     log.flush()
-    try:
-        result = subprocess.run(["eqy", "-f", "mutant.eqy", "-d", "eqy"], cwd=copy, stdout=log,
-                                stderr=subprocess.STDOUT, timeout=timeout, env=copy_environment())
-    except subprocess.TimeoutExpired:
+    code = process_tree.run("eqy -f mutant.eqy -d eqy", log, timeout, cwd=copy, env=copy_environment())
+    if code == "timeout":
         return "time-out"
-    return "equivalent" if result.returncode == 0 else "not proved"
+    return "equivalent" if code == 0 else "not proved"
 
 
 def run_baseline(test, command, timeout):
@@ -142,11 +144,7 @@ def run_baseline_locked(test, command, timeout):
         if os.path.isdir(os.path.join(ROOT, folder)):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
     with open(copy + ".log", "w") as log:
-        try:
-            code = subprocess.run(["bash", "-c", command], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=copy_environment()).returncode
-        except subprocess.TimeoutExpired:
-            code = None
+        code = process_tree.run(command, log, timeout, cwd=copy, env=copy_environment())
     shutil.rmtree(copy, ignore_errors=True)
     return test, code == 0
 
@@ -179,15 +177,10 @@ def run_locked(row, command, timeout, keep):
         else:
             log.write(f"run: {row['id']} {note}: {row['new'].strip()}\nrun: {command}\n")
             log.flush()
-            try:
-                result = subprocess.run(["bash", "-c", command], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=timeout, env=copy_environment())
-                code = result.returncode
-            except subprocess.TimeoutExpired:
-                code = None
+            code = process_tree.run(command, log, timeout, cwd=copy, env=copy_environment())
             with open(log_path) as reread:
                 text = reread.read()
-            if code is None:
+            if code == "timeout":
                 outcome, detail = "time-out", f"{note}, no result within {timeout} s"
             elif code == 0:
                 outcome, detail = "survived", note
