@@ -376,6 +376,8 @@ def main():
         with lock:
             print(f"[{index}/{len(tests)}] {name} ...", flush=True)
         code, seconds = run_one(command, log_path, limits.get(name, args.timeout))
+        if code == "stopped":
+            return False
         ok = code == 0
         with lock:
             seconds_of[name] = (seconds, ok)
@@ -421,6 +423,8 @@ def main():
         with lock:
             print(f"[build] {TOP_SCRIPT} {target} ...", flush=True)
         code, seconds = run_one(f"bash {TOP_SCRIPT} {target} --build-only", log_path, args.timeout)
+        if stopping:
+            return
         with lock:
             print(f"[build] {TOP_SCRIPT} {target}: {'done' if code == 0 else f'FAIL ({code})'} in {seconds:.1f} s",
                   flush=True)
