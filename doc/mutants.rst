@@ -152,8 +152,8 @@ the module's default parameters.
 a wide adder tree. ABC hashes the two copies into one structure first and
 proves each tree in about a second. ``pdr`` alone is slower than ``sat`` on
 modules with a thousand small partitions, such as ``alp_canc_core`` (m39). The
-same flow reports a planted difference in the low bits of ``r_odd`` (m43) or of
-``step_single`` (m42) as not equivalent.
+flow reports a planted difference in the low bits of ``r_odd`` in m43 as not
+equivalent, and ``pdr`` alone does the same for ``step_single`` in m42.
 
 Continuous integration
 ----------------------
