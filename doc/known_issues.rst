@@ -236,6 +236,11 @@ Weaknesses
   ``long_100m_refl`` at taps 8 to 23 needs about 310 used LSB against 256.
   The study proposes EC widths 12, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT
   widths 7, 6, 6, 5, 5, at about 0.1 mm^2 more.
+* The test runner takes the build folders of each test script from its own
+  table (``BUILD_FOLDERS`` in ``dv/scripts/run_tests.py``), which repeats
+  what each script does. A script that moves its build folder without a change
+  to the table can race again, while a script missing from the table only
+  makes its tests run alone.
 * ``make coverage`` measures Verilator line and branch points only.
   Continuous assignments carry no line point and no toggle or expression
   coverage is taken, so most of the datapath is measured only through its
