@@ -122,6 +122,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | Run | Time | Command |
 | --- | --- | --- |
 | `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,882 s (123 passed, 3 known failures), most of it the probe build followed by `replay_b2b_long_100m` | `.ci/run` |
+| every test of `dv/tests/*.tests` but the six mutant entries, on a clean clone, two at a time with one compile job for the probe testbench | 1,412 s (118 passed, 2 known failures), with the probe build 345 s and `replay_b2b_long_100m` 789 s | `TB_JOBS=1 python3 dv/scripts/run_tests.py --jobs 2 --list` with those lines |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | that build and the nine short top-level tests, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
