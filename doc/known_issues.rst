@@ -87,14 +87,6 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``mutants_eq``
-     - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
-       of which widen a sign extension that the assignment cuts back. Yosys
-       ``read_verilog`` stops on an internal assertion while reading
-       ``alp_dfe.v`` (m42). For m43 the ``sat`` strategy proves the changed
-       partition at once but does not finish the unchanged slicer partition
-       ``s_even`` of ``alp_dfe_core`` within the time limit, so the entry also
-       runs past its CI share.
 
 Targets
 -------
@@ -193,8 +185,8 @@ Targets
 Not built yet
 -------------
 
-* ``make coverage``, ``make pnr``, ``make gls`` and ``make xreset`` stop
-  with a message that they are not built. ``make formal`` runs the three
+* ``make pnr``, ``make gls`` and ``make xreset`` stop with a message that
+  they are not built. ``make formal`` runs the three
   proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
   also run in ``make test``. Bounded sequencer progress and snapshot
   consistency are not proved yet.
@@ -273,9 +265,16 @@ Weaknesses
   ``long_100m_refl`` at taps 8 to 23 needs about 310 used LSB against 256.
   The study proposes EC widths 12, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT
   widths 7, 6, 6, 5, 5, at about 0.1 mm^2 more.
-* After ``mutants_eq`` reaches its time limit, the Yosys process of the m43
-  equivalence proof keeps running. One such process was left after each of
-  two ``.ci/run`` runs on this machine and had to be stopped by hand.
+* The test runner takes the build folders of each test script from its own
+  table (``BUILD_FOLDERS`` in ``dv/scripts/run_tests.py``), which repeats
+  what each script does. A script that moves its build folder without a change
+  to the table can race again, while a script missing from the table only
+  makes its tests run alone.
+* ``make coverage`` measures Verilator line and branch points only.
+  Continuous assignments carry no line point and no toggle or expression
+  coverage is taken, so most of the datapath is measured only through its
+  ``?:`` arms. Nine case items of the log tables of ``alp_afe_agc`` and
+  ``alp_diag_log`` are never reached by a test.
 * The training pattern maps two PRBS bits to 2(b0 - b1), so 0 has
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still

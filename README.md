@@ -57,6 +57,7 @@ SG13G2 kit in `$PDK_ROOT`) and Python 3 with the packages in
 | `make synth-units` | synthesis of alp_ec, alp_next and alp_ffe alone |
 | `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO and the timing code step |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
+| `make coverage` | line and branch coverage of the RTL and the checkers' cover points over the unit and top-level tests, about 21 minutes |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab` and
 `make test`.
@@ -82,6 +83,7 @@ IHP SG13G2 typical library, before placement.
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` |
 | Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), two on a marker timeout in the ready state | `make test-long` (`top_b2b_*`) |
@@ -95,9 +97,15 @@ missed targets with their best figures and the levers that remain.
 `make test` runs 126 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
-test on it in parallel. The tests of any other script run one after another,
-because they share that script's build folder. One test or group per core runs
-at a time, and `--jobs` changes that. `make test-long` runs the long list in
+test on it in parallel. Tests that write the same build folder run one after
+another in listed order, and the others run in parallel. The folders that each
+test script writes are declared in `BUILD_FOLDERS` of `dv/scripts/run_tests.py`,
+and `--groups` prints the groups without running them. A test whose command
+names a script with no declaration runs alone after all others. One test or
+group per core runs at a time, and `--jobs` changes that. Every test runs under
+`dv/scripts/process_tree.py`, which kills each process that the test started,
+including those in sessions of their own, at the test's time limit and when
+the test ends. `make test-long` runs the long list in
 the same way. Each run writes the time of every build and test to `times.txt`
 in its log folder.
 
@@ -115,6 +123,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | Run | Time | Command |
 | --- | --- | --- |
 | `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,882 s (123 passed, 3 known failures), most of it the probe build followed by `replay_b2b_long_100m` | `.ci/run` |
+| every test of `dv/tests/*.tests` but the six mutant entries, on a clean clone, two at a time with one compile job for the probe testbench | 1,412 s (118 passed, 2 known failures), with the probe build 345 s and `replay_b2b_long_100m` 789 s | `TB_JOBS=1 python3 dv/scripts/run_tests.py --jobs 2 --list` with those lines |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | that build and the nine short top-level tests, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
