@@ -363,7 +363,7 @@ CTRL        8       LOOPBACK       RW     0          near-end digital loopback
 TX_CTRL     1:0     PATTERN_SEL    RW     0          0 sequencer, 1 fixed, 2 training
 TX_CTRL     7:4     SILENCE        RW     0          silence pair p with bit 4 + p
 TX_CTRL     11:8    BULK_DELAY     RW     14         bulk delay, 0 to 15 symbols
-TX_CTRL     12      DIAG_EXT_EN    RW     0          feed one line through the extension
+TX_CTRL     12      DIAG_EXT_EN    RW     0          feed one line through the extension (outside the cable diagnostic)
 TX_CTRL     17:16   DIAG_EXT_PAIR  RW     0          pair of the diagnostic extension
 TX_PATTERN  23:0    FIXED          RW     0          8 symbols of 3 bits, symbol 0 in 2:0
 TX_SHAPE    31:0    TAPS           RW     0x00001848 four signed 8-bit taps, tap i in 8i+7:8i
@@ -718,28 +718,37 @@ Register     Bits    Field        Access Reset  Meaning
 ============ ======= ============ ====== ====== ==========================================
 DIAG_CTRL    0       START        W1P    0      start the cable diagnostic
 DIAG_CTRL    5:4     PAIR         RW     0      pair to measure
-DIAG_CTRL    14:8    START_TAP    RW     8      first tap of the scan
-DIAG_THRESH  15:0    THRESH       RW     0x0100 fault threshold, coefficient units
+DIAG_CTRL    14:8    START_TAP    RW     8      first line position of the scan
+DIAG_CTRL    20:16   PGA          RW     0      PGA code of the measurement
+DIAG_THRESH  15:0    THRESH       RW     0x0008 fault threshold, 1/16 slicer unit
 DIAG_RESULT  0       FOUND        RO     0      a fault is above the threshold
 DIAG_RESULT  1       SHORT        RO     0      1 short, 0 open
-DIAG_RESULT  15:8    TAP          RO     0      tap of the largest coefficient
-DIAG_RESULT  31:16   AMPLITUDE    RO     0      magnitude of that coefficient
+DIAG_RESULT  15:8    TAP          RO     0      line position of the largest used value
+DIAG_RESULT  31:16   AMPLITUDE    RO     0      its magnitude, 1/16 slicer unit
 ============ ======= ============ ====== ====== ==========================================
 
 START asks the sequencer for its cable diagnostic mode on DIAG_CTRL.PAIR.
-*Startup sequencer*, Cable diagnostic, gives the measurement, including the
-second pass with TX_CTRL.DIAG_EXT_EN. When the sequencer asks for the scan,
-the coefficient operation control takes a snapshot of that pair's echo
+*Startup sequencer*, Cable diagnostic, gives the measurement in two passes,
+the second with the 48-symbol extension of the pair's line. During the
+diagnostic the sequencer sets the PGA code of every pair to DIAG_CTRL.PGA and
+drives the extension itself, whatever AGC.PGA_MANUAL_EN, TX_CTRL.DIAG_EXT_EN
+and TX_CTRL.DIAG_EXT_PAIR hold, and it gives them back at its end. After each
+pass the coefficient operation control takes a snapshot of that pair's echo
 canceller into the shadow buffer and then lets the diagnostics unit scan it,
 one word per clock. COEF_STATUS.BUSY is set from the sequencer's request to
 the end of the scan, so the window answers PSLVERR and no command is accepted
-in that time. When the scan ends, IRQ_STATUS.DIAG_DONE is set and
-DIAG_RESULT holds the result. If the scan does not end within 255 clocks, the
-operation ends anyway and DIAG_RESULT keeps its previous value. In 100BASE-TX
-mode the echo cancellers are gated, so the request is refused at once with
-DIAG_DONE and no scan. A software
-command written in the same clock as the sequencer's request goes first. A
-reset during the scan aborts it as described above.
+in that time. When the scan of the second pass ends, IRQ_STATUS.DIAG_DONE is
+set and DIAG_RESULT holds the result of both passes, as *Link diagnostics*,
+Fault location, defines it: TAP counts line positions from 0 to 143 with the
+extension included, and AMPLITUDE and THRESH compare used coefficient values
+in 1/16 slicer unit. If a scan does not end within 255 clocks, the operation
+ends anyway, and DIAG_RESULT keeps its previous value. In 100BASE-TX mode the
+echo cancellers are gated, so the request is refused at once with DIAG_DONE
+and no scan. A software command written in the same clock as the sequencer's
+request goes first. A reset during the scan aborts it as described above. An
+APB reset during the scan of the first pass lets the diagnostic go on to its
+second pass, because the core, alp_diag and the sequencer are not reset, and
+the first scan runs to its end.
 
 Requests that meet
 ------------------

@@ -1,6 +1,7 @@
 // Link diagnostics
 
 `include "alp_defines.vh"
+`include "alp_canc_taper.vh"
 
 module alp_diag (
     input  wire                                          clk,
@@ -21,6 +22,7 @@ module alp_diag (
     output wire [`ALP_PAIRS*`ALP_SNR_W-1:0]              snr_margin,
     output wire [`ALP_PAIRS-1:0]                         energy_det,
     input  wire                                          scan_start,
+    input  wire                                          scan_pass,
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 scan_addr,
     input  wire [`ALP_COEF_W-1:0]                        scan_data,
     output wire                                          scan_busy,
@@ -243,6 +245,157 @@ module alp_diag (
     assign mse_valid = mse_valid_reg;
     assign clip_over = clip_over_reg;
 
+    // Fault scan over the taps before the extension, then over the extended line
+    localparam integer EXT = `ALP_DIAG_EXT_SYMS;
+    localparam integer FIRST_LAST = EXT - 1;
+    localparam integer TAP_W = 8;
+    localparam integer SEGMENTS = `ALP_EC_TAPS / `ALP_CANC_SEG_TAPS;
+    localparam integer SEG_W = ADDR_W - 3;
+    localparam integer SHIFT_W = 5;
+    localparam [SEGMENTS*8-1:0] SEG_WIDTHS = `ALP_EC_SEG_WIDTHS;
+
+    // Shift that takes a snapshot word of a segment to its used value
+    function [SHIFT_W-1:0] used_shift;
+        input [SEG_W-1:0] segment;
+        integer           s;
+        begin
+            used_shift = {SHIFT_W{1'b0}};
+            for (s = 0; s < SEGMENTS; s = s + 1) begin
+                if (segment == s[SEG_W-1:0]) begin
+                    used_shift = COEF_W[SHIFT_W-1:0] - SEG_WIDTHS[s*8+:SHIFT_W];
+                end
+            end
+        end
+    endfunction
+
+    reg                  scan_issue_reg;
+    reg                  scan_tail_reg;
+    reg                  scan_done_reg;
+    reg                  scan_pass_reg;
+    reg [ADDR_W-1:0]     scan_addr_reg;
+    reg [ADDR_W-1:0]     scan_last_reg;
+    reg                  stage_valid_reg;
+    reg [COEF_W-1:0]     stage_data_reg;
+    reg [ADDR_W-1:0]     stage_tap_reg;
+    reg [15:0]           best_amp_reg;
+    reg [ADDR_W-1:0]     best_tap_reg;
+    reg                  best_pass_reg;
+    reg                  best_short_reg;
+    reg                  found_reg;
+    reg [15:0]           result_amp_reg;
+    reg [TAP_W-1:0]      result_tap_reg;
+    reg                  result_short_reg;
+    wire                 scan_begin;
+    wire [ADDR_W-1:0]    scan_first;
+    wire [ADDR_W-1:0]    scan_last;
+    wire                 scan_empty;
+    wire                 scan_final;
+    wire [COEF_W-1:0]    stage_used;
+    wire [COEF_W-1:0]    stage_amp;
+    wire                 stage_better;
+    wire [15:0]          best_amp_next;
+    wire [ADDR_W-1:0]    best_tap_next;
+    wire                 best_pass_next;
+    wire [TAP_W-1:0]     best_position;
+    wire                 best_short_next;
+
+    // First and last tap of the pass, from the start position on the line
+    assign scan_first = !scan_pass ? cfg_diag_start_tap :
+                        (cfg_diag_start_tap > FIRST_LAST[ADDR_W-1:0]) ? cfg_diag_start_tap - EXT[ADDR_W-1:0] : {ADDR_W{1'b0}};
+    assign scan_last  = !scan_pass ? FIRST_LAST[ADDR_W-1:0] : LAST_TAP[ADDR_W-1:0];
+    assign scan_begin = scan_start && !scan_issue_reg && !scan_tail_reg;
+    assign scan_empty = (scan_first > scan_last);
+    assign scan_final = (scan_addr_reg == scan_last_reg);
+
+    // Scale each segment's used bits to 1/16 slicer unit before the compare
+    assign stage_used     = $unsigned($signed(stage_data_reg) >>> used_shift(stage_tap_reg[ADDR_W-1:3]));
+    assign stage_amp      = stage_used[COEF_W-1] ? (~stage_used + 1'b1) : stage_used;
+    assign stage_better   = stage_valid_reg && (stage_amp > best_amp_reg);
+
+    assign best_amp_next   = stage_better ? stage_amp : best_amp_reg;
+    assign best_tap_next   = stage_better ? stage_tap_reg : best_tap_reg;
+    assign best_pass_next  = stage_better ? scan_pass_reg : best_pass_reg;
+    assign best_short_next = stage_better ? stage_used[COEF_W-1] : best_short_reg;
+    assign best_position   = {1'b0, best_tap_next} + (best_pass_next ? EXT[TAP_W-1:0] : {TAP_W{1'b0}});
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            scan_issue_reg  <= 1'b0;
+            scan_tail_reg   <= 1'b0;
+            scan_done_reg   <= 1'b0;
+            scan_pass_reg   <= 1'b0;
+            scan_addr_reg   <= {ADDR_W{1'b0}};
+            scan_last_reg   <= {ADDR_W{1'b0}};
+            stage_valid_reg <= 1'b0;
+            best_amp_reg    <= 16'd0;
+            best_tap_reg    <= {ADDR_W{1'b0}};
+            best_pass_reg   <= 1'b0;
+            best_short_reg  <= 1'b0;
+        end else begin
+            scan_done_reg   <= scan_tail_reg;
+            stage_valid_reg <= scan_issue_reg;
+
+            // Start a pass, the first one from no peak
+            if (scan_begin) begin
+                scan_issue_reg <= !scan_empty;
+                scan_tail_reg  <= scan_empty;
+                scan_pass_reg  <= scan_pass;
+                scan_addr_reg  <= scan_first;
+                scan_last_reg  <= scan_last;
+                if (!scan_pass) begin
+                    best_amp_reg   <= 16'd0;
+                    best_tap_reg   <= cfg_diag_start_tap;
+                    best_pass_reg  <= 1'b0;
+                    best_short_reg <= 1'b0;
+                end
+            end else begin
+                scan_tail_reg <= scan_issue_reg && scan_final;
+                if (scan_issue_reg) begin
+                    if (scan_final) begin
+                        scan_issue_reg <= 1'b0;
+                    end else begin
+                        scan_addr_reg <= scan_addr_reg + 1'b1;
+                    end
+                end
+
+                // Keep the largest magnitude, the lower position on a tie
+                best_amp_reg   <= best_amp_next;
+                best_tap_reg   <= best_tap_next;
+                best_pass_reg  <= best_pass_next;
+                best_short_reg <= best_short_next;
+            end
+        end
+    end
+
+    // Report the peak of both passes at the end of the second
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            found_reg        <= 1'b0;
+            result_amp_reg   <= 16'd0;
+            result_tap_reg   <= {TAP_W{1'b0}};
+            result_short_reg <= 1'b0;
+        end else if (scan_tail_reg && scan_pass_reg) begin
+            found_reg        <= (best_amp_next > cfg_diag_thresh);
+            result_amp_reg   <= best_amp_next;
+            result_tap_reg   <= best_position;
+            result_short_reg <= best_short_next;
+        end
+    end
+
+    // Register the entry read this clock
+    always @(posedge clk) begin
+        stage_data_reg <= scan_data;
+        stage_tap_reg  <= scan_addr_reg;
+    end
+
+    assign scan_addr   = scan_addr_reg;
+    assign scan_busy   = scan_issue_reg || scan_tail_reg;
+    assign scan_done   = scan_done_reg;
+    assign fault_found = found_reg;
+    assign fault_tap   = result_tap_reg;
+    assign fault_short = result_short_reg;
+    assign fault_amp   = result_amp_reg;
+
     // SNR, one pair per clock after the window end
     reg  [2:0]           snr_pair_reg;
     reg                  snr_seen_reg;
@@ -333,93 +486,5 @@ module alp_diag (
                 margin_full[SNR_W-1:0];
         end
     endgenerate
-
-    // Fault scan
-    reg                  scan_issue_reg;
-    reg                  scan_tail_reg;
-    reg                  scan_done_reg;
-    reg [ADDR_W-1:0]     scan_addr_reg;
-    reg                  stage_valid_reg;
-    reg [COEF_W-1:0]     stage_data_reg;
-    reg [ADDR_W-1:0]     stage_tap_reg;
-    reg [15:0]           best_amp_reg;
-    reg [ADDR_W-1:0]     best_tap_reg;
-    reg                  best_short_reg;
-    reg                  found_reg;
-    wire                 scan_begin;
-    wire                 scan_empty;
-    wire                 scan_final;
-    wire [15:0]          stage_amp;
-    wire                 stage_better;
-    wire [15:0]          best_amp_next;
-
-    assign scan_begin    = scan_start && !scan_issue_reg && !scan_tail_reg;
-    assign scan_empty    = (cfg_diag_start_tap > LAST_TAP[ADDR_W-1:0]);
-    assign scan_final    = (scan_addr_reg == LAST_TAP[ADDR_W-1:0]);
-    assign stage_amp     = stage_data_reg[COEF_W-1] ? (~stage_data_reg + 16'd1) : stage_data_reg;
-    assign stage_better  = stage_valid_reg && (stage_amp > best_amp_reg);
-    assign best_amp_next = stage_better ? stage_amp : best_amp_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            scan_issue_reg  <= 1'b0;
-            scan_tail_reg   <= 1'b0;
-            scan_done_reg   <= 1'b0;
-            scan_addr_reg   <= {ADDR_W{1'b0}};
-            stage_valid_reg <= 1'b0;
-            best_amp_reg    <= 16'd0;
-            best_tap_reg    <= {ADDR_W{1'b0}};
-            best_short_reg  <= 1'b0;
-            found_reg       <= 1'b0;
-        end else begin
-            scan_done_reg   <= scan_tail_reg;
-            stage_valid_reg <= scan_issue_reg;
-
-            // Start a scan
-            if (scan_begin) begin
-                scan_issue_reg <= !scan_empty;
-                scan_tail_reg  <= scan_empty;
-                scan_addr_reg  <= cfg_diag_start_tap;
-                best_amp_reg   <= 16'd0;
-                best_tap_reg   <= cfg_diag_start_tap;
-                best_short_reg <= 1'b0;
-            end else begin
-                scan_tail_reg <= scan_issue_reg && scan_final;
-                if (scan_issue_reg) begin
-                    if (scan_final) begin
-                        scan_issue_reg <= 1'b0;
-                    end else begin
-                        scan_addr_reg <= scan_addr_reg + 1'b1;
-                    end
-                end
-
-                // Keep the largest magnitude
-                if (stage_better) begin
-                    best_amp_reg   <= stage_amp;
-                    best_tap_reg   <= stage_tap_reg;
-                    best_short_reg <= stage_data_reg[COEF_W-1];
-                end
-            end
-
-            // Compare the final peak with the threshold
-            if (scan_tail_reg) begin
-                found_reg <= (best_amp_next > cfg_diag_thresh);
-            end
-        end
-    end
-
-    // Register the entry read this clock
-    always @(posedge clk) begin
-        stage_data_reg <= scan_data;
-        stage_tap_reg  <= scan_addr_reg;
-    end
-
-    assign scan_addr   = scan_addr_reg;
-    assign scan_busy   = scan_issue_reg || scan_tail_reg;
-    assign scan_done   = scan_done_reg;
-    assign fault_found = found_reg;
-    assign fault_tap   = {1'b0, best_tap_reg};
-    assign fault_short = best_short_reg;
-    assign fault_amp   = best_amp_reg;
 
 endmodule

@@ -73,6 +73,7 @@ module alp_regs #(
     output wire [1:0]                                    cfg_diag_pair,
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
     output wire [15:0]                                   cfg_diag_thresh,
+    output wire [`ALP_PGA_W-1:0]                         cfg_diag_pga,
     output wire                                          op_start,
     output wire [1:0]                                    op_code,
     output wire [`ALP_FILT_W-1:0]                        op_filter,
@@ -280,7 +281,7 @@ module alp_regs #(
             `ALP_A_COEF_ADDR:     read_value = {25'd0, coef_addr_reg};
             `ALP_A_COEF_DATA:     read_value = {16'd0, shadow_word};
             `ALP_A_BANK_VALID:    read_value = {8'd0, bank_valid};
-            `ALP_A_DIAG_CTRL:     read_value = {17'd0, cfg_diag_start_tap, 2'd0, cfg_diag_pair, 4'd0};
+            `ALP_A_DIAG_CTRL:     read_value = {11'd0, cfg_diag_pga, 1'b0, cfg_diag_start_tap, 2'd0, cfg_diag_pair, 4'd0};
             `ALP_A_DIAG_THRESH:   read_value = {16'd0, cfg_diag_thresh};
             `ALP_A_DIAG_RESULT:   read_value = {fault_amp, fault_tap, 6'd0, fault_short, fault_found};
             default:         mapped = 1'b0;
@@ -365,7 +366,8 @@ module alp_regs #(
         .cfg_held_valid    (cfg_held_valid),
         .cfg_diag_pair     (cfg_diag_pair),
         .cfg_diag_start_tap(cfg_diag_start_tap),
-        .cfg_diag_thresh   (cfg_diag_thresh)
+        .cfg_diag_thresh   (cfg_diag_thresh),
+        .cfg_diag_pga      (cfg_diag_pga)
     );
 
     // Produce the one-clock command pulses

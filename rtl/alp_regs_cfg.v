@@ -63,7 +63,8 @@ module alp_regs_cfg #(
     output wire                                          cfg_held_valid,
     output wire [1:0]                                    cfg_diag_pair,
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
-    output wire [15:0]                                   cfg_diag_thresh
+    output wire [15:0]                                   cfg_diag_thresh,
+    output wire [`ALP_PGA_W-1:0]                         cfg_diag_pga
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -95,7 +96,8 @@ module alp_regs_cfg #(
     localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h0400_0400_0200;
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
     localparam [6:0] DIAG_TAP_RESET = 7'd8;
-    localparam [15:0] DIAG_THRESH_RESET = 16'h0100;
+    localparam [15:0] DIAG_THRESH_RESET = 16'h0008;
+    localparam [`ALP_PGA_W-1:0] DIAG_PGA_RESET = 5'd0;
 
     // Register state
     reg                                 link_en_reg;
@@ -147,6 +149,7 @@ module alp_regs_cfg #(
     reg  [1:0]                          diag_pair_reg;
     reg  [`ALP_SHADOW_ADDR_W-1:0]       diag_start_tap_reg;
     reg  [15:0]                         diag_thresh_reg;
+    reg  [`ALP_PGA_W-1:0]               diag_pga_reg;
 
     wire reset;
 
@@ -304,6 +307,7 @@ module alp_regs_cfg #(
         if (load(`ALP_A_DIAG_CTRL)) begin
             diag_pair_reg      <= apb_rst_n ? wdata[5:4] : 2'd0;
             diag_start_tap_reg <= apb_rst_n ? wdata[14:8] : DIAG_TAP_RESET;
+            diag_pga_reg       <= apb_rst_n ? wdata[20:16] : DIAG_PGA_RESET;
         end
         if (load(`ALP_A_DIAG_THRESH)) begin
             diag_thresh_reg <= apb_rst_n ? wdata[15:0] : DIAG_THRESH_RESET;
@@ -364,5 +368,6 @@ module alp_regs_cfg #(
     assign cfg_diag_pair      = diag_pair_reg;
     assign cfg_diag_start_tap = diag_start_tap_reg;
     assign cfg_diag_thresh    = diag_thresh_reg;
+    assign cfg_diag_pga       = diag_pga_reg;
 
 endmodule

@@ -36,6 +36,11 @@ module alp_seq (
     input  wire [`ALP_MSE_W-1:0]                         cfg_mse_thresh,
     input  wire                                          cfg_diag_start,
     input  wire [1:0]                                    cfg_diag_pair,
+    input  wire [`ALP_PGA_W-1:0]                         cfg_diag_pga,
+    input  wire                                          cfg_diag_ext_en,
+    input  wire [1:0]                                    cfg_diag_ext_pair,
+    input  wire                                          cfg_pga_manual_en,
+    input  wire [`ALP_PGA_W-1:0]                         cfg_pga_manual,
     input  wire [`ALP_PAIRS-1:0]                         energy_det,
     input  wire [`ALP_PAIRS*`ALP_MSE_W-1:0]              mse,
     input  wire                                          mse_valid,
@@ -52,6 +57,7 @@ module alp_seq (
     input  wire                                          far_eot,
     input  wire [`ALP_FILTERS-1:0]                       bank_valid,
     input  wire                                          diag_done,
+    input  wire                                          scan_done,
     output wire [1:0]                                    tx_mode,
     output wire                                          tx_ready_flag,
     output wire                                          tx_short_flag,
@@ -89,6 +95,12 @@ module alp_seq (
     output wire                                          rx_enable,
     output wire                                          diag_snap_req,
     output wire                                          diag_busy,
+    output wire                                          diag_ext,
+    output wire                                          diag_result,
+    output wire                                          tx_ext_en,
+    output wire [1:0]                                    tx_ext_pair,
+    output wire                                          pga_manual_en,
+    output wire [`ALP_PGA_W-1:0]                         pga_manual,
     output wire                                          seq_idle,
     output wire [4:0]                                    state,
     output wire [`ALP_GEAR_W-1:0]                        gear,
@@ -153,6 +165,7 @@ module alp_seq (
         .dsk_fail_timeout (dsk_fail_timeout),
         .far_flags_valid  (far_flags_valid),
         .diag_done        (diag_done),
+        .scan_done        (scan_done),
         .win_expired      (win_expired),
         .step_expired     (step_expired),
         .step_settled     (step_settled),
@@ -182,6 +195,8 @@ module alp_seq (
         .tim_search_start (tim_search_start),
         .dsk_start        (dsk_start),
         .diag_snap_req    (diag_snap_req),
+        .diag_ext         (diag_ext),
+        .diag_result      (diag_result),
         .reason           (reason),
         .ev_link_up       (ev_link_up),
         .ev_link_down     (ev_link_down),
@@ -307,6 +322,12 @@ module alp_seq (
 
     // Status
     assign diag_busy = (state_reg == `ALP_SEQ_DIAG);
+
+    // Cable diagnostic at its own PGA code, the second pass on the extended line of its pair
+    assign pga_manual_en = cfg_pga_manual_en || diag_busy;
+    assign pga_manual    = diag_busy ? cfg_diag_pga : cfg_pga_manual;
+    assign tx_ext_en     = diag_busy ? diag_ext : cfg_diag_ext_en;
+    assign tx_ext_pair   = diag_busy ? cfg_diag_pair : cfg_diag_ext_pair;
     assign rx_enable = (state_reg == `ALP_SEQ_LINK);
     assign seq_idle  = (state_reg == `ALP_SEQ_IDLE) && !cfg_link_en;
     assign state     = state_reg;

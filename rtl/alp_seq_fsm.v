@@ -24,6 +24,7 @@ module alp_seq_fsm (
     input  wire                   dsk_fail_timeout,
     input  wire                   far_flags_valid,
     input  wire                   diag_done,
+    input  wire                   scan_done,
     input  wire                   win_expired,
     input  wire                   step_expired,
     input  wire                   step_settled,
@@ -53,6 +54,8 @@ module alp_seq_fsm (
     output wire                   tim_search_start,
     output wire                   dsk_start,
     output wire                   diag_snap_req,
+    output wire                   diag_ext,
+    output wire                   diag_result,
     output wire [`ALP_RSN_W-1:0]  reason,
     output wire                   ev_link_up,
     output wire                   ev_link_down,
@@ -91,6 +94,8 @@ module alp_seq_fsm (
     reg  [RSN_W-1:0] reason_reg;
     reg              restart_d_reg;
     reg              diag_start_d_reg;
+    reg              diag_ext_reg;
+    reg              diag_scanned_reg;
     reg              force_d_reg;
     reg              forced_reg;
     reg              held_attempt_reg;
@@ -147,6 +152,12 @@ module alp_seq_fsm (
     assign restart_edge    = cfg_restart && !restart_d_reg;
     assign diag_start_edge = cfg_diag_start && !diag_start_d_reg;
     assign force_edge      = cfg_force_en != force_d_reg;
+
+    // Diagnostic pass that ends with its scan
+    wire diag_next_pass;
+
+    assign diag_next_pass = (state_reg == ST_DIAG) && (step_reg == STEP_SNAP) && diag_done && !diag_ext_reg &&
+                            diag_scanned_reg;
 
     // Attempt type at the quiet entry
     wire use_loaded;
@@ -464,7 +475,7 @@ module alp_seq_fsm (
             ST_DIAG: begin
                 case (step_reg)
                     STEP_WAIT: begin
-                        if (clear_done) begin
+                        if (clear_done && step_expired) begin
                             step_next    = STEP_RUN;
                             step_enter   = 1'b1;
                             window_enter = 1'b1;
@@ -478,7 +489,11 @@ module alp_seq_fsm (
                         end
                     end
                     default: begin
-                        if (diag_done || step_expired) begin
+                        // Run the second pass on the extended line, then return
+                        if (diag_next_pass) begin
+                            step_next    = STEP_WAIT;
+                            window_enter = 1'b1;
+                        end else if (diag_done || step_expired) begin
                             state_next   = ST_IDLE;
                             window_enter = 1'b1;
                         end
@@ -602,6 +617,20 @@ module alp_seq_fsm (
         end
     end
 
+    // Diagnostic pass, the second one on the extended line. A completion whose scan did not end, because
+    // a reset aborted it, ends the diagnostic.
+    always @(posedge clk) begin
+        if (!rst_n || state_reg != ST_DIAG) begin
+            diag_ext_reg     <= 1'b0;
+            diag_scanned_reg <= 1'b0;
+        end else begin
+            if (diag_next_pass) begin
+                diag_ext_reg <= 1'b1;
+            end
+            diag_scanned_reg <= (diag_scanned_reg || scan_done) && !(window_enter || step_enter);
+        end
+    end
+
     // Far-end observations within a window, and the parts of the far-end measurement
     always @(posedge clk) begin
         if (!rst_n || window_enter) begin
@@ -683,6 +712,8 @@ module alp_seq_fsm (
     assign tim_search_start = search_start_reg;
     assign dsk_start        = dsk_start_reg;
     assign diag_snap_req    = diag_snap_reg;
+    assign diag_ext         = diag_ext_reg;
+    assign diag_result      = diag_done && !diag_next_pass;
     assign reason           = reason_reg;
     assign ev_link_up       = ev_link_up_reg;
     assign ev_link_down     = ev_link_down_reg;

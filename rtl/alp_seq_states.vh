@@ -36,6 +36,10 @@
 // Far-end power is measured in 2^2 steps of W2SUB / 4, each followed by a PGA step
 `define ALP_SEQ_FAR_STEPS_LOG2 2
 
+// Least wait before each diagnostic pass trains, in timer units: the 24-clock extension and the
+// 56-clock line must hold the history of the pass
+`define ALP_SEQ_DIAG_FILL    16'd7
+
 // Clock in which the bank clear of 8 clocks has been reported
 `define ALP_SEQ_CLEAR_DONE   4'd9
 

@@ -42,6 +42,7 @@ module alp_seq_timer (
     localparam [TW-1:0] GUARD = `ALP_SEQ_GUARD;
     localparam [TW-1:0] SETTLE_MIN = `ALP_SEQ_SETTLE_MIN;
     localparam [3:0] CLEAR_DONE = `ALP_SEQ_CLEAR_DONE;
+    localparam [TW-1:0] DIAG_FILL = `ALP_SEQ_DIAG_FILL;
     localparam [GW-1:0] GEAR_TRACK = 2'd3;
     localparam [GW-1:0] GEAR_W4 = `ALP_SEQ_W4_GEAR;
     localparam [GW-1:0] GEAR_W3 = `ALP_SEQ_W3_GEAR;
@@ -61,6 +62,7 @@ module alp_seq_timer (
     localparam [2:0] STEP_SETTLE = `ALP_SEQ_STEP_SETTLE;
     localparam [2:0] STEP_SEARCH = `ALP_SEQ_STEP_SEARCH;
     localparam [2:0] STEP_SNAP = `ALP_SEQ_STEP_SNAP;
+    localparam [2:0] STEP_WAIT = `ALP_SEQ_STEP_WAIT;
 
     reg [FRAME_W-1:0] prescale_reg;
     reg [WIN_W-1:0]   win_count_reg;
@@ -135,6 +137,7 @@ module alp_seq_timer (
             STEP_SETTLE: step_limit = SETTLE_MIN;
             STEP_SEARCH: step_limit = SETTLE_MIN;
             STEP_SNAP:   step_limit = cfg_t_ready;
+            STEP_WAIT:   step_limit = (state == ST_DIAG) ? DIAG_FILL : gear_time;
             default:     step_limit = gear_time;
         endcase
     end
@@ -190,7 +193,8 @@ module alp_seq_timer (
             end
 
             // Clear the banks at the quiet and diagnostic entries
-            if (state_next != state && (state_next == ST_QUIET || state_next == ST_DIAG)) begin
+            if ((state_next != state || (state == ST_DIAG && step == STEP_SNAP && window_enter)) &&
+                (state_next == ST_QUIET || state_next == ST_DIAG)) begin
                 clear_count_reg <= 4'd0;
             end else if (clear_count_reg != CLEAR_DONE) begin
                 clear_count_reg <= clear_count_reg + 1'b1;

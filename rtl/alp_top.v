@@ -99,6 +99,7 @@ module alp_top #(
     wire [1:0]                        cfg_diag_pair;
     wire [`ALP_SHADOW_ADDR_W-1:0]     cfg_diag_start_tap;
     wire [15:0]                       cfg_diag_thresh;
+    wire [`ALP_PGA_W-1:0]             cfg_diag_pga;
     wire                              cfg_diag_start;
     wire                              op_start;
     wire [1:0]                        op_code;
@@ -170,6 +171,12 @@ module alp_top #(
     wire                              ev_restart;
     wire                              diag_busy;
     wire                              diag_done;
+    wire                              diag_ext;
+    wire                              diag_result;
+    wire                              tx_ext_en;
+    wire [1:0]                        tx_ext_pair;
+    wire                              pga_manual_en;
+    wire [`ALP_PGA_W-1:0]             pga_manual;
 
     // Status from the datapath
     wire [NP*2*`ALP_ADC_W-1:0]        rx_dc;
@@ -236,8 +243,8 @@ module alp_top #(
         .cfg_silence       (cfg_silence),
         .cfg_shape_taps    (cfg_shape_taps),
         .cfg_bulk_delay    (cfg_bulk_delay),
-        .cfg_diag_ext_en   (cfg_diag_ext_en),
-        .cfg_diag_ext_pair (cfg_diag_ext_pair),
+        .cfg_diag_ext_en   (tx_ext_en),
+        .cfg_diag_ext_pair (tx_ext_pair),
         .cfg_mode_100tx    (cfg_mode_100tx),
         .dac_code          (afe_dac_code),
         .tx_lines          (tx_lines),
@@ -301,8 +308,8 @@ module alp_top #(
                 .cfg_mode_100tx   (cfg_mode_100tx),
                 .cfg_agc_target   (cfg_agc_target),
                 .cfg_fine_init    (afe_fine_init),
-                .cfg_pga_manual_en(cfg_pga_manual_en),
-                .cfg_pga_manual   (cfg_pga_manual),
+                .cfg_pga_manual_en(pga_manual_en),
+                .cfg_pga_manual   (pga_manual),
                 .cfg_ffe_cursor   (cfg_ffe_cursor),
                 .cfg_ffe_init     (cfg_ffe_init),
                 .op_sel           (slice_sel),
@@ -406,6 +413,7 @@ module alp_top #(
         .snr_margin       (snr_margin),
         .energy_det       (energy_det),
         .scan_start       (scan_start),
+        .scan_pass        (diag_ext),
         .scan_addr        (scan_addr),
         .scan_data        (scan_data),
         .scan_busy        (scan_busy),
@@ -451,6 +459,11 @@ module alp_top #(
         .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_diag_start   (cfg_diag_start),
         .cfg_diag_pair    (cfg_diag_pair),
+        .cfg_diag_pga     (cfg_diag_pga),
+        .cfg_diag_ext_en  (cfg_diag_ext_en),
+        .cfg_diag_ext_pair(cfg_diag_ext_pair),
+        .cfg_pga_manual_en(cfg_pga_manual_en),
+        .cfg_pga_manual   (cfg_pga_manual),
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
@@ -467,6 +480,7 @@ module alp_top #(
         .clip_over        (clip_over),
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
+        .scan_done        (scan_done),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
@@ -504,6 +518,12 @@ module alp_top #(
         .rx_enable        (rx_enable),
         .diag_snap_req    (diag_snap_req),
         .diag_busy        (diag_busy),
+        .diag_ext         (diag_ext),
+        .diag_result      (diag_result),
+        .tx_ext_en        (tx_ext_en),
+        .tx_ext_pair      (tx_ext_pair),
+        .pga_manual_en    (pga_manual_en),
+        .pga_manual       (pga_manual),
         .seq_idle         (seq_idle),
         .state            (seq_state),
         .gear             (seq_gear),
@@ -618,6 +638,7 @@ module alp_top #(
         .cfg_diag_pair    (cfg_diag_pair),
         .cfg_diag_start_tap(cfg_diag_start_tap),
         .cfg_diag_thresh  (cfg_diag_thresh),
+        .cfg_diag_pga     (cfg_diag_pga),
         .op_start         (op_start),
         .op_code          (op_code),
         .op_filter        (op_filter),
@@ -642,7 +663,7 @@ module alp_top #(
         .ev_link_down     (ev_link_down),
         .ev_restart       (ev_restart),
         .diag_busy        (diag_busy),
-        .diag_done        (diag_done),
+        .diag_done        (diag_result),
         .fault_found      (fault_found),
         .fault_tap        (fault_tap),
         .fault_short      (fault_short),

@@ -431,7 +431,7 @@
 /* Cable diagnostic */
 #define ALP_REG_DIAG_CTRL               0x1C0u
 #define ALP_DIAG_CTRL_RESET             0x00000800u
-#define ALP_DIAG_CTRL_RW_MASK           0x00007F30u
+#define ALP_DIAG_CTRL_RW_MASK           0x001F7F30u
 #define ALP_DIAG_CTRL_W1P_MASK          0x00000001u
 #define ALP_DIAG_CTRL_START_SHIFT       0
 #define ALP_DIAG_CTRL_START_MASK        0x00000001u
@@ -439,9 +439,11 @@
 #define ALP_DIAG_CTRL_PAIR_MASK         0x00000030u
 #define ALP_DIAG_CTRL_START_TAP_SHIFT   8
 #define ALP_DIAG_CTRL_START_TAP_MASK    0x00007F00u
+#define ALP_DIAG_CTRL_PGA_SHIFT         16
+#define ALP_DIAG_CTRL_PGA_MASK          0x001F0000u
 
 #define ALP_REG_DIAG_THRESH             0x1C4u
-#define ALP_DIAG_THRESH_RESET           0x00000100u
+#define ALP_DIAG_THRESH_RESET           0x00000008u
 #define ALP_DIAG_THRESH_RW_MASK         0x0000FFFFu
 
 #define ALP_REG_DIAG_RESULT             0x1C8u

@@ -3,7 +3,7 @@ Link diagnostics
 
 alp_diag measures the mean squared slicer error and the SNR of every pair,
 counts clipped ADC samples, detects energy on every pair, and locates a cable
-fault from a snapshot of an echo canceller.
+fault from two snapshots of an echo canceller.
 
 Ports
 -----
@@ -41,15 +41,15 @@ Ports
    * - ``energy_det``
      - out
      - energy detected, one bit per pair
-   * - ``scan_start``, ``scan_busy``, ``scan_done``
-     - in, out, out
-     - fault scan control
+   * - ``scan_start``, ``scan_pass``, ``scan_busy``, ``scan_done``
+     - in, in, out, out
+     - fault scan control, ``scan_pass`` high for the second pass
    * - ``scan_addr``, ``scan_data``
      - out, in
      - shadow buffer read port
    * - ``fault_found``, ``fault_tap``, ``fault_short``, ``fault_amp``
      - out
-     - result of the last scan
+     - result of the last diagnostic
 
 MSE
 ---
@@ -225,14 +225,60 @@ The cleared-FFE level scales with FFE_INIT.INIT and FINE_INIT, so you lower
 has a mean magnitude of 12 slicer units or more (an MSE of about 230 for a
 Gaussian residual).
 
-Fault scan
-----------
+Fault location
+--------------
 
-A ``scan_start`` pulse while ``scan_busy`` is low starts one scan of the shadow
-buffer. ``scan_addr`` steps from ``cfg_diag_start_tap`` to 95, one entry per
-clock, and ``scan_data`` must carry the entry of ``scan_addr`` in the same clock.
-The scan keeps the entry with the largest magnitude by a running compare. On a
-tie the lower tap stays.
+The cable diagnostic of *Startup sequencer* trains the echo canceller of one
+pair in two passes and lets this unit scan a snapshot of it after each pass.
+In the first pass, tap *k* of the canceller holds line position *k*. In the
+second pass the pair's symbols go through the 48-symbol extension of alp_tx,
+so tap *k* holds line position *k* + 48. The two scans give one result over
+the line positions from ``cfg_diag_start_tap`` to 143.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - ``scan_pass``
+     - Taps scanned
+     - Line positions
+   * - first
+     - 0
+     - ``cfg_diag_start_tap`` to 47
+     - the tap
+   * - second
+     - 1
+     - ``cfg_diag_start_tap`` - 48 to 95, from 0 when the start tap is below 48
+     - the tap + 48
+
+Positions 48 to 95 are taken from the second pass, where they fall in
+segments 0 to 5 of the taper, because the first pass holds them in segments 6
+to 11, whose ranges are the narrowest.
+
+Scan
+~~~~
+
+A ``scan_start`` pulse while ``scan_busy`` is low starts one pass, and
+``scan_pass`` in that clock tells which. ``scan_addr`` steps from the first to
+the last tap of the pass, one entry per clock, and ``scan_data`` must carry the
+entry of ``scan_addr`` in the same clock. A pass of *n* entries takes *n* + 2
+clocks from ``scan_start`` to ``scan_done``. A first pass with a start tap
+above 47 has no entry and takes 2 clocks. ``scan_busy`` is high from the clock
+after ``scan_start`` until ``scan_done``, which pulses for one clock.
+
+A snapshot word is a canceller state, with 16 - *W_s* bits below the used
+value of its segment *s* (see *Echo and NEXT cancellers*, Number formats). The
+scan compares the used values
+
+.. math::
+
+   u = \mathrm{word} \ggg (16 - W_s)
+
+of every segment, so every magnitude is in 1/16 slicer unit whatever the
+segment of the tap. It keeps the largest \|u\| by a running compare, and on a
+tie the lower line position stays. The first pass starts from magnitude 0 at
+position ``cfg_diag_start_tap``, and the second pass goes on from the peak of
+the first.
 
 .. list-table::
    :header-rows: 1
@@ -240,23 +286,90 @@ tie the lower tap stays.
    * - Result
      - Value
    * - ``fault_tap``
-     - tap of the largest magnitude
+     - line position of the largest \|u\|, 0 to 143
    * - ``fault_amp``
-     - its magnitude as a 16-bit unsigned value
+     - \|u\| in 1/16 slicer unit
    * - ``fault_short``
-     - high when the entry is negative (a short inverts the reflection)
+     - high when *u* is negative (a short inverts the reflection)
    * - ``fault_found``
      - high when ``fault_amp`` is above ``cfg_diag_thresh``
 
-``scan_busy`` is high from the clock after ``scan_start`` until the results are
-valid, and ``scan_done`` pulses in the clock where they are. A scan of *n*
-entries takes *n* + 2 clocks from ``scan_start`` to ``scan_done``. A start tap
-above 95 gives an empty scan with ``fault_found`` low, ``fault_amp`` 0 and
-``fault_tap`` equal to the start tap. The results keep their values until the
-next scan and are 0 after reset.
+The results change only in the clock of ``scan_done`` of a second pass. They
+keep their values through the first pass of the next diagnostic and are 0
+after reset. With no entry above 0, ``fault_tap`` is the start tap.
 
-The tap is that of the echo canceller. When the 48-symbol diagnostic extension
-was on during the snapshot, you add 48 to it.
+Where a fault appears
+~~~~~~~~~~~~~~~~~~~~~
+
+At the default bulk delay of 14, an echo whose peak arrives *t* symbols after
+the DAC instant of its symbol is at line position *t* + *c*, where *c* is the
+FFE cursor tap (FFE_INIT.CURSOR, 2 by default), because the canceller learns
+the echo through the cleared FFE. For a fault at *d* metres on a pair with a
+delay of *v* ns per metre, *t* is the round trip 2\ *dv* / 8 ns plus the delay
+from the DAC instant to the peak of the transmitted pulse, which is 1.2
+symbols through the front-end filters of the channel model. The spread of the
+cable delays the peak of a far reflection further, by 0.1 symbol at 10 m and
+1.6 symbols at 100 m in the channel model. Position 143 is about 112 m at
+5 ns per metre.
+
+Gain of the measurement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The taper holds the echo of the gigabit channels, whose reflections are small.
+The reflection of an open or a short is not, so the diagnostic runs at its own
+PGA code (DIAG_CTRL.PGA, 0 by default), which is the lowest code and a gain of
+1/4 of code 16. Even at that code an open or a short beyond about 60 m passes
+the ranges of the narrow segments. The script
+``dv/tests/unit/diag/fault_levels.py`` gives the exact coefficient at the peak
+of each fault case on pair A, at PGA code 0, the default shaping taps and the
+FFE clear value, against the range of the segment that the scan reads it from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Peak, 1/16 slicer unit
+     - Position
+     - Range
+     - First saturated position
+   * - ``fault_open_10m``
+     - 899
+     - 16
+     - 512
+     - 16
+   * - ``fault_open_36m``
+     - 388
+     - 49
+     - 4096
+     - none
+   * - ``fault_open_50m``
+     - 317
+     - 66
+     - 512
+     - none
+   * - ``fault_open_75m``
+     - 203
+     - 98
+     - 32
+     - 97
+   * - ``fault_open_100m``
+     - 113
+     - 130
+     - 16
+     - 129
+   * - ``long_100m`` (no fault)
+     - 3.1
+     - 13
+     - 512
+     - none
+
+The shorts are the same with the sign inverted. Where the reflection passes
+the range, its taps saturate at the range of their segment, and the scan
+reports the first saturated tap, which is the leading edge of the reflection
+and lies at or before its peak. ``fault_amp`` is then the range of that
+segment and not the size of the reflection, but the tap and the sign hold.
+The default ``cfg_diag_thresh`` of 8 is half the smallest range, and the
+largest coefficient of the cable without a fault is 3.1.
 
 Verification
 ------------
@@ -286,10 +399,13 @@ reference written from this page. You run a test with
        against a threshold of 65535; ``clip_over`` only in the clock of
        ``mse_valid``
    * - ``diag_unit_scan``
-     - fault tap, amplitude, sign and found flag for an open, a short, no
-       fault, a full-scale entry at the last tap, a tie, a single entry, an
-       empty scan, a scan from tap 0 and a start while busy, and the scan
-       length of *n* + 2 clocks
+     - both passes against a reference written from this page: an open in the
+       first pass, a short in the second, no fault, a full-scale entry at the
+       last position, raw words of different segments against their used
+       values, a tie across the passes, a peak on either side of the boundary,
+       an empty first pass, start taps of 0, 47, 60 and 127, the length of
+       every pass, results held through the first pass, and a start while
+       busy
 
 The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
 ``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``,

@@ -77,9 +77,15 @@ Ports
    * - ``dsk_start``, ``rx_enable``
      - out
      - deskew start and PCS receive enable
-   * - ``diag_snap_req``, ``diag_busy``, ``seq_idle``
+   * - ``diag_snap_req``, ``diag_busy``, ``diag_ext``, ``diag_result``,
+       ``seq_idle``
      - out
-     - diagnostic snapshot request and status, idle for preload
+     - diagnostic snapshot request, status, second pass and completion, idle
+       for preload
+   * - ``pga_manual_en``, ``pga_manual``, ``tx_ext_en``, ``tx_ext_pair``
+     - out
+     - PGA override and diagnostic extension of alp_afe_ctl and alp_tx, see
+       Cable diagnostic
    * - ``state``, ``gear``, ``reason``, ``link_up``, ``ev_*``
      - out
      - status and event pulses to alp_regs
@@ -532,18 +538,44 @@ Cable diagnostic
 ----------------
 
 A rising edge of ``cfg_diag_start`` while the sequencer is idle starts the
-cable diagnostic. The sequencer clears every bank, transmits training on pair
-``cfg_diag_pair`` alone and trains that pair's echo canceller through the gears
-for ``cfg_t_w3``, with ``rx_far_silent``, ``dc_hold`` and ``gain_hold`` high. It
-then pulses ``diag_snap_req``. alp_coef_ctl snapshots the
-echo canceller and alp_diag scans it. The sequencer returns to idle on
-``diag_done`` or after ``cfg_t_ready``, whichever comes first. ``diag_busy`` is
-high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
-early. A start that arrives while the sequencer is not idle, or in 100BASE-TX mode,
-is ignored.
+cable diagnostic, which runs two passes on pair ``cfg_diag_pair``. In each pass
+the sequencer clears every bank, waits ``ALP_SEQ_DIAG_FILL`` (7) timer units
+with the transmitter silent, transmits training on that pair alone and trains
+its echo canceller through the gears for ``cfg_t_w3``, with ``rx_far_silent``,
+``dc_hold`` and ``gain_hold`` high. It then pulses ``diag_snap_req``, and
+alp_coef_ctl snapshots the echo canceller and alp_diag scans it (see *Link
+diagnostics*, Fault location). The first ``diag_done`` starts the second pass,
+and the second returns the sequencer to idle. The wait of each pass covers the
+24 clocks of the extension and the 56 clocks of the line, so the canceller
+trains only on a line that holds the history of its own pass.
 
-The second pass with the 48-symbol extension is run by software, which sets the
-extension in alp_tx and starts the diagnostic again.
+While the diagnostic runs, the sequencer overrides three register settings,
+and it gives them back on its return to idle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In the diagnostic
+     - Otherwise
+   * - ``pga_manual_en``, ``pga_manual``
+     - high, ``cfg_diag_pga``
+     - ``cfg_pga_manual_en``, ``cfg_pga_manual``
+   * - ``tx_ext_en``, ``tx_ext_pair``
+     - ``diag_ext``, ``cfg_diag_pair``
+     - ``cfg_diag_ext_en``, ``cfg_diag_ext_pair``
+   * - ``diag_result``
+     - ``diag_done`` of the second pass
+     - ``diag_done``
+
+``diag_ext`` is high in the second pass, from the clock after the first
+``diag_done`` to the return to idle, and alp_diag takes it as ``scan_pass``.
+``diag_result`` is the completion that the register file shows, so the first
+pass raises no interrupt. A pass whose ``diag_done`` does not come within
+``cfg_t_ready`` of its request returns the sequencer to idle. ``diag_busy`` is
+high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
+early. A start that arrives while the sequencer is not idle, or in 100BASE-TX
+mode, is ignored.
 
 Status
 ------
@@ -657,8 +689,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_stale_retrain``
      - a held retrain after link loss clears only the invalid bank
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
-     - force mode (with the holds of a forced W3), the cable diagnostic and its
-       timeout, 100BASE-TX mode
+     - force mode (with the holds of a forced W3), the cable diagnostic (two
+       passes, each with a clear, at least 80 clocks of silence before its
+       training, its own snapshot request, the PGA override and the extension
+       in the second pass only, a completion only after the second pass, the
+       register settings back after it) and its timeout, 100BASE-TX mode
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a
@@ -669,8 +704,8 @@ equalizer adaptation while ``rx_far_silent`` is high, ``gain_hold`` whenever
 ``dc_hold`` is high and falling only into the quiet or idle state, and a reason
 that changes only with ``ev_restart``. It also bounds every state except idle by
 its timer: a state may last at most 16 *n* + 2 clocks, where *n* is the window
-limit above (the quiet time plus one unit, the diagnostic ``cfg_t_w3`` +
-``cfg_t_ready`` + 1), and the link only until its training-frame check has
+limit above (the quiet time plus one unit, the diagnostic 2 (``cfg_t_w3`` +
+``cfg_t_ready`` + ``ALP_SEQ_DIAG_FILL`` + 2)), and the link only until its training-frame check has
 armed. Force mode is exempt.
 
 The review case of the training pattern (different PRBS polynomials for master

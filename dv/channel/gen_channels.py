@@ -114,6 +114,11 @@ def pulse_spectrum(freq):
     return spectrum * (DAC_LSB_V / ADC_LSB_V)
 
 
+def pulse_peak(pulse):
+    """Time of the largest sample of the pulse after the DAC instant, in symbols."""
+    return float(np.argmax(np.fft.irfft(pulse, FFT_LEN))) / OSR
+
+
 def delay_term(freq, seconds):
     return np.exp(-2j * np.pi * freq * seconds)
 
@@ -232,6 +237,12 @@ def build_case(name, case, fault=None):
         meta.append((f"delay_{pair}", str(delays[pair])))
     for pair in range(PAIRS):
         meta.append((f"skew_{pair}", str(delays[pair] - min(delays))))
+    # Give the fault's round trip on each pair and the peak of the pulse, in hundredths of a symbol
+    if fault is not None:
+        meta.append(("pulse_peak", str(int(round(pulse_peak(pulse) * 100)))))
+        for pair in range(PAIRS):
+            trip = 2 * fault[1] * pair_delay_ns_per_m(pair) * 1e-9 * SYMBOL_RATE
+            meta.append((f"fault_delay_{pair}", str(int(round(trip * 100)))))
     for path, (start, samples) in paths.items():
         meta.append((f"{path}_start", str(start)))
         meta.append((f"{path}_len", str(samples.size)))
@@ -242,7 +253,8 @@ def fault_cases():
     base = dict(connectors=(), noise_lsb=0.10)
     cases = {}
     for kind, seed in (("open", 21), ("short", 22)):
-        for distance in (10.0, 50.0, 100.0):
+        # 36 m puts the reflection of pair A at the first position of the second diagnostic pass
+        for distance in (10.0, 36.0, 50.0, 75.0, 100.0):
             name = f"fault_{kind}_{int(distance)}m"
             cases[name] = (dict(base, length_m=distance, seed=seed + int(distance)), (kind, distance))
     return cases

@@ -176,7 +176,7 @@ module alp_seq_check (
             ST_W2:     state_limit = cfg_t_w2sub + cfg_t_w2 + (master_path ? 3 * GUARD : GUARD);
             ST_W3:     state_limit = master_path ? cfg_t_w3 : cfg_t_w3 + GUARD;
             ST_W4:     state_limit = cfg_t_w4;
-            ST_DIAG:   state_limit = cfg_t_w3 + cfg_t_ready + 1;
+            ST_DIAG:   state_limit = 2 * (cfg_t_w3 + cfg_t_ready + `ALP_SEQ_DIAG_FILL + 2);
             default:   state_limit = cfg_t_ready;
         endcase
     end

@@ -630,6 +630,7 @@ module tb_regs;
         logic [31:0] value;
         bit          error;
         bit          seen;
+        integer      waited;
         reset_both();
         $display("diag_scan: cable diagnostic on pair A");
         start_scan(seen);
@@ -637,6 +638,17 @@ module tb_regs;
         check(error, "shadow read during the scan did not answer PSLVERR");
         read_expect(COEF_STATUS, BUSY, BUSY);
         write_error(COEF_CMD, START | OP_SNAPSHOT | FILTER_FFE_A);
+        wait_idle(200);
+        $display("diag_scan: no completion after the first pass");
+        read_expect(IRQ_STATUS, 32'd0, IRQ_DIAG_DONE | IRQ_COEF_DONE);
+        read_expect(STATUS, 32'h0002_0009, 32'h0002_001F);
+        $display("diag_scan: second pass on the extended line");
+        waited = 0;
+        while (!dut.scan_busy && waited < 20000) begin
+            @(negedge clk);
+            waited++;
+        end
+        check(dut.scan_busy, "no second scan within 20000 clocks");
         wait_idle(200);
         read_expect(IRQ_STATUS, IRQ_DIAG_DONE, IRQ_DIAG_DONE | IRQ_COEF_DONE);
         read_expect(COEF_STATUS, 32'd0, 32'hF);

@@ -18,7 +18,7 @@ rebuild=0
 if [[ ! -x "$build/tb_diag" ]]; then
     rebuild=1
 else
-    for file in "${sources[@]}" "$root/rtl/alp_defines.vh"; do
+    for file in "${sources[@]}" "$root/rtl/alp_defines.vh" "$root/rtl/alp_canc_taper.vh"; do
         [[ "$file" -nt "$build/tb_diag" ]] && rebuild=1
     done
 fi

@@ -27,6 +27,7 @@ module tb_diag;
     reg  [15:0]         cfg_diag_thresh = 16'd500;
     reg                 scan_start = 1'b0;
     reg  [15:0]         shadow [0:127];
+    reg                 scan_pass = 1'b0;
     wire [NP*16-1:0]    mse;
     wire                mse_valid;
     wire                clip_over;
@@ -60,6 +61,7 @@ module tb_diag;
         .snr_margin        (snr_margin),
         .energy_det        (energy_det),
         .scan_start        (scan_start),
+        .scan_pass         (scan_pass),
         .scan_addr         (scan_addr),
         .scan_data         (shadow[scan_addr]),
         .scan_busy         (scan_busy),
@@ -354,26 +356,26 @@ module tb_diag;
         end
     endtask
 
-    // Fault scan against a running maximum
-    task automatic run_scan(input string what, input integer start_tap);
-        integer best_amp;
-        integer best_tap;
-        integer best_neg;
-        integer magnitude;
+    // Fault scan of two passes against a running maximum in 1/16 slicer unit
+    localparam integer EXT = 48;
+    localparam integer SEG_WIDTH[12] = '{13, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5};
+
+    reg [15:0] shadow_first [0:95];
+    reg [15:0] shadow_second [0:95];
+
+    function automatic integer used_value(input logic [15:0] word, input integer tap);
+        return $signed(word) >>> (16 - SEG_WIDTH[tap / 8]);
+    endfunction
+
+    // Run one pass and check its length and that the results keep their values until the last pass
+    task automatic run_pass(input string what, input bit second, input integer start_tap);
         integer clocks;
+        integer length;
+        logic [24:0] held;
         begin
-            cfg_diag_start_tap = start_tap[6:0];
-            best_amp = 0;
-            best_tap = start_tap;
-            best_neg = 0;
-            for (int t = start_tap; t < 96; t++) begin
-                magnitude = $signed(shadow[t]) < 0 ? -$signed(shadow[t]) : $signed(shadow[t]);
-                if (magnitude > best_amp) begin
-                    best_amp = magnitude;
-                    best_tap = t;
-                    best_neg = shadow[t][15];
-                end
-            end
+            scan_pass = second;
+            for (int t = 0; t < 96; t++) shadow[t] = second ? shadow_second[t] : shadow_first[t];
+            held = {fault_found, fault_tap, fault_amp};
             scan_start = 1'b1;
             @(posedge clk);
             #1;
@@ -388,63 +390,138 @@ module tb_diag;
                 #1;
                 clocks = clocks + 1;
             end
-            check({what, " clocks"}, clocks, (start_tap > 95 ? 0 : 96 - start_tap) + 2);
-            check({what, " tap"}, fault_tap, best_tap);
-            check({what, " amplitude"}, fault_amp, best_amp);
-            check({what, " short"}, fault_short, best_neg);
-            check({what, " found"}, fault_found, best_amp > cfg_diag_thresh);
-            $display("[%0d] %s: tap %0d, amplitude %0d, short %0d, found %0d", cycle, what, fault_tap,
-                     fault_amp, fault_short, fault_found);
+            if (second) begin
+                length = start_tap > EXT ? 96 - (start_tap - EXT) : 96;
+            end else begin
+                length = start_tap < EXT ? EXT - start_tap : 0;
+            end
+            check({what, second ? " second pass clocks" : " first pass clocks"}, clocks, length + 2);
+            if (!second) begin
+                check({what, " results held after the first pass"}, {fault_found, fault_tap, fault_amp}, held);
+            end
             @(posedge clk);
             #1;
         end
     endtask
 
-    task automatic fill_shadow(input integer peak_tap, input integer peak_value);
-        integer value;
+    task automatic run_scan(input string what, input integer start_tap);
+        integer best_amp;
+        integer best_position;
+        integer best_neg;
+        integer used;
+        integer magnitude;
         begin
-            for (int t = 0; t < 128; t++) begin
-                value = $urandom_range(800, 0) - 400;
-                shadow[t] = value[15:0];
+            cfg_diag_start_tap = start_tap[6:0];
+            best_amp = 0;
+            best_position = start_tap;
+            best_neg = 0;
+            for (int position = start_tap; position < 96 + EXT; position++) begin
+                if (position < EXT) begin
+                    used = used_value(shadow_first[position], position);
+                end else begin
+                    used = used_value(shadow_second[position - EXT], position - EXT);
+                end
+                magnitude = used < 0 ? -used : used;
+                if (magnitude > best_amp) begin
+                    best_amp = magnitude;
+                    best_position = position;
+                    best_neg = used < 0;
+                end
             end
-            for (int t = 0; t < 10; t++) shadow[t] = 16'h7000;
-            if (peak_tap >= 0) shadow[peak_tap] = peak_value[15:0];
+            run_pass(what, 1'b0, start_tap);
+            run_pass(what, 1'b1, start_tap);
+            check({what, " tap"}, fault_tap, best_position);
+            check({what, " amplitude"}, fault_amp, best_amp);
+            check({what, " short"}, fault_short, best_neg);
+            check({what, " found"}, fault_found, best_amp > cfg_diag_thresh);
+            $display("[%0d] %s: tap %0d, amplitude %0d, short %0d, found %0d", cycle, what, fault_tap,
+                     fault_amp, fault_short, fault_found);
+        end
+    endtask
+
+    // Fill both passes with used values of -3 to 3 and the hybrid echo at the first taps of the first pass
+    function automatic logic [15:0] small_word(input integer tap);
+        integer shift;
+        integer value;
+        shift = 16 - SEG_WIDTH[tap / 8];
+        value = (($urandom_range(6, 0) - 3) <<< shift) + $urandom_range((1 << shift) - 1, 0);
+        return value[15:0];
+    endfunction
+
+    task automatic fill_shadow;
+        begin
+            for (int t = 0; t < 96; t++) begin
+                shadow_first[t]  = small_word(t);
+                shadow_second[t] = small_word(t);
+            end
+            for (int t = 0; t < 8; t++) shadow_first[t] = 16'h2000;
         end
     endtask
 
     task automatic test_scan;
         begin
             do_reset();
+            cfg_diag_thresh = 16'd10;
             check("fault result after reset", {fault_found, fault_tap, fault_short, fault_amp}, 0);
-            fill_shadow(57, 3000);
-            run_scan("open", 10);
-            fill_shadow(88, -2500);
-            run_scan("short", 10);
-            fill_shadow(-1, 0);
-            run_scan("no fault", 10);
-            fill_shadow(95, -32768);
-            run_scan("full scale at the last tap", 10);
-            fill_shadow(40, 1200);
-            shadow[70] = 16'd1200;
-            run_scan("tie keeps the lower tap", 12);
-            run_scan("single entry", 95);
-            run_scan("empty", 100);
+            fill_shadow();
+            shadow_first[20] = 16'd3000;
+            run_scan("open in the first pass", 8);
+            fill_shadow();
+            shadow_second[70] = -16'sd30000;
+            run_scan("short in the second pass", 8);
+            fill_shadow();
+            run_scan("no fault", 8);
+            fill_shadow();
+            shadow_second[95] = 16'h8000;
+            run_scan("full scale at the last tap", 8);
+
+            // Raw words against used values: 0x7FFF at tap 40 is 31, 0x0100 at tap 2 is 32
+            fill_shadow();
+            shadow_first[40] = 16'h7FFF;
+            shadow_second[2] = 16'h0100;
+            run_scan("segments compared in one scale", 8);
+            fill_shadow();
+            shadow_first[40] = 16'h7FFF;
+            shadow_second[2] = 16'h00F0;
+            run_scan("larger used value in a narrow segment", 8);
+            fill_shadow();
+            shadow_first[30] = 16'h2000;
+            shadow_second[60] = 16'h8000;
+            run_scan("tie across the passes keeps the lower position", 8);
+            fill_shadow();
+            shadow_first[47] = 16'h7FFF;
+            shadow_second[0] = 16'h0100;
+            run_scan("peak at the boundary", 8);
+            fill_shadow();
+            shadow_first[47] = 16'h7FFF;
+            shadow_second[0] = 16'h00F0;
+            run_scan("peak before the boundary", 8);
+            fill_shadow();
+            shadow_second[20] = -16'sd5000;
+            run_scan("first pass empty", 60);
+            run_scan("second pass from its last tap", 127);
             run_scan("from tap 0", 0);
+            run_scan("first pass of one entry", 47);
 
             // A start while busy is ignored
-            fill_shadow(30, 2000);
+            fill_shadow();
+            shadow_first[30] = 16'd20000;
             cfg_diag_start_tap = 7'd20;
+            scan_pass = 1'b0;
+            for (int t = 0; t < 96; t++) shadow[t] = shadow_first[t];
             scan_start = 1'b1;
             @(posedge clk);
             #1;
             repeat (5) @(posedge clk);
             #1;
-            cfg_diag_start_tap = 7'd50;
+            cfg_diag_start_tap = 7'd40;
             repeat (3) @(posedge clk);
             #1;
             scan_start = 1'b0;
             while (!scan_done) @(posedge clk);
             #1;
+            cfg_diag_start_tap = 7'd20;
+            run_pass("start while busy", 1'b1, 20);
             check("start while busy ignored", fault_tap, 30);
         end
     endtask

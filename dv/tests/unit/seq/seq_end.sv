@@ -62,6 +62,11 @@ module seq_end #(
     reg  [15:0]               cfg_mse_thresh = 16'd1000;
     reg                       cfg_diag_start = 1'b0;
     reg  [1:0]                cfg_diag_pair = 2'd2;
+    reg  [4:0]                cfg_diag_pga = 5'd3;
+    reg                       cfg_diag_ext_en = 1'b1;
+    reg  [1:0]                cfg_diag_ext_pair = 2'd1;
+    reg                       cfg_pga_manual_en = 1'b0;
+    reg  [4:0]                cfg_pga_manual = 5'd20;
 
     // Environment knobs
     reg                       block_flags = 1'b0;
@@ -72,6 +77,7 @@ module seq_end #(
     reg                       inject_marker = 1'b0;
     reg                       search_never = 1'b0;
     reg                       diag_never = 1'b0;
+    reg                       diag_abort = 1'b0;
     reg                       mse_force_bad = 1'b0;
     integer                   mse_good_delay = 0;
     integer                   search_clks = 500;
@@ -94,6 +100,7 @@ module seq_end #(
     reg                       far_eot;
     reg  [NF-1:0]             bank_valid;
     reg                       diag_done;
+    reg                       scan_done;
 
     wire [NP-1:0]             tx_silence;
     wire [NP-1:0]             ec_adapt;
@@ -128,6 +135,12 @@ module seq_end #(
     wire                      rx_enable;
     wire                      diag_snap_req;
     wire                      diag_busy;
+    wire                      diag_ext;
+    wire                      diag_result;
+    wire                      tx_ext_en;
+    wire [1:0]                tx_ext_pair;
+    wire                      pga_manual_en;
+    wire [4:0]                pga_manual;
     wire                      seq_idle;
     wire [4:0]                state;
     wire [1:0]                gear;
@@ -170,6 +183,11 @@ module seq_end #(
         .cfg_mse_thresh   (cfg_mse_thresh),
         .cfg_diag_start   (cfg_diag_start),
         .cfg_diag_pair    (cfg_diag_pair),
+        .cfg_diag_pga     (cfg_diag_pga),
+        .cfg_diag_ext_en  (cfg_diag_ext_en),
+        .cfg_diag_ext_pair(cfg_diag_ext_pair),
+        .cfg_pga_manual_en(cfg_pga_manual_en),
+        .cfg_pga_manual   (cfg_pga_manual),
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
@@ -186,6 +204,7 @@ module seq_end #(
         .far_eot          (far_eot),
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
+        .scan_done        (scan_done),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
@@ -223,6 +242,12 @@ module seq_end #(
         .rx_enable        (rx_enable),
         .diag_snap_req    (diag_snap_req),
         .diag_busy        (diag_busy),
+        .diag_ext         (diag_ext),
+        .diag_result      (diag_result),
+        .tx_ext_en        (tx_ext_en),
+        .tx_ext_pair      (tx_ext_pair),
+        .pga_manual_en    (pga_manual_en),
+        .pga_manual       (pga_manual),
         .seq_idle         (seq_idle),
         .state            (state),
         .gear             (gear),
@@ -467,6 +492,7 @@ module seq_end #(
 
     always @(posedge clk) begin
         diag_done <= 1'b0;
+        scan_done <= !diag_abort && diag_count == 2;
         if (diag_snap_req && !diag_never) begin
             diag_count <= 300;
         end else if (diag_count > 1) begin

@@ -849,6 +849,50 @@ module tb_seq;
     endtask
 
     // Cable diagnostic
+    task automatic diag_pass(input integer pass);
+        integer count;
+        string  label;
+        begin
+            label = $sformatf("diag pass %0d", pass);
+            @(posedge clk);
+            expect_equal({label, " clears"}, u_m.coef_clear, 24'hffffff);
+            expect_equal({label, " extension"}, {u_m.diag_ext, u_m.tx_ext_en, u_m.tx_ext_pair},
+                         {pass == 2, pass == 2, 2'd2});
+            expect_equal({label, " PGA"}, {u_m.pga_manual_en, u_m.pga_manual}, {1'b1, 5'd3});
+            expect_equal({label, " tx silent while the lines fill"}, u_m.tx_mode, `ALP_TXM_SILENT);
+
+            // Train once the extension and the line hold the history of the pass
+            count = 1;
+            while (u_m.ec_adapt == 0 && count < 1000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (count < 80) fail($sformatf("%s trains %0d clocks after its start", label, count));
+            $display("[%0d] %s: training after %0d clocks", u_m.cycle, label, count);
+            repeat (2) @(posedge clk);
+            expect_equal({label, " tx silence"}, u_m.tx_silence, 4'b1011);
+            expect_equal({label, " ec adapt"}, u_m.ec_adapt, 4'b0100);
+            expect_equal({label, " tx mode"}, u_m.tx_mode, `ALP_TXM_TRAIN);
+            expect_equal({label, " far silent"}, u_m.rx_far_silent, 4'hf);
+            expect_equal({label, " dc hold"}, u_m.dc_hold, 1);
+            expect_equal({label, " gain hold"}, u_m.gain_hold, 1);
+
+            // One snapshot request per pass, and a completion only for the last
+            count = 0;
+            while (!u_m.diag_snap_req && count < 10000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            if (!u_m.diag_snap_req) fail($sformatf("%s asked for no snapshot", label));
+            count = 0;
+            while (!u_m.diag_done && count < 1000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            expect_equal({label, " result"}, u_m.diag_result, pass == 2);
+        end
+    endtask
+
     task automatic test_diag;
         integer count;
         begin
@@ -859,23 +903,37 @@ module tb_seq;
 
             // Let the slave's output from before its reset leave the line
             repeat (24) @(posedge clk);
+            expect_equal("extension and PGA from the registers", {u_m.tx_ext_en, u_m.tx_ext_pair,
+                         u_m.pga_manual_en, u_m.pga_manual}, {1'b1, 2'd1, 1'b0, 5'd20});
             u_m.cfg_diag_start = 1'b1;
             @(posedge clk);
             u_m.cfg_diag_start = 1'b0;
             @(posedge clk);
             if (!u_m.diag_busy) fail("diagnostic did not start");
+            diag_pass(1);
             @(posedge clk);
-            expect_equal("diag clears", u_m.coef_clear, 24'hffffff);
-            repeat (20) @(posedge clk);
-            expect_equal("diag tx silence", u_m.tx_silence, 4'b1011);
-            expect_equal("diag ec adapt", u_m.ec_adapt, 4'b0100);
-            expect_equal("diag tx mode", u_m.tx_mode, `ALP_TXM_TRAIN);
-            expect_equal("diag far silent", u_m.rx_far_silent, 4'hf);
-            expect_equal("diag dc hold", u_m.dc_hold, 1);
-            expect_equal("diag gain hold", u_m.gain_hold, 1);
+            if (u_m.state != S_DIAG) fail("diagnostic left after its first pass");
+            diag_pass(2);
             wait_state_m(S_IDLE, 10000);
             expect_equal("seq idle after diag", u_m.seq_idle, 1);
             expect_equal("gain hold after diag", u_m.gain_hold, 0);
+            expect_equal("extension and PGA after diag", {u_m.tx_ext_en, u_m.tx_ext_pair,
+                         u_m.pga_manual_en, u_m.pga_manual}, {1'b1, 2'd1, 1'b0, 5'd20});
+
+            // A completion without the end of its scan, as after a reset, ends the diagnostic
+            u_m.diag_abort = 1'b1;
+            u_m.cfg_diag_start = 1'b1;
+            @(posedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            count = 0;
+            while (!u_m.diag_done && count < 20000) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            expect_equal("aborted first pass completes", u_m.diag_result, 1);
+            repeat (2) @(posedge clk);
+            expect_equal("aborted first pass returns to idle", u_m.state, S_IDLE);
+            u_m.diag_abort = 1'b0;
 
             // No completion: the timeout returns to idle
             u_m.diag_never = 1'b1;
