@@ -720,7 +720,7 @@ DIAG_CTRL    0       START        W1P    0      start the cable diagnostic
 DIAG_CTRL    5:4     PAIR         RW     0      pair to measure
 DIAG_CTRL    14:8    START_TAP    RW     8      first line position of the scan
 DIAG_CTRL    20:16   PGA          RW     0      PGA code of the measurement
-DIAG_THRESH  15:0    THRESH       RW     0x0008 fault threshold, 1/16 slicer unit
+DIAG_THRESH  15:0    THRESH       RW     0x000C fault threshold, 1/16 slicer unit
 DIAG_RESULT  0       FOUND        RO     0      a fault is above the threshold
 DIAG_RESULT  1       SHORT        RO     0      1 short, 0 open
 DIAG_RESULT  15:8    TAP          RO     0      line position of the largest used value
@@ -729,10 +729,13 @@ DIAG_RESULT  31:16   AMPLITUDE    RO     0      its magnitude, 1/16 slicer unit
 
 START asks the sequencer for its cable diagnostic mode on DIAG_CTRL.PAIR.
 *Startup sequencer*, Cable diagnostic, gives the measurement in two passes,
-the second with the 48-symbol extension of the pair's line. During the
-diagnostic the sequencer sets the PGA code of every pair to DIAG_CTRL.PGA and
-drives the extension itself, whatever AGC.PGA_MANUAL_EN, TX_CTRL.DIAG_EXT_EN
-and TX_CTRL.DIAG_EXT_PAIR hold, and it gives them back at its end. After each
+the second with the 48-symbol extension of the pair's line. The diagnostic
+starts with an AGC clear, so the fine gain starts at FINE_INIT, or at 1.0 with
+CTRL.ROLE_MASTER set. From its start the sequencer sets the PGA code of every
+pair to DIAG_CTRL.PGA as it was then, whatever AGC.PGA_MANUAL_EN holds, and it
+keeps that code until the next training attempt begins. It drives the
+extension itself while the diagnostic runs, whatever TX_CTRL.DIAG_EXT_EN and
+TX_CTRL.DIAG_EXT_PAIR hold. After each
 pass the coefficient operation control takes a snapshot of that pair's echo
 canceller into the shadow buffer and then lets the diagnostics unit scan it,
 one word per clock. COEF_STATUS.BUSY is set from the sequencer's request to
@@ -745,10 +748,9 @@ in 1/16 slicer unit. If a scan does not end within 255 clocks, the operation
 ends anyway, and DIAG_RESULT keeps its previous value. In 100BASE-TX mode the
 echo cancellers are gated, so the request is refused at once with DIAG_DONE
 and no scan. A software command written in the same clock as the sequencer's
-request goes first. A reset during the scan aborts it as described above. An
-APB reset during the scan of the first pass lets the diagnostic go on to its
-second pass, because the core, alp_diag and the sequencer are not reset, and
-the first scan runs to its end.
+request goes first. A reset during a scan aborts it as described above and
+ends the diagnostic. After an APB reset the diagnostics unit still reads the
+shadow buffer to the end of its pass, but the sequencer returns to idle.
 
 Requests that meet
 ------------------

@@ -96,7 +96,7 @@ module alp_regs_cfg #(
     localparam [3*`ALP_TIMER_W-1:0] GEAR_TIMER_RESET = 48'h0400_0400_0200;
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
     localparam [6:0] DIAG_TAP_RESET = 7'd8;
-    localparam [15:0] DIAG_THRESH_RESET = 16'h0008;
+    localparam [15:0] DIAG_THRESH_RESET = 16'h000C;
     localparam [`ALP_PGA_W-1:0] DIAG_PGA_RESET = 5'd0;
 
     // Register state

@@ -113,6 +113,8 @@ module alp_seq (
 
     // Links between the parts
     wire                  master_path;
+    wire                  diag_gain;
+    wire [`ALP_PGA_W-1:0] diag_pga;
     wire [`ALP_PAIRS-1:0] used_pairs;
     wire [4:0]            state_reg;
     wire [4:0]            state_next;
@@ -158,6 +160,7 @@ module alp_seq (
         .cfg_force_en     (cfg_force_en),
         .cfg_force_window (cfg_force_window),
         .cfg_diag_start   (cfg_diag_start),
+        .cfg_diag_pga     (cfg_diag_pga),
         .energy_det       (energy_det),
         .agc_settled      (agc_settled),
         .tim_search_done  (tim_search_done),
@@ -197,6 +200,8 @@ module alp_seq (
         .diag_snap_req    (diag_snap_req),
         .diag_ext         (diag_ext),
         .diag_result      (diag_result),
+        .diag_gain        (diag_gain),
+        .diag_pga         (diag_pga),
         .reason           (reason),
         .ev_link_up       (ev_link_up),
         .ev_link_down     (ev_link_down),
@@ -323,9 +328,9 @@ module alp_seq (
     // Status
     assign diag_busy = (state_reg == `ALP_SEQ_DIAG);
 
-    // Cable diagnostic at its own PGA code, the second pass on the extended line of its pair
-    assign pga_manual_en = cfg_pga_manual_en || diag_busy;
-    assign pga_manual    = diag_busy ? cfg_diag_pga : cfg_pga_manual;
+    // Cable diagnostic at its own PGA code, and the second pass on the extended line of its pair
+    assign pga_manual_en = cfg_pga_manual_en || diag_gain;
+    assign pga_manual    = diag_gain ? diag_pga : cfg_pga_manual;
     assign tx_ext_en     = diag_busy ? diag_ext : cfg_diag_ext_en;
     assign tx_ext_pair   = diag_busy ? cfg_diag_pair : cfg_diag_ext_pair;
     assign rx_enable = (state_reg == `ALP_SEQ_LINK);

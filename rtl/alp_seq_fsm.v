@@ -17,6 +17,7 @@ module alp_seq_fsm (
     input  wire                   cfg_force_en,
     input  wire [2:0]             cfg_force_window,
     input  wire                   cfg_diag_start,
+    input  wire [`ALP_PGA_W-1:0]  cfg_diag_pga,
     input  wire [`ALP_PAIRS-1:0]  energy_det,
     input  wire [`ALP_PAIRS-1:0]  agc_settled,
     input  wire                   tim_search_done,
@@ -56,6 +57,8 @@ module alp_seq_fsm (
     output wire                   diag_snap_req,
     output wire                   diag_ext,
     output wire                   diag_result,
+    output wire                   diag_gain,
+    output wire [`ALP_PGA_W-1:0]  diag_pga,
     output wire [`ALP_RSN_W-1:0]  reason,
     output wire                   ev_link_up,
     output wire                   ev_link_down,
@@ -96,6 +99,8 @@ module alp_seq_fsm (
     reg              diag_start_d_reg;
     reg              diag_ext_reg;
     reg              diag_scanned_reg;
+    reg              diag_gain_reg;
+    reg  [`ALP_PGA_W-1:0] diag_pga_reg;
     reg              force_d_reg;
     reg              forced_reg;
     reg              held_attempt_reg;
@@ -154,7 +159,10 @@ module alp_seq_fsm (
     assign force_edge      = cfg_force_en != force_d_reg;
 
     // Diagnostic pass that ends with its scan
+    wire diag_enter;
     wire diag_next_pass;
+
+    assign diag_enter = window_enter && (state_reg == ST_IDLE) && (state_next == ST_DIAG);
 
     assign diag_next_pass = (state_reg == ST_DIAG) && (step_reg == STEP_SNAP) && diag_done && !diag_ext_reg &&
                             diag_scanned_reg;
@@ -631,6 +639,24 @@ module alp_seq_fsm (
         end
     end
 
+    // Keep the diagnostic's gain until the next attempt clears or loads the AGC, because the gain
+    // hold of the trained canceller lasts until then
+    always @(posedge clk) begin
+        if (!rst_n || enter_quiet) begin
+            diag_gain_reg <= 1'b0;
+        end else if (diag_enter) begin
+            diag_gain_reg <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            diag_pga_reg <= {`ALP_PGA_W{1'b0}};
+        end else if (diag_enter) begin
+            diag_pga_reg <= cfg_diag_pga;
+        end
+    end
+
     // Far-end observations within a window, and the parts of the far-end measurement
     always @(posedge clk) begin
         if (!rst_n || window_enter) begin
@@ -686,7 +712,7 @@ module alp_seq_fsm (
             ev_link_down_reg <= 1'b0;
             ev_restart_reg   <= 1'b0;
         end else begin
-            agc_clear_reg    <= enter_quiet && !attempt_held;
+            agc_clear_reg    <= (enter_quiet && !attempt_held) || diag_enter;
             held_load_reg    <= enter_quiet && attempt_loaded;
             agc_set_reg      <= agc_set_next;
             search_start_reg <= search_start_next;
@@ -714,6 +740,8 @@ module alp_seq_fsm (
     assign diag_snap_req    = diag_snap_reg;
     assign diag_ext         = diag_ext_reg;
     assign diag_result      = diag_done && !diag_next_pass;
+    assign diag_gain        = diag_gain_reg;
+    assign diag_pga         = diag_pga_reg;
     assign reason           = reason_reg;
     assign ev_link_up       = ev_link_up_reg;
     assign ev_link_down     = ev_link_down_reg;

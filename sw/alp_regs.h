@@ -443,7 +443,7 @@
 #define ALP_DIAG_CTRL_PGA_MASK          0x001F0000u
 
 #define ALP_REG_DIAG_THRESH             0x1C4u
-#define ALP_DIAG_THRESH_RESET           0x00000008u
+#define ALP_DIAG_THRESH_RESET           0x0000000Cu
 #define ALP_DIAG_THRESH_RW_MASK         0x0000FFFFu
 
 #define ALP_REG_DIAG_RESULT             0x1C8u

@@ -545,28 +545,37 @@ its echo canceller through the gears for ``cfg_t_w3``, with ``rx_far_silent``,
 ``dc_hold`` and ``gain_hold`` high. It then pulses ``diag_snap_req``, and
 alp_coef_ctl snapshots the echo canceller and alp_diag scans it (see *Link
 diagnostics*, Fault location). The first ``diag_done`` starts the second pass,
-and the second returns the sequencer to idle. The wait of each pass covers the
+and the second returns the sequencer to idle. A ``diag_done`` that comes
+before the first pass's ``scan_done``, because a reset aborted the scan, ends
+the diagnostic with that completion. The wait of each pass covers the
 24 clocks of the extension and the 56 clocks of the line, so the canceller
 trains only on a line that holds the history of its own pass.
 
-While the diagnostic runs, the sequencer overrides three register settings,
-and it gives them back on its return to idle:
+The start of the diagnostic pulses ``agc_clear``, so the fine gain starts at
+``cfg_fine_init``. The sequencer then overrides three register settings:
 
 .. list-table::
    :header-rows: 1
 
    * - Output
-     - In the diagnostic
+     - Diagnostic
      - Otherwise
    * - ``pga_manual_en``, ``pga_manual``
-     - high, ``cfg_diag_pga``
+     - high, ``cfg_diag_pga`` as it was at the start, from the start until
+       the next entry to the quiet state
      - ``cfg_pga_manual_en``, ``cfg_pga_manual``
    * - ``tx_ext_en``, ``tx_ext_pair``
-     - ``diag_ext``, ``cfg_diag_pair``
+     - ``diag_ext``, ``cfg_diag_pair``, until the return to idle
      - ``cfg_diag_ext_en``, ``cfg_diag_ext_pair``
    * - ``diag_result``
-     - ``diag_done`` of the second pass
+     - ``diag_done`` of the second pass, until the return to idle
      - ``diag_done``
+
+The PGA code stays at the diagnostic's code after the return to idle, because
+the gain must not move under a trained canceller until the next attempt
+clears or loads the AGC (see *Converter control*). That attempt's
+``agc_clear`` or ``held_load`` and the return of the PGA code come in the same
+clock.
 
 ``diag_ext`` is high in the second pass, from the clock after the first
 ``diag_done`` to the return to idle, and alp_diag takes it as ``scan_pass``.
@@ -691,9 +700,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
      - force mode (with the holds of a forced W3), the cable diagnostic (two
        passes, each with a clear, at least 80 clocks of silence before its
-       training, its own snapshot request, the PGA override and the extension
-       in the second pass only, a completion only after the second pass, the
-       register settings back after it) and its timeout, 100BASE-TX mode
+       training and its own snapshot request, one AGC clear at the start, the
+       PGA override, the extension in the second pass only, a completion only
+       after the second pass, the extension back after it and the PGA code
+       back at the next attempt, a completion without its scan that ends the
+       diagnostic) and its timeout, 100BASE-TX mode
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a

@@ -71,8 +71,8 @@ function automatic void reg_table(ref reg_entry_t table_out[$]);
       '{REG_COEF_CMD, 32'h0, 32'hFFFFFFFF, 32'h0000031F, "COEF_CMD"},
       '{REG_COEF_STATUS, 32'h0, 32'hFFFFFFFF, 32'h0, "COEF_STATUS"},
       '{REG_BANK_VALID, 32'h0, 32'hFFFFFFFF, 32'h0, "BANK_VALID"},
-      '{REG_DIAG_CTRL, 32'h00000800, 32'hFFFFFFFF, 32'h00007F30, "DIAG_CTRL"},
-      '{REG_DIAG_THRESH, 32'h0100, 32'hFFFFFFFF, 32'h0000FFFF, "DIAG_THRESH"},
+      '{REG_DIAG_CTRL, 32'h00000800, 32'hFFFFFFFF, 32'h001F7F30, "DIAG_CTRL"},
+      '{REG_DIAG_THRESH, 32'h000C, 32'hFFFFFFFF, 32'h0000FFFF, "DIAG_THRESH"},
       '{REG_DIAG_RESULT, 32'h0, 32'hFFFFFFFF, 32'h0, "DIAG_RESULT"}
   };
 endfunction
@@ -206,8 +206,8 @@ task automatic test_regs();
   end
 
   // Pulse fields read 0
-  reg_write(MASTER, REG_DIAG_CTRL, 32'h00000830);
-  reg_expect(MASTER, REG_DIAG_CTRL, 32'h00000830, 32'hFFFFFFFF, 1'b0);
+  reg_write(MASTER, REG_DIAG_CTRL, 32'h00150830);
+  reg_expect(MASTER, REG_DIAG_CTRL, 32'h00150830, 32'hFFFFFFFF, 1'b0);
   reg_write(MASTER, REG_DIAG_CTRL, 32'h00000800);
   reg_write(MASTER, REG_CTRL, 32'h00000050);
   reg_expect(MASTER, REG_CTRL, 32'h00000040, 32'hFFFFFFFF, 1'b0);

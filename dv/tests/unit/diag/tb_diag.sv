@@ -463,6 +463,12 @@ module tb_diag;
             do_reset();
             cfg_diag_thresh = 16'd10;
             check("fault result after reset", {fault_found, fault_tap, fault_short, fault_amp}, 0);
+
+            // A second pass right after reset goes on from a peak of 0 at position 0
+            for (int t = 0; t < 96; t++) shadow_second[t] = 16'd0;
+            cfg_diag_start_tap = 7'd8;
+            run_pass("second pass after reset", 1'b1, 8);
+            check("second pass after reset", {fault_found, fault_tap, fault_short, fault_amp}, 0);
             fill_shadow();
             shadow_first[20] = 16'd3000;
             run_scan("open in the first pass", 8);

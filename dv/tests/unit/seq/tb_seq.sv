@@ -895,6 +895,7 @@ module tb_seq;
 
     task automatic test_diag;
         integer count;
+        integer clears;
         begin
             u_m.cfg_role_master = 1'b1;
             u_m.rst_n = 1'b0;
@@ -905,20 +906,24 @@ module tb_seq;
             repeat (24) @(posedge clk);
             expect_equal("extension and PGA from the registers", {u_m.tx_ext_en, u_m.tx_ext_pair,
                          u_m.pga_manual_en, u_m.pga_manual}, {1'b1, 2'd1, 1'b0, 5'd20});
+            clears = u_m.agc_clear_count;
             u_m.cfg_diag_start = 1'b1;
             @(posedge clk);
             u_m.cfg_diag_start = 1'b0;
             @(posedge clk);
             if (!u_m.diag_busy) fail("diagnostic did not start");
             diag_pass(1);
+            expect_equal("AGC cleared once at the start", u_m.agc_clear_count - clears, 1);
             @(posedge clk);
             if (u_m.state != S_DIAG) fail("diagnostic left after its first pass");
             diag_pass(2);
             wait_state_m(S_IDLE, 10000);
             expect_equal("seq idle after diag", u_m.seq_idle, 1);
             expect_equal("gain hold after diag", u_m.gain_hold, 0);
-            expect_equal("extension and PGA after diag", {u_m.tx_ext_en, u_m.tx_ext_pair,
-                         u_m.pga_manual_en, u_m.pga_manual}, {1'b1, 2'd1, 1'b0, 5'd20});
+            u_m.cfg_diag_pga = 5'd9;
+            repeat (2) @(posedge clk);
+            expect_equal("extension back and PGA held after diag", {u_m.tx_ext_en, u_m.tx_ext_pair,
+                         u_m.pga_manual_en, u_m.pga_manual}, {1'b1, 2'd1, 1'b1, 5'd3});
 
             // A completion without the end of its scan, as after a reset, ends the diagnostic
             u_m.diag_abort = 1'b1;
@@ -948,6 +953,18 @@ module tb_seq;
             end
             expect_equal("diag timeout returns to idle", u_m.state, S_IDLE);
             if (count < (u_m.cfg_t_w3 + u_m.cfg_t_ready - 2) * 16) fail("diag timeout too early");
+
+            // The next attempt clears the AGC and gives the PGA back
+            expect_equal("PGA of the last diagnostic held", u_m.pga_manual, 5'd9);
+            u_m.cfg_link_en = 1'b1;
+            count = 0;
+            while (!u_m.agc_clear && count < 100) begin
+                @(posedge clk);
+                count = count + 1;
+            end
+            repeat (2) @(posedge clk);
+            expect_equal("PGA back at the next attempt", {u_m.pga_manual_en, u_m.pga_manual}, {1'b0, 5'd20});
+            u_m.cfg_link_en = 1'b0;
         end
     endtask
 
