@@ -123,8 +123,9 @@ Architecture review
      - medium
      - Two-pass measurement through a shared 48-symbol extension of the delay
        line.
-     - ``tx_lines_bulk`` (line positions with the extension); fault
-       location on open and short channels is not built yet
+     - ``tx_lines_bulk`` (line positions with the extension),
+       ``diag_unit_scan``, ``seq_diag``, and ``tb_diag_*`` (open and short
+       at 10, 36, 50, 75 and 100 m, no fault on ``long_100m``)
 
 Receiver revision
 -----------------

@@ -180,10 +180,6 @@ Not built yet
   proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
   also run in ``make test``. Bounded sequencer progress and snapshot
   consistency are not proved yet.
-* Cable fault location: the second pass with the 48-symbol extension is left
-  to software, no test locates a fault on the open and short channels, and
-  the scan does not yet compare magnitudes across the tapered segments or run
-  at the reduced PGA code that the taper needs.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
 * The model has no snapshot or preload operation, no per-canceller clear, no
@@ -192,6 +188,37 @@ Not built yet
 
 Weaknesses
 ----------
+
+* Cable fault location does not fit the taper. Even at PGA code 0, the lowest
+  code and the default of DIAG_CTRL.PGA, the reflection of an open or a short
+  at 75 m and 100 m on pair A is 6.3 and 7.1 times the range of its canceller
+  segment, and at 10 m 1.8 times (``dv/tests/unit/diag/fault_levels.py``).
+  Those taps saturate at their range, so the scan reports the first tap of a
+  saturated plateau, which is the leading edge of the reflection, and
+  DIAG_RESULT.AMPLITUDE gives the segment's range instead of the size of the
+  reflection. The tap and the sign still hold in every top-level case. No
+  lower PGA code exists. Wider used widths in segments 6 to 11 of alp_ec
+  would cost area, and a lower transmit level in the diagnostic would leave
+  the hybrid echo a few ADC LSB high, where the ADC's quantization is no
+  longer a small noise.
+* The second diagnostic pass trains with the hybrid echo outside its span.
+  On ``long_100m`` without a fault it reads 10 (1/16 slicer unit) at line
+  position 89 with every noise seed tried, against 15 for the weakest
+  saturated fault, so the default threshold of 12 has a margin of 2 and 3.
+  The path from the hybrid echo to that tap was not traced (*Link
+  diagnostics*, Threshold).
+* The top-level fault tests run on pair A, and on pair C for the open at
+  100 m only. Pair C has the longest delay per metre, and its reflection of a
+  fault at 100 m peaks at line position 141 in the channel model, two
+  positions from the end of the span, so a fault past about 102 m on that
+  pair is outside it.
+* The peak of a far reflection lags its round trip by the spread of the cable.
+  At 100 m on pair A the exact coefficient peaks at position 130 against
+  128.2 from the round trip and the pulse (``fault_levels.py``), so the
+  channel alone uses most of the 2-symbol tolerance there, and the scan
+  stays within it only because the saturated plateau begins at 129. A fault
+  closer than about 5 m merges with the hybrid echo, whose taps the default
+  start position of 8 skips.
 
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of

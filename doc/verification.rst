@@ -216,6 +216,20 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        on every pair.
      - requirements (targets), review finding 2
      - 1 min
+   * - ``tb_diag_open_10m`` to ``tb_diag_short_100m``,
+       ``tb_diag_open_100m_pair_c``, ``tb_diag_no_fault``
+     - The master runs the cable diagnostic on pair A of an open and a short
+       at 10, 36, 50, 75 and 100 m, on pair C of the open at 100 m, and on
+       pair A of ``long_100m``, with every
+       diagnostic register at its default and 2^17 symbols of training per
+       pass. The expected position is the FFE cursor plus the pulse peak and
+       the round trip that the channel generator writes to the case's meta
+       file. Each run prints the located tap, its distance from that position,
+       the sign and the amplitude, and requires 2 symbols or less, the right
+       sign, the PGA code of DIAG_CTRL while it trains, and no fault on
+       ``long_100m``.
+     - requirements (fault location), review finding 13
+     - 1 min
    * - ``top_b2b_short_5m``, ``top_b2b_long_100m``, ``top_b2b_long_100m_refl``
      - Master and slave at 0 ppm with every register at its default and a
        fixed slave phase reach link within 2^20 symbols, then PCS data both

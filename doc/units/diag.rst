@@ -278,7 +278,8 @@ of every segment, so every magnitude is in 1/16 slicer unit whatever the
 segment of the tap. It keeps the largest \|u\| by a running compare, and on a
 tie the lower line position stays. The first pass starts from magnitude 0 at
 position ``cfg_diag_start_tap``, and the second pass goes on from the peak of
-the first.
+the first. After reset the peak is 0 at position 0, so a second pass that no
+first pass preceded starts from there.
 
 .. list-table::
    :header-rows: 1
@@ -308,9 +309,10 @@ the echo through the cleared FFE. For a fault at *d* metres on a pair with a
 delay of *v* ns per metre, *t* is the round trip 2\ *dv* / 8 ns plus the delay
 from the DAC instant to the peak of the transmitted pulse, which is 1.2
 symbols through the front-end filters of the channel model. The spread of the
-cable delays the peak of a far reflection further, by 0.1 symbol at 10 m and
-1.6 symbols at 100 m in the channel model. Position 143 is about 112 m at
-5 ns per metre.
+cable delays the peak of a far reflection further. On pair A the exact
+coefficient peaks at position 16 for the fault at 10 m (15.7 from the round
+trip and the pulse) and at 130 for the fault at 100 m (128.2), from the
+script below. Position 143 is about 112 m at 5 ns per metre.
 
 Gain of the measurement
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,8 +323,11 @@ PGA code (DIAG_CTRL.PGA, 0 by default), which is the lowest code and a gain of
 1/4 of code 16. Even at that code an open or a short beyond about 60 m passes
 the ranges of the narrow segments. The script
 ``dv/tests/unit/diag/fault_levels.py`` gives the exact coefficient at the peak
-of each fault case on pair A, at PGA code 0, the default shaping taps and the
-FFE clear value, against the range of the segment that the scan reads it from.
+of each fault case on pair A, at PGA code 0, a fine gain of 1, the default
+shaping taps and the FFE clear value, against the range of the segment that the
+scan reads it from. The diagnostic starts with an AGC clear, so its fine gain
+is FINE_INIT (0.85 by default) and the coefficients of a slave are that much
+smaller.
 
 .. list-table::
    :header-rows: 1
@@ -368,8 +373,20 @@ the range, its taps saturate at the range of their segment, and the scan
 reports the first saturated tap, which is the leading edge of the reflection
 and lies at or before its peak. ``fault_amp`` is then the range of that
 segment and not the size of the reflection, but the tap and the sign hold.
-The default ``cfg_diag_thresh`` of 8 is half the smallest range, and the
-largest coefficient of the cable without a fault is 3.1.
+
+Threshold
+~~~~~~~~~
+
+On ``long_100m``, whose largest exact coefficient past position 8 is 3.1, the
+diagnostic reads 10 at position 89 (tap 41 of the second pass) with every
+noise seed tried (``tb_diag_no_fault`` and runs with seeds 43 and 44), so the
+reading comes from the training pattern and not from the noise. Its path was
+not traced. The second pass trains with the hybrid echo outside its span, so
+that echo stays in its error and is clipped to the 6-bit canceller error, and
+a product of two shifts of the training PRBS is again a shift of it, which
+would put part of the hybrid echo at other taps. A saturated fault in the
+narrowest segments reads 15 (open) or 16 (short). The default
+``cfg_diag_thresh`` of 12 lies between the two.
 
 Verification
 ------------
@@ -399,13 +416,82 @@ reference written from this page. You run a test with
        against a threshold of 65535; ``clip_over`` only in the clock of
        ``mse_valid``
    * - ``diag_unit_scan``
-     - both passes against a reference written from this page: an open in the
-       first pass, a short in the second, no fault, a full-scale entry at the
+     - both passes against a reference written from this page: a second pass
+       of zero words right after reset, an open in the first pass, a short in the second, no fault, a full-scale entry at the
        last position, raw words of different segments against their used
        values, a tie across the passes, a peak on either side of the boundary,
        an empty first pass, start taps of 0, 47, 60 and 127, the length of
        every pass, results held through the first pass, and a start while
        busy
+
+The top-level tests ``tb_diag_*`` of ``dv/tests/tb.tests`` run the whole
+diagnostic at the master of the back-to-back testbench, with the slave's clock
+stopped, on the fault cases of ``dv/channel/gen_channels.py``. Every
+diagnostic register keeps its default, and ``T_W3`` is 4096 units (2^17
+symbols per pass). The channel model's position is the FFE cursor plus the
+pulse peak and the pair's round trip from the case's meta file. A test fails
+when the located tap is more than 2 symbols from it, when the sign is wrong,
+when the PGA code of the pair differs from DIAG_CTRL.PGA while the diagnostic
+trains, or when ``long_100m`` reports a fault. The results with
+``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, pair
+     - Channel model
+     - Located tap, sign, amplitude
+     - Off by
+   * - open 10 m, A
+     - 15.70
+     - 16, open, 511
+     - +0.30
+   * - short 10 m, A
+     - 15.70
+     - 16, short, 512
+     - +0.30
+   * - open 36 m, A (boundary of the passes)
+     - 48.20
+     - 49, open, 324
+     - +0.80
+   * - short 36 m, A
+     - 48.20
+     - 49, short, 333
+     - +0.80
+   * - open 50 m, A
+     - 65.70
+     - 66, open, 271
+     - +0.30
+   * - short 50 m, A
+     - 65.70
+     - 66, short, 264
+     - +0.30
+   * - open 75 m, A
+     - 96.95
+     - 98, open, 31
+     - +1.05
+   * - short 75 m, A
+     - 96.95
+     - 97, short, 32
+     - +0.05
+   * - open 100 m, A
+     - 128.20
+     - 129, open, 15
+     - +0.80
+   * - short 100 m, A
+     - 128.20
+     - 129, short, 16
+     - +0.80
+   * - open 100 m, C
+     - 139.45
+     - 140, open, 15
+     - +0.55
+   * - ``long_100m``, A
+     - no fault
+     - none (largest 10 at 89)
+     -
+
+Each run takes about 40 s.
 
 The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
 ``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``,

@@ -269,6 +269,7 @@ module alp_tb_top;
   `include "tb_echo.svh"
   `include "tb_b2b.svh"
   `include "tb_replay.svh"
+  `include "tb_diag.svh"
 
   // Select and run one test
   initial begin
@@ -322,6 +323,7 @@ module alp_tb_top;
       "tb_reset_during_snapshot": test_reset_during_operation(OP_SNAPSHOT);
       "tb_reset_during_preload": test_reset_during_operation(OP_PRELOAD);
       "tb_echo_target": test_echo_target();
+      "tb_diag_fault": test_diag_fault();
       "top_b2b_short_5m": test_b2b_link(1'b0);
       "top_b2b_long_100m": test_b2b_link(1'b0);
       "top_b2b_long_100m_refl": test_b2b_link(1'b0);
