@@ -203,7 +203,8 @@ the line, so position *i* of that line holds *s[n - b - 48 - i]*. The extension
 is fed from the selected pair whether or not it is enabled. After you enable it,
 the whole line holds extended symbols 56 clocks later. After you move it to
 another pair, allow 24 more clocks for the extension to refill. The lines, the
-history and the extension have no reset.
+history and the extension have no reset. During the cable diagnostic the
+sequencer drives both inputs itself (see *Startup sequencer*).
 
 100BASE-TX mode
 ---------------

@@ -123,6 +123,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | `make test-long` | not timed as a whole yet | `make test-long` |
 | `top_b2b_long_100m`, link and 34,000 clocks of data, 450,332 clocks | 354 to 419 s at load 6 to 10 | its line of `dv/tests/tb.tests` |
 | `top_b2b_short_5m`, the same length | 533 s at load 10 | its line of `dv/tests/long.list` |
+| each `tb_diag_*` cable diagnostic, two passes of 65,536 clocks at one end | 37 to 46 s at load 11 to 15 | its line of `dv/tests/tb.tests` |
 | `replay_b2b_long_100m`, the same run with snapshots and its replay through the model, both ends | 1,449 s at load 8 to 12 | its line of `dv/tests/replay.tests` |
 | a back-to-back run without link, 557,147 clocks | 404 to 739 s | the other `top_b2b_*` lines of `dv/tests/long.list` |
 | model runs of the long list | about 13 minutes | `make test-long` |
