@@ -788,6 +788,13 @@ Requests that meet
      - The event wins and the bit stays set.
    * - Counter clear against an increment
      - The counter holds that clock's increment.
+   * - DIAG_CTRL.PGA or AGC.PGA_MANUAL written during or after a cable
+       diagnostic
+     - The PGA code stays at the diagnostic's code, taken at its start, until
+       the next training attempt begins. A new diagnostic takes the new
+       DIAG_CTRL.PGA at its start.
+   * - TX_CTRL.DIAG_EXT_EN or DIAG_EXT_PAIR written during a cable diagnostic
+     - Takes effect when the diagnostic returns to idle.
    * - Command and diagnostic request in one clock
      - Your command runs first and the diagnostic snapshot and scan follow
        when it ends.
