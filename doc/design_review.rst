@@ -125,7 +125,8 @@ Architecture review
        line.
      - ``tx_lines_bulk`` (line positions with the extension),
        ``diag_unit_scan``, ``seq_diag``, and ``tb_diag_*`` (open and short
-       at 10, 36, 50, 75 and 100 m, no fault on ``long_100m``)
+       at 10, 36, 50, 75 and 100 m, no fault on ``long_100m`` as slave, a
+       false fault as master, which is a known failure)
 
 Receiver revision
 -----------------

@@ -16,6 +16,18 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``tb_diag_no_fault_master``
+     - With CTRL.ROLE_MASTER set, so with the master's training PRBS and a
+       fine gain of 1, the cable diagnostic of ``long_100m``, which has no
+       fault, reads 16 (1/16 slicer unit) at line position 79 (tap 31 of the
+       second pass), above the default threshold of 12, and reports a fault.
+       As slave the same cable reads 10 at position 89 with every noise seed
+       tried. The reading moves with the training pattern and not with the
+       noise. The likely path is the hybrid echo, which lies outside the span
+       of the second pass and stays in its error, but it was not traced. The
+       levers are to take positions 48 to 95 from the first pass, where the
+       hybrid echo is cancelled, at the cost of the narrow segments there, or
+       to cancel the hybrid echo in the second pass.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.4, 43.5, 54.0
        and 51.8 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -202,11 +214,10 @@ Weaknesses
   the hybrid echo a few ADC LSB high, where the ADC's quantization is no
   longer a small noise.
 * The second diagnostic pass trains with the hybrid echo outside its span.
-  On ``long_100m`` without a fault it reads 10 (1/16 slicer unit) at line
-  position 89 with every noise seed tried, against 15 for the weakest
-  saturated fault, so the default threshold of 12 has a margin of 2 and 3.
-  The path from the hybrid echo to that tap was not traced (*Link
-  diagnostics*, Threshold).
+  On ``long_100m`` without a fault the slave reads 10 (1/16 slicer unit) at
+  line position 89, against 15 for the weakest saturated fault, and the
+  master reads 16 at position 79 (``tb_diag_no_fault_master`` above), so no
+  single threshold separates every case (*Link diagnostics*, Threshold).
 * The top-level fault tests run on pair A, and on pair C for the open at
   100 m only. Pair C has the longest delay per metre, and its reflection of a
   fault at 100 m peaks at line position 141 in the channel model, two

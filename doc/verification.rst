@@ -217,10 +217,12 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - requirements (targets), review finding 2
      - 1 min
    * - ``tb_diag_open_10m`` to ``tb_diag_short_100m``,
-       ``tb_diag_open_100m_pair_c``, ``tb_diag_no_fault``
-     - The master runs the cable diagnostic on pair A of an open and a short
-       at 10, 36, 50, 75 and 100 m, on pair C of the open at 100 m, and on
-       pair A of ``long_100m``, with every
+       ``tb_diag_open_100m_pair_c``, ``tb_diag_no_fault``,
+       ``tb_diag_short_100m_master``, ``tb_diag_no_fault_master``
+     - The master of the testbench runs the cable diagnostic on pair A of an
+       open and a short at 10, 36, 50, 75 and 100 m, on pair C of the open at
+       100 m, and on pair A of ``long_100m``, in the slave role of CTRL and,
+       for the short at 100 m and ``long_100m``, in the master role, with every
        diagnostic register at its default and 2^17 symbols of training per
        pass. The expected position is the FFE cursor plus the pulse peak and
        the round trip that the channel generator writes to the case's meta

@@ -386,7 +386,10 @@ that echo stays in its error and is clipped to the 6-bit canceller error, and
 a product of two shifts of the training PRBS is again a shift of it, which
 would put part of the hybrid echo at other taps. A saturated fault in the
 narrowest segments reads 15 (open) or 16 (short). The default
-``cfg_diag_thresh`` of 12 lies between the two.
+``cfg_diag_thresh`` of 12 lies between the two. With CTRL.ROLE_MASTER set,
+the master's training PRBS and a fine gain of 1, the same cable reads 16 at
+position 79 (``tb_diag_no_fault_master``), which is above the threshold, so
+that case reports a false fault (see the known issues).
 
 Verification
 ------------
@@ -427,8 +430,9 @@ reference written from this page. You run a test with
 The top-level tests ``tb_diag_*`` of ``dv/tests/tb.tests`` run the whole
 diagnostic at the master of the back-to-back testbench, with the slave's clock
 stopped, on the fault cases of ``dv/channel/gen_channels.py``. Every
-diagnostic register keeps its default, and ``T_W3`` is 4096 units (2^17
-symbols per pass). The channel model's position is the FFE cursor plus the
+diagnostic register keeps its default, CTRL.ROLE_MASTER is clear unless the
+table gives the master role, and ``T_W3`` is 4096 units (2^17 symbols per
+pass). The channel model's position is the FFE cursor plus the
 pulse peak and the pair's round trip from the case's meta file. A test fails
 when the located tap is more than 2 symbols from it, when the sign is wrong,
 when the PGA code of the pair differs from DIAG_CTRL.PGA while the diagnostic
@@ -489,6 +493,14 @@ trains, or when ``long_100m`` reports a fault. The results with
    * - ``long_100m``, A
      - no fault
      - none (largest 10 at 89)
+     -
+   * - short 100 m, A, master role
+     - 128.20
+     - 129, short, 16
+     - +0.80
+   * - ``long_100m``, A, master role
+     - no fault
+     - fault at 79, open, 16, fails
      -
 
 Each run takes about 40 s.

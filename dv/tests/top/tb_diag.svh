@@ -74,12 +74,15 @@ task automatic test_diag_fault();
 
   // Start both passes with the register defaults of the PGA code, start tap and threshold
   reg_write(MASTER, REG_T_W3, 32'(t_w3));
+  if ($test$plusargs("role_master")) begin
+    reg_write(MASTER, REG_CTRL, 32'h2);
+  end
   reg_read(MASTER, REG_DIAG_CTRL, control);
   pga = int'(control[20:16]);
   reg_write(MASTER, REG_DIAG_CTRL, (control & ~32'h31) | (32'(pair) << 4) | 32'h1);
   start = cycles[MASTER];
-  $display("%s: pair %0d, fault %s, training %0d clocks per pass at PGA code %0d", test_name, pair,
-           fault, t_w3 * 16, pga);
+  $display("%s: pair %0d, fault %s, training %0d clocks per pass at PGA code %0d, %s role", test_name,
+           pair, fault, t_w3 * 16, pga, $test$plusargs("role_master") ? "master" : "slave");
 
   // Poll the completion, and check the PGA code of the pair while the diagnostic trains
   limit = 2 * (longint'(t_w3) * 16 + 8192);

@@ -87,7 +87,7 @@ IHP SG13G2 typical library, before placement.
 | Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), two on a marker timeout in the ready state | `make test-long` (`top_b2b_*`) |
-| Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A and an open at 100 m on pair C | within 2 symbols of the channel model's fault, right sign | 0.05 to 1.05 symbols late, every sign right, no fault on `long_100m` | `make test` (`tb_diag_*`) |
+| Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A and an open at 100 m on pair C | within 2 symbols of the channel model's fault, right sign | 0.05 to 1.05 symbols late, every sign right; `long_100m` without a fault reads none as slave and a false fault as master, missed | `make test` (`tb_diag_*`) |
 | Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 33.6 28.1 31.9 30.5 / 32.0 31.9 33.2 32.9 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
