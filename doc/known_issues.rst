@@ -24,10 +24,14 @@ Failing tests
        As slave the same cable reads 10 at position 89 with every noise seed
        tried. The reading moves with the training pattern and not with the
        noise. The likely path is the hybrid echo, which lies outside the span
-       of the second pass and stays in its error, but it was not traced. The
-       levers are to take positions 48 to 95 from the first pass, where the
-       hybrid echo is cancelled, at the cost of the narrow segments there, or
-       to cancel the hybrid echo in the second pass.
+       of the second pass and stays in its error, but it was not traced.
+       Taking positions 48 to 95 from the first pass, where the hybrid echo is
+       cancelled, was tried on a copy and not kept: in the narrow segments of
+       the first pass the open at 50 m read -15 at position 62, as much as
+       its saturated peak of +15, and a tie keeps the lower position, so it
+       was located there as a short. The lever that
+       remains is to cancel the hybrid echo in the second pass, or a wider
+       range in segments 6 to 11.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.4, 43.5, 54.0
        and 51.8 dB on pairs A to D of the 100 m-class channel after 2^18
