@@ -28,8 +28,8 @@ Failing tests
        Taking positions 48 to 95 from the first pass, where the hybrid echo is
        cancelled, was tried on a copy and not kept: in the narrow segments of
        the first pass the open at 50 m read -15 at position 62, as much as
-       its saturated peak of +15, and a tie keeps the lower position, so it
-       was located there as a short. The lever that
+       the largest positive value of its segment (+15), and a tie keeps the
+       lower position, so it was located there as a short. The lever that
        remains is to cancel the hybrid echo in the second pass, or a wider
        range in segments 6 to 11.
    * - ``tb_echo_target``
