@@ -17,6 +17,7 @@ module alp_seq_fsm (
     input  wire                   cfg_force_en,
     input  wire [2:0]             cfg_force_window,
     input  wire                   cfg_diag_start,
+    input  wire [`ALP_PGA_W-1:0]  cfg_diag_pga,
     input  wire [`ALP_PAIRS-1:0]  energy_det,
     input  wire [`ALP_PAIRS-1:0]  agc_settled,
     input  wire                   tim_search_done,
@@ -24,6 +25,7 @@ module alp_seq_fsm (
     input  wire                   dsk_fail_timeout,
     input  wire                   far_flags_valid,
     input  wire                   diag_done,
+    input  wire                   scan_done,
     input  wire                   win_expired,
     input  wire                   step_expired,
     input  wire                   step_settled,
@@ -53,6 +55,10 @@ module alp_seq_fsm (
     output wire                   tim_search_start,
     output wire                   dsk_start,
     output wire                   diag_snap_req,
+    output wire                   diag_ext,
+    output wire                   diag_result,
+    output wire                   diag_gain,
+    output wire [`ALP_PGA_W-1:0]  diag_pga,
     output wire [`ALP_RSN_W-1:0]  reason,
     output wire                   ev_link_up,
     output wire                   ev_link_down,
@@ -91,6 +97,10 @@ module alp_seq_fsm (
     reg  [RSN_W-1:0] reason_reg;
     reg              restart_d_reg;
     reg              diag_start_d_reg;
+    reg              diag_ext_reg;
+    reg              diag_scanned_reg;
+    reg              diag_gain_reg;
+    reg  [`ALP_PGA_W-1:0] diag_pga_reg;
     reg              force_d_reg;
     reg              forced_reg;
     reg              held_attempt_reg;
@@ -147,6 +157,15 @@ module alp_seq_fsm (
     assign restart_edge    = cfg_restart && !restart_d_reg;
     assign diag_start_edge = cfg_diag_start && !diag_start_d_reg;
     assign force_edge      = cfg_force_en != force_d_reg;
+
+    // Diagnostic pass that ends with its scan
+    wire diag_enter;
+    wire diag_next_pass;
+
+    assign diag_enter = window_enter && (state_reg == ST_IDLE) && (state_next == ST_DIAG);
+
+    assign diag_next_pass = (state_reg == ST_DIAG) && (step_reg == STEP_SNAP) && diag_done && !diag_ext_reg &&
+                            diag_scanned_reg;
 
     // Attempt type at the quiet entry
     wire use_loaded;
@@ -467,7 +486,7 @@ module alp_seq_fsm (
             ST_DIAG: begin
                 case (step_reg)
                     STEP_WAIT: begin
-                        if (clear_done) begin
+                        if (clear_done && step_expired) begin
                             step_next    = STEP_RUN;
                             step_enter   = 1'b1;
                             window_enter = 1'b1;
@@ -481,7 +500,11 @@ module alp_seq_fsm (
                         end
                     end
                     default: begin
-                        if (diag_done || step_expired) begin
+                        // Run the second pass on the extended line, then return
+                        if (diag_next_pass) begin
+                            step_next    = STEP_WAIT;
+                            window_enter = 1'b1;
+                        end else if (diag_done || step_expired) begin
                             state_next   = ST_IDLE;
                             window_enter = 1'b1;
                         end
@@ -605,6 +628,38 @@ module alp_seq_fsm (
         end
     end
 
+    // Diagnostic pass, the second one on the extended line. A completion whose scan did not end, because
+    // a reset aborted it, ends the diagnostic.
+    always @(posedge clk) begin
+        if (!rst_n || state_reg != ST_DIAG) begin
+            diag_ext_reg     <= 1'b0;
+            diag_scanned_reg <= 1'b0;
+        end else begin
+            if (diag_next_pass) begin
+                diag_ext_reg <= 1'b1;
+            end
+            diag_scanned_reg <= (diag_scanned_reg || scan_done) && !(window_enter || step_enter);
+        end
+    end
+
+    // Keep the diagnostic's gain until the next attempt clears or loads the AGC, because the gain
+    // hold of the trained canceller lasts until then
+    always @(posedge clk) begin
+        if (!rst_n || enter_quiet) begin
+            diag_gain_reg <= 1'b0;
+        end else if (diag_enter) begin
+            diag_gain_reg <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            diag_pga_reg <= {`ALP_PGA_W{1'b0}};
+        end else if (diag_enter) begin
+            diag_pga_reg <= cfg_diag_pga;
+        end
+    end
+
     // Far-end observations within a window, and the parts of the far-end measurement
     always @(posedge clk) begin
         if (!rst_n || window_enter) begin
@@ -660,7 +715,7 @@ module alp_seq_fsm (
             ev_link_down_reg <= 1'b0;
             ev_restart_reg   <= 1'b0;
         end else begin
-            agc_clear_reg    <= enter_quiet && !attempt_held;
+            agc_clear_reg    <= (enter_quiet && !attempt_held) || diag_enter;
             held_load_reg    <= enter_quiet && attempt_loaded;
             agc_set_reg      <= agc_set_next;
             search_start_reg <= search_start_next;
@@ -686,6 +741,10 @@ module alp_seq_fsm (
     assign tim_search_start = search_start_reg;
     assign dsk_start        = dsk_start_reg;
     assign diag_snap_req    = diag_snap_reg;
+    assign diag_ext         = diag_ext_reg;
+    assign diag_result      = diag_done && !diag_next_pass;
+    assign diag_gain        = diag_gain_reg;
+    assign diag_pga         = diag_pga_reg;
     assign reason           = reason_reg;
     assign ev_link_up       = ev_link_up_reg;
     assign ev_link_down     = ev_link_down_reg;

@@ -3,7 +3,7 @@ Link diagnostics
 
 alp_diag measures the mean squared slicer error and the SNR of every pair,
 counts clipped ADC samples, detects energy on every pair, and locates a cable
-fault from a snapshot of an echo canceller.
+fault from two snapshots of an echo canceller.
 
 Ports
 -----
@@ -41,15 +41,15 @@ Ports
    * - ``energy_det``
      - out
      - energy detected, one bit per pair
-   * - ``scan_start``, ``scan_busy``, ``scan_done``
-     - in, out, out
-     - fault scan control
+   * - ``scan_start``, ``scan_pass``, ``scan_busy``, ``scan_done``
+     - in, in, out, out
+     - fault scan control, ``scan_pass`` high for the second pass
    * - ``scan_addr``, ``scan_data``
      - out, in
      - shadow buffer read port
    * - ``fault_found``, ``fault_tap``, ``fault_short``, ``fault_amp``
      - out
-     - result of the last scan
+     - result of the last diagnostic
 
 MSE
 ---
@@ -225,14 +225,61 @@ The cleared-FFE level scales with FFE_INIT.INIT and FINE_INIT, so you lower
 has a mean magnitude of 12 slicer units or more (an MSE of about 230 for a
 Gaussian residual).
 
-Fault scan
-----------
+Fault location
+--------------
 
-A ``scan_start`` pulse while ``scan_busy`` is low starts one scan of the shadow
-buffer. ``scan_addr`` steps from ``cfg_diag_start_tap`` to 95, one entry per
-clock, and ``scan_data`` must carry the entry of ``scan_addr`` in the same clock.
-The scan keeps the entry with the largest magnitude by a running compare. On a
-tie the lower tap stays.
+The cable diagnostic of *Startup sequencer* trains the echo canceller of one
+pair in two passes and lets this unit scan a snapshot of it after each pass.
+In the first pass, tap *k* of the canceller holds line position *k*. In the
+second pass the pair's symbols go through the 48-symbol extension of alp_tx,
+so tap *k* holds line position *k* + 48. The two scans give one result over
+the line positions from ``cfg_diag_start_tap`` to 143.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - ``scan_pass``
+     - Taps scanned
+     - Line positions
+   * - first
+     - 0
+     - ``cfg_diag_start_tap`` to 47
+     - the tap
+   * - second
+     - 1
+     - ``cfg_diag_start_tap`` - 48 to 95, from 0 when the start tap is below 48
+     - the tap + 48
+
+Positions 48 to 95 are taken from the second pass, where they fall in
+segments 0 to 5 of the taper, because the first pass holds them in segments 6
+to 11, whose ranges are the narrowest.
+
+Scan
+~~~~
+
+A ``scan_start`` pulse while ``scan_busy`` is low starts one pass, and
+``scan_pass`` in that clock tells which. ``scan_addr`` steps from the first to
+the last tap of the pass, one entry per clock, and ``scan_data`` must carry the
+entry of ``scan_addr`` in the same clock. A pass of *n* entries takes *n* + 2
+clocks from ``scan_start`` to ``scan_done``. A first pass with a start tap
+above 47 has no entry and takes 2 clocks. ``scan_busy`` is high from the clock
+after ``scan_start`` until ``scan_done``, which pulses for one clock.
+
+A snapshot word is a canceller state, with 16 - *W_s* bits below the used
+value of its segment *s* (see *Echo and NEXT cancellers*, Number formats). The
+scan compares the used values
+
+.. math::
+
+   u = \mathrm{word} \ggg (16 - W_s)
+
+of every segment, so every magnitude is in 1/16 slicer unit whatever the
+segment of the tap. It keeps the largest \|u\| by a running compare, and on a
+tie the lower line position stays. The first pass starts from magnitude 0 at
+position ``cfg_diag_start_tap``, and the second pass goes on from the peak of
+the first. After reset the peak is 0 at position 0, so a second pass that no
+first pass preceded starts from there.
 
 .. list-table::
    :header-rows: 1
@@ -240,23 +287,109 @@ tie the lower tap stays.
    * - Result
      - Value
    * - ``fault_tap``
-     - tap of the largest magnitude
+     - line position of the largest \|u\|, 0 to 143
    * - ``fault_amp``
-     - its magnitude as a 16-bit unsigned value
+     - \|u\| in 1/16 slicer unit
    * - ``fault_short``
-     - high when the entry is negative (a short inverts the reflection)
+     - high when *u* is negative (a short inverts the reflection)
    * - ``fault_found``
      - high when ``fault_amp`` is above ``cfg_diag_thresh``
 
-``scan_busy`` is high from the clock after ``scan_start`` until the results are
-valid, and ``scan_done`` pulses in the clock where they are. A scan of *n*
-entries takes *n* + 2 clocks from ``scan_start`` to ``scan_done``. A start tap
-above 95 gives an empty scan with ``fault_found`` low, ``fault_amp`` 0 and
-``fault_tap`` equal to the start tap. The results keep their values until the
-next scan and are 0 after reset.
+The results change only in the clock of ``scan_done`` of a second pass. They
+keep their values through the first pass of the next diagnostic and are 0
+after reset. With no entry above 0, ``fault_tap`` is the start tap.
 
-The tap is that of the echo canceller. When the 48-symbol diagnostic extension
-was on during the snapshot, you add 48 to it.
+Where a fault appears
+~~~~~~~~~~~~~~~~~~~~~
+
+At the default bulk delay of 14, an echo whose peak arrives *t* symbols after
+the DAC instant of its symbol is at line position *t* + *c*, where *c* is the
+FFE cursor tap (FFE_INIT.CURSOR, 2 by default), because the canceller learns
+the echo through the cleared FFE. For a fault at *d* metres on a pair with a
+delay of *v* ns per metre, *t* is the round trip 2\ *dv* / 8 ns plus the delay
+from the DAC instant to the peak of the transmitted pulse, which is 1.2
+symbols through the front-end filters of the channel model. The spread of the
+cable delays the peak of a far reflection further. On pair A the exact
+coefficient peaks at position 16 for the fault at 10 m (15.7 from the round
+trip and the pulse) and at 130 for the fault at 100 m (128.2), from the
+script below. Position 143 is about 112 m at 5 ns per metre.
+
+Gain of the measurement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The taper holds the echo of the gigabit channels, whose reflections are small.
+The reflection of an open or a short is not, so the diagnostic runs at its own
+PGA code (DIAG_CTRL.PGA, 0 by default), which is the lowest code and a gain of
+1/4 of code 16. Even at that code an open or a short beyond about 60 m passes
+the ranges of the narrow segments. The script
+``dv/tests/unit/diag/fault_levels.py`` gives the exact coefficient at the peak
+of each fault case on pair A, at PGA code 0, a fine gain of 1, the default
+shaping taps and the FFE clear value, against the range of the segment that the
+scan reads it from. The diagnostic starts with an AGC clear, so its fine gain
+is FINE_INIT (0.85 by default) and the coefficients of a slave are that much
+smaller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Peak, 1/16 slicer unit
+     - Position
+     - Range
+     - First saturated position
+   * - ``fault_open_10m``
+     - 899
+     - 16
+     - 512
+     - 16
+   * - ``fault_open_36m``
+     - 388
+     - 49
+     - 4096
+     - none
+   * - ``fault_open_50m``
+     - 317
+     - 66
+     - 512
+     - none
+   * - ``fault_open_75m``
+     - 203
+     - 98
+     - 32
+     - 97
+   * - ``fault_open_100m``
+     - 113
+     - 130
+     - 16
+     - 129
+   * - ``long_100m`` (no fault)
+     - 3.1
+     - 13
+     - 512
+     - none
+
+The shorts are the same with the sign inverted. Where the reflection passes
+the range, its taps saturate at the range of their segment, and the scan
+reports the first saturated tap, which is the leading edge of the reflection
+and lies at or before its peak. ``fault_amp`` is then the range of that
+segment and not the size of the reflection, but the tap and the sign hold.
+
+Threshold
+~~~~~~~~~
+
+On ``long_100m``, whose largest exact coefficient past position 8 is 3.1, the
+diagnostic reads 10 at position 89 (tap 41 of the second pass) with every
+noise seed tried (``tb_diag_no_fault`` and runs with seeds 43 and 44), so the
+reading comes from the training pattern and not from the noise. Its path was
+not traced. The second pass trains with the hybrid echo outside its span, so
+that echo stays in its error and is clipped to the 6-bit canceller error, and
+a product of two shifts of the training PRBS is again a shift of it, which
+would put part of the hybrid echo at other taps. A saturated fault in the
+narrowest segments reads 15 (open) or 16 (short). The default
+``cfg_diag_thresh`` of 12 lies between the two. With CTRL.ROLE_MASTER set,
+the master's training PRBS and a fine gain of 1, the same cable reads 16 at
+position 79 (``tb_diag_no_fault_master``), which is above the threshold, so
+that case reports a false fault (see the known issues).
 
 Verification
 ------------
@@ -286,10 +419,91 @@ reference written from this page. You run a test with
        against a threshold of 65535; ``clip_over`` only in the clock of
        ``mse_valid``
    * - ``diag_unit_scan``
-     - fault tap, amplitude, sign and found flag for an open, a short, no
-       fault, a full-scale entry at the last tap, a tie, a single entry, an
-       empty scan, a scan from tap 0 and a start while busy, and the scan
-       length of *n* + 2 clocks
+     - both passes against a reference written from this page: a second pass
+       of zero words right after reset, an open in the first pass, a short in the second, no fault, a full-scale entry at the
+       last position, raw words of different segments against their used
+       values, a tie across the passes, a peak on either side of the boundary,
+       an empty first pass, start taps of 0, 47, 60 and 127, the length of
+       every pass, results held through the first pass, and a start while
+       busy
+
+The top-level tests ``tb_diag_*`` of ``dv/tests/tb.tests`` run the whole
+diagnostic at the master of the back-to-back testbench, with the slave's clock
+stopped, on the fault cases of ``dv/channel/gen_channels.py``. Every
+diagnostic register keeps its default, CTRL.ROLE_MASTER is clear unless the
+table gives the master role, and ``T_W3`` is 4096 units (2^17 symbols per
+pass). The channel model's position is the FFE cursor plus the
+pulse peak and the pair's round trip from the case's meta file. A test fails
+when the located tap is more than 2 symbols from it, when the sign is wrong,
+when the PGA code of the pair differs from DIAG_CTRL.PGA while the diagnostic
+trains, or when ``long_100m`` reports a fault. The results with
+``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, pair
+     - Channel model
+     - Located tap, sign, amplitude
+     - Off by
+   * - open 10 m, A
+     - 15.70
+     - 16, open, 511
+     - +0.30
+   * - short 10 m, A
+     - 15.70
+     - 16, short, 512
+     - +0.30
+   * - open 36 m, A (boundary of the passes)
+     - 48.20
+     - 49, open, 324
+     - +0.80
+   * - short 36 m, A
+     - 48.20
+     - 49, short, 333
+     - +0.80
+   * - open 50 m, A
+     - 65.70
+     - 66, open, 271
+     - +0.30
+   * - short 50 m, A
+     - 65.70
+     - 66, short, 264
+     - +0.30
+   * - open 75 m, A
+     - 96.95
+     - 98, open, 31
+     - +1.05
+   * - short 75 m, A
+     - 96.95
+     - 97, short, 32
+     - +0.05
+   * - open 100 m, A
+     - 128.20
+     - 129, open, 15
+     - +0.80
+   * - short 100 m, A
+     - 128.20
+     - 129, short, 16
+     - +0.80
+   * - open 100 m, C
+     - 139.45
+     - 140, open, 15
+     - +0.55
+   * - ``long_100m``, A
+     - no fault
+     - none (largest 10 at 89)
+     -
+   * - short 100 m, A, master role
+     - 128.20
+     - 129, short, 16
+     - +0.80
+   * - ``long_100m``, A, master role
+     - no fault
+     - fault at 79, open, 16, fails
+     -
+
+Each run takes about 40 s.
 
 The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
 ``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``,
