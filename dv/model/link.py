@@ -18,6 +18,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from alphard_model.canceller import tap_widths  # noqa: E402
 from alphard_model.channel import Case  # noqa: E402
 from alphard_model.link import Link, Schedule  # noqa: E402
+from alphard_model.channel import GRID_FS  # noqa: E402
+from alphard_model.timedlink import MASTER_START_FS, TimedLink  # noqa: E402
+from alphard_model.timing import CODES  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 GIGABIT = ("short_5m", "long_100m", "long_100m_refl")
@@ -51,7 +54,13 @@ def main():
     parser.add_argument("--ec-widths", help="used widths of the 12 EC segments, comma separated")
     parser.add_argument("--next-widths", help="used widths of the 5 NEXT segments, comma separated")
     parser.add_argument("--out", help="JSON result file")
+    parser.add_argument("--ppm", type=float, nargs="*",
+                        help="slave frequency offsets in ppm: run the timed link with the slave's loop")
+    parser.add_argument("--phases", type=int, default=8, help="initial slave phases per case and offset")
+    parser.add_argument("--w1-only", action="store_true", help="stop the timed link at the end of the slave's W1")
     args = parser.parse_args()
+    if args.ppm is not None:
+        return timed(args)
 
     schedule = parse_schedule(args.set)
     start = time.time()
@@ -81,6 +90,44 @@ def main():
             json.dump(dict(schedule=dataclasses.asdict(schedule), results=results, seconds=elapsed), handle,
                       indent=1)
     print("PASS" if failures == 0 else f"FAIL: {failures} of {len(results)} cases did not link")
+    return 0 if failures == 0 else 1
+
+
+def timed(args):
+    """Timed link of every case, offset and initial slave phase in one batch."""
+    schedule = parse_schedule(args.set)
+    start = time.time()
+    cases = [Case(case_folder(name)) for name in args.cases]
+    instances = []
+    for index, case in enumerate(cases):
+        best = case.best_phase("through_0")
+        for ppm in args.ppm:
+            for k in range(args.phases):
+                # Start the slave so its pair A samples half a symbol from the best phase, then on a grid
+                phase = (64 + k * CODES // args.phases) % CODES
+                start = MASTER_START_FS + ((best + phase) % CODES) * GRID_FS
+                instances.append((index, int(round(ppm * 1000)), start))
+    link = TimedLink(cases, instances, schedule, exact=args.twin, data_clocks=args.data, seed=args.seed)
+    label = "twin" if args.twin else "fixed point"
+    print(f"link: {', '.join(args.cases)}, {label}, offsets {args.ppm} ppm, {args.phases} phases, "
+          f"{len(instances)} instances, {link.clocks} clocks", flush=True)
+    if args.w1_only:
+        link.run(until=link.timeline.s_tx2 + 2)
+        results = link.w1_results()
+    else:
+        results = link.timed_results(link.run())
+    failures = 0
+    for entry in results:
+        print("link: " + ", ".join(f"{key} {value}" for key, value in entry.items()), flush=True)
+        failures += not entry["passed"]
+    elapsed = time.time() - start
+    print(f"link: {elapsed:.0f} s")
+    if args.out:
+        os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+        with open(args.out, "w") as handle:
+            json.dump(dict(schedule=dataclasses.asdict(schedule), acquisition=dataclasses.asdict(link.acq),
+                           results=results, seconds=elapsed), handle, indent=1)
+    print("PASS" if failures == 0 else f"FAIL: {failures} of {len(results)} runs")
     return 0 if failures == 0 else 1
 
 

@@ -15,6 +15,8 @@ from alphard_model.afe import BLW_BITS, AfeRx, scale_fine  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_direct, ffe_fast  # noqa: E402
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
+from alphard_model.channel import CLOCK_FS, PPB_SCALE, EndClock  # noqa: E402
+from alphard_model.timing import PhaseSearch, TimingLoop, floor_shift  # noqa: E402
 from alphard_model.tx import FRAME_SYMS, PRBS_START, SymbolLines, training_symbols  # noqa: E402
 
 FAILURES = []
@@ -312,8 +314,61 @@ def check_frame():
     check("training PRBS of the pairs uncorrelated", worst < 0.02, f"largest correlation {worst:.4f} up to lag 96")
 
 
+def check_timing(rng):
+    """The loop follows the integer formulas of the timing page, and the clock model the testbench periods."""
+    loop = TimingLoop(1)
+    freq = phase = code = 0
+    kp_reg = ki_reg = 15
+    worst_step = 0
+    for clock in range(20000):
+        detector = int(rng.integers(-400, 400)) if clock % 7 else int(rng.integers(-8000, 8000))
+        kp, ki = (5, 1) if clock < 10000 else (8, 5)
+        hold = 3000 <= clock < 3500
+
+        # Reference: F and P from the page, with the detector and gains registered
+        prop = max(-32768, min(32767, floor_shift(loop.detector[0], 16 - kp_reg)))
+        moved = phase + (0 if hold else prop) + (freq >> 8)
+        new_freq = freq if hold else max(-(1 << 23), min((1 << 23) - 1, freq + floor_shift(loop.detector[0], 12 - ki_reg)))
+        step = 1 if moved >= 65536 else -1 if moved <= -65536 else 0
+        phase, freq, code = moved - 65536 * step, new_freq, (code + step) % 128
+        out = loop.clock(np.zeros((1, 4, 2), dtype=np.int64), np.zeros((1, 4, 2)), np.ones((1, 4), dtype=bool),
+                         kp, ki, True, hold)
+        worst_step = max(worst_step, abs(int(loop.code[0]) - int(out[0])) % 127)
+        loop.detector[0] = detector
+        kp_reg, ki_reg = kp, ki
+        if (int(loop.freq[0]), int(loop.phase[0]), int(loop.code[0])) != (freq, phase, code):
+            check("timing loop follows the page", False, f"clock {clock}")
+            return
+    check("timing loop follows the page", True, "20,000 clocks of random detector values, two gears and a hold")
+    check("timing code moves one step at most", worst_step <= 1, f"largest step {worst_step}")
+
+    # Clock periods of the testbench's ppb remainder
+    clock_model = EndClock(2, 1000, 0, [200000, -199999], True)
+    same = True
+    for row, ppb in enumerate((200000, -199999)):
+        remainder = 0
+        for index in range(1000):
+            remainder += CLOCK_FS * ppb
+            delta = int(remainder / PPB_SCALE)
+            remainder -= delta * PPB_SCALE
+            same &= clock_model.period[row, index] == CLOCK_FS - delta
+    check("clock periods equal the testbench's", same, "+200 and -199.999 ppm, 1,000 clocks")
+
+    # Search length and the best code of a known profile
+    search = PhaseSearch(1)
+    search.start(np.array([0]), np.array([True, False, False, False]), 4)
+    clocks = 0
+    while not search.done[0]:
+        search.clock(np.full((1, 4, 2), 100 - abs(int(search.count[0]) // 37 - 77)))
+        clocks += 1
+    check("phase search length and result", clocks == 128 * (33 + 4) and search.codes[0, 0] == 77,
+          f"{clocks} clocks, best code {search.codes[0, 0]}")
+
+
 def main():
     rng = np.random.default_rng(2026)
+    print("selfcheck: timing loop, phase search and clock model", flush=True)
+    check_timing(rng)
     print("selfcheck: fast FIR and FFE", flush=True)
     check_fast_fir(rng)
     check_ffe_clocked(rng)
