@@ -19,7 +19,7 @@ from alphard_model.canceller import tap_widths  # noqa: E402
 from alphard_model.channel import Case  # noqa: E402
 from alphard_model.link import Link, Schedule  # noqa: E402
 from alphard_model.channel import GRID_FS  # noqa: E402
-from alphard_model.timedlink import MASTER_START_FS, TimedLink  # noqa: E402
+from alphard_model.timedlink import MASTER_START_FS, Acquisition, TimedLink  # noqa: E402
 from alphard_model.timing import CODES  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -58,6 +58,7 @@ def main():
                         help="slave frequency offsets in ppm: run the timed link with the slave's loop")
     parser.add_argument("--phases", type=int, default=8, help="initial slave phases per case and offset")
     parser.add_argument("--w1-only", action="store_true", help="stop the timed link at the end of the slave's W1")
+    parser.add_argument("--acq", nargs="*", metavar="KEY=VALUE", help="acquisition fields of the timed link to change")
     args = parser.parse_args()
     if args.ppm is not None:
         return timed(args)
@@ -107,7 +108,19 @@ def timed(args):
                 phase = (64 + k * CODES // args.phases) % CODES
                 start = MASTER_START_FS + ((best + phase) % CODES) * GRID_FS
                 instances.append((index, int(round(ppm * 1000)), start))
-    link = TimedLink(cases, instances, schedule, exact=args.twin, data_clocks=args.data, seed=args.seed)
+    acquisition = Acquisition()
+    for pair in args.acq or []:
+        key, value = pair.split("=", 1)
+        current = getattr(acquisition, key)
+        if isinstance(current, tuple):
+            value = tuple(type(current[0])(item) for item in value.split(","))
+        elif isinstance(current, bool):
+            value = value in ("1", "true", "True")
+        else:
+            value = type(current)(value)
+        setattr(acquisition, key, value)
+    link = TimedLink(cases, instances, schedule, exact=args.twin, acquisition=acquisition, data_clocks=args.data,
+                     seed=args.seed)
     label = "twin" if args.twin else "fixed point"
     print(f"link: {', '.join(args.cases)}, {label}, offsets {args.ppm} ppm, {args.phases} phases, "
           f"{len(instances)} instances, {link.clocks} clocks", flush=True)

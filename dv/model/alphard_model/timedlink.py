@@ -5,10 +5,11 @@ import time
 import numpy as np
 
 from .afe import FINE_ONE, pga_gain
-from .channel import ADC_EDGES, CLOCK_FS, DAC_EDGES, GRID_FS, EndClock, GridChannel
+from .channel import ADC_EDGES, DAC_EDGES, GRID_FS, EndClock, GridChannel
 from .equalizer import FFE_TAPS
-from .link import CLASSES, ENDS, FRAME_CLKS, MASTER, PAIRS, ROWS, SLAVE, SILENT, Link, Schedule, gear_at
-from .pairslice import PairSlice
+from .fixed import lfsr17_step
+from .link import ENDS, FRAME_CLKS, MASTER, PAD, PAIRS, ROWS, SLAVE, SILENT, Link
+from .pairslice import Controls, PairSlice
 from .timing import CODES, SEARCH_SETTLE, PhaseSearch, TimingLoop
 from .tx import shape
 
@@ -47,12 +48,10 @@ class Acquisition:
     kp: tuple = (5, 6, 7, 8)
     ki: tuple = (3, 4, 5, 7)
     blind_dfe: bool = False
-    anchor: str = "hold"
-    anchor_gain: float = 0.0
-    loop_in_blind: bool = True
+    anchor: str = "imbalance"
+    anchor_gain: float = 64.0
     lock_first: int = 4096
     blind_mu: int = 6
-    hold_in_training: bool = True
     post: bool = True
     passed_gear: int = 2
     hold_until_all: bool = True
@@ -106,7 +105,6 @@ class TimedLink(Link):
             self.channel.place(SLAVE, edge, self.clock_of[SLAVE].dac_instants(edge))
         self.others = np.array([[PAIRS * (row // PAIRS) + q for q in range(PAIRS) if q != row % PAIRS]
                                 for row in range(self.rows)])
-        from .link import PAD
         flat = np.tile(self.symbols.reshape(ROWS, count), (self.n, 1))
         self.padded = np.concatenate([np.zeros((self.rows, PAD), dtype=np.int64), flat], axis=1)
 
@@ -221,7 +219,6 @@ class TimedLink(Link):
         self.search.codes[i] = 0
         self._enter(i, LOCK, clock)
         self.clear_until[rows] = clock + CLEAR_CLOCKS
-        self.lock_start[i] = clock
 
     def _retry_a(self, i, clock):
         rows = self._rows(SLAVE)[i]
@@ -308,7 +305,6 @@ class TimedLink(Link):
         return adc, near
 
     def _reset(self):
-        from .link import Controls
         s = self.s
         ctl = Controls(self.rows)
         self.ctl = ctl
@@ -349,7 +345,6 @@ class TimedLink(Link):
         self.cursor_value = np.zeros(n, dtype=np.float64 if self.exact else np.int64)
         self.step = np.full(self.n, WAIT, dtype=np.int64)
         self.step_start = np.zeros(self.n, dtype=np.int64)
-        self.lock_start = np.zeros(self.n, dtype=np.int64)
         self.gear_edges = np.cumsum(self.s.gear_timers)
         self.best_a = np.array([self.case_list[index].best_phase("through_0") for index, _, _ in self.instances])
         self.step_log = []
@@ -510,7 +505,6 @@ class TimedLink(Link):
         y = piece.ffe.clock(ffe_x, ffe_err, ctl.ffe_mu, piece.group, ctl.ffe_adapt, ctl.eq_clear)
         piece.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, piece.group,
                         ctl.dfe_adapt, ctl.eq_clear)
-        from .fixed import lfsr17_step
         piece.dither = lfsr17_step(piece.dither, 4)
         piece.group = (piece.group + 1) % 4
         return dict(rx_dc=rx_dc, ffe_x=ffe_x, y=y, ec_est=ec_est, next_est=next_est, dec_sym=dec, dec_soft=soft,
@@ -518,14 +512,10 @@ class TimedLink(Link):
 
     def _hold_cursor(self, ctl):
         """Hold the cursor tap of every pair that has passed its check at its value from that clock."""
-        if self.acq.anchor not in ("hold", "preset"):
+        if self.acq.anchor != "hold":
             return
         cursor = self.s.ffe_cursor
         coef = self.slice.ffe.coef
-        if self.acq.anchor == "preset":
-            preset = self.cursor_preset if self.exact else self.cursor_preset.astype(np.int64)
-            coef[:, cursor] = np.where(ctl.eq_clear, coef[:, cursor], preset)
-            return
         held = self.stage == PASSED
         newly = held & ~self.cursor_held
         self.cursor_value[newly] = coef[newly, cursor]
@@ -535,9 +525,8 @@ class TimedLink(Link):
     def _imbalance(self, run):
         """Detector term from the FFE taps either side of the cursor of the included slave pairs.
 
-        A late sampling phase makes the FFE grow the tap before the cursor and shrink the one after it, so
-        the term is the change of that difference since the pair passed its check, relative to the cursor,
-        with the sign that moves the code back.
+        A late sampling phase makes the FFE shift weight to the tap after the cursor, so the change of the
+        difference since the pair passed its check falls, and a positive gain then steps the code back.
         """
         cursor = self.s.ffe_cursor
         coef = self.slice.ffe.coef[self._rows(SLAVE)].astype(np.float64)
@@ -546,7 +535,7 @@ class TimedLink(Link):
         newly = include & ~self.tilt_set
         self.tilt_ref[newly] = tilt[newly]
         self.tilt_set = include.copy()
-        value = -self.acq.anchor_gain * np.sum(np.where(include & run[:, None], tilt - self.tilt_ref, 0), axis=1)
+        value = self.acq.anchor_gain * np.sum(np.where(include & run[:, None], tilt - self.tilt_ref, 0), axis=1)
         return value if self.exact else np.rint(value).astype(np.int64)
 
     def _phase_error(self):
