@@ -85,6 +85,24 @@ Failing tests
        the channel with the echo at the r_max limit. Neither run was traced,
        so the clipping and saturation checks of the r_max case and the
        retrain after a reset of the master are not shown.
+   * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_twin_m200``
+       (long list, not in CI)
+     - The twin's slave W1 at +200 and -200 ppm passes on ``short_5m`` from
+       all eight initial phases and on ``long_100m`` and ``long_100m_refl``
+       from none. Either pair A's decision-directed start from the cursor and
+       post preset at its searched code fails its check three times, or pair
+       A passes and pairs B and C fail four times each at their searched
+       codes. The reduced-constellation blind start does not help, because on
+       the training alphabet its error has its minimum at a residual of
+       about 0.8 level units (*Reference model and channels*, Slave
+       acquisition).
+   * - ``model_link_timed_twin_long_100m``,
+       ``model_link_timed_twin_long_100m_refl``, ``model_twin_snr_long_100m``
+       (long list, not in CI)
+     - Not run whole, because a timed link of the twin takes hours at the
+       machine's load. Their slave W1 fails from every phase of the W1 sweep,
+       so they give no link, no W2 drift and no SNR figures for the RTL to
+       compare against yet.
    * - ``mutants_eq``
      - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
        of which widen a sign extension that the assignment cuts back. Yosys
@@ -186,12 +204,27 @@ Not built yet
   at the reduced PGA code that the taper needs.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
-* The model has no snapshot or preload operation, no per-canceller clear, no
-  timing loop or restart. The replay applies the preloads, captures and
+* The model has no snapshot or preload operation, no per-canceller clear and no
+  restart. Its timing loop and acquisition steps run only in the timed link,
+  which the replay does not use. The replay applies the preloads, captures and
   per-canceller clears itself and takes the decision history from the log.
 
 Weaknesses
 ----------
+
+* The slave acquisition of the timed link needs three things that the timing
+  page does not give: a per-pair mask of the pairs in the detector sum, a
+  slave-mode search of pair A that steps the steered clock and adds the best
+  code to the loop's code, and the tap-tilt term of the FFE anchor. Its
+  timers do not fit a full retry of pair A (with both searches) in the default
+  W1, and its search dwell (32 clocks) is not the ``T_DWELL`` default of 256,
+  with which one pass alone would take most of W1.
+* The twin's frequency error at the end of the slave's W1 on ``short_5m`` is up
+  to 0.40 ppm, and 1.95 ppm from one phase, against the 0.25 ppm that keeps
+  the W2 drift below 1/16 symbol.
+* The timed link sums every ADC sample on the grid and takes about 38 ms per
+  clock for 24 link instances at a load of 15, so a W1 sweep takes about 33
+  minutes and a whole link of one instance about half an hour.
 
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of

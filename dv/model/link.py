@@ -97,7 +97,7 @@ def main():
 def timed(args):
     """Timed link of every case, offset and initial slave phase in one batch."""
     schedule = parse_schedule(args.set)
-    start = time.time()
+    started = time.time()
     cases = [Case(case_folder(name)) for name in args.cases]
     instances = []
     for index, case in enumerate(cases):
@@ -106,8 +106,8 @@ def timed(args):
             for k in range(args.phases):
                 # Start the slave so its pair A samples half a symbol from the best phase, then on a grid
                 phase = (64 + k * CODES // args.phases) % CODES
-                start = MASTER_START_FS + ((best + phase) % CODES) * GRID_FS
-                instances.append((index, int(round(ppm * 1000)), start))
+                start_fs = MASTER_START_FS + ((best + phase) % CODES) * GRID_FS
+                instances.append((index, int(round(ppm * 1000)), start_fs))
     acquisition = Acquisition()
     for pair in args.acq or []:
         key, value = pair.split("=", 1)
@@ -133,7 +133,7 @@ def timed(args):
     for entry in results:
         print("link: " + ", ".join(f"{key} {value}" for key, value in entry.items()), flush=True)
         failures += not entry["passed"]
-    elapsed = time.time() - start
+    elapsed = time.time() - started
     print(f"link: {elapsed:.0f} s")
     if args.out:
         os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)

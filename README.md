@@ -78,6 +78,7 @@ IHP SG13G2 typical library, before placement.
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
+| Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
@@ -122,6 +123,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | `replay_b2b_long_100m`, the same run with snapshots and its replay through the model, both ends | 1,449 s at load 8 to 12 | its line of `dv/tests/replay.tests` |
 | a back-to-back run without link, 557,147 clocks | 404 to 739 s | the other `top_b2b_*` lines of `dv/tests/long.list` |
 | model runs of the long list | about 13 minutes | `make test-long` |
+| each W1 sweep of the timed twin, 24 link instances to the end of the slave's W1 | 1,934 and 1,974 s at load 15 | its line of `dv/tests/long.list` |
 
 `top_b2b_long_100m` and `replay_b2b_long_100m` run in `make test`. They start
 as soon as the probe build is done, so `make test` takes at least the build and
