@@ -11,6 +11,8 @@ for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import numpy as np  # noqa: E402
+
 from alphard_model.channel import Case  # noqa: E402
 from alphard_model.link import Schedule  # noqa: E402
 from alphard_model.timedlink import SLAVE_START_FS, TimedLink  # noqa: E402
@@ -33,6 +35,14 @@ def main():
     print(f"twin_snr: {args.case} at {args.ppm:+.0f} ppm, {link.clocks} clocks", flush=True)
     started = time.time()
     entry = link.timed_results(link.run())[0]
+
+    # Report where each pair's largest FFE tap sits, against the cursor of the preset
+    slave = link._rows(1)[0]
+    for name, (_, _, coef) in link.phase_at.items():
+        entry[f"slave largest tap at {name}"] = np.argmax(np.abs(coef[0]), axis=1).tolist()
+    final = link.slice.ffe.coef
+    entry["slave largest tap in link"] = np.argmax(np.abs(final[slave]), axis=1).tolist()
+    entry["master largest tap in link"] = np.argmax(np.abs(final[link._rows(0)[0]]), axis=1).tolist()
     print("twin_snr: " + ", ".join(f"{key} {value}" for key, value in entry.items()))
     snr = entry["snr_master"] + entry["snr_slave"]
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
