@@ -96,6 +96,13 @@ Failing tests
        the training alphabet its error has its minimum at a residual of
        about 0.8 level units (*Reference model and channels*, Slave
        acquisition).
+   * - ``model_link_timed_twin_short_5m`` (long list, not in CI)
+     - Not run whole. From the testbench's start phase the twin links at
+       +200 ppm with a W2 drift of -0.10 symbol, past the 1/16 symbol that
+       the run requires, and slicer SNR of 22.9 to 47.9 dB, and at -200 ppm
+       its slave fails W1 after one retry of every pair
+       (``twin_snr.py --case short_5m``, *Reference model and channels*,
+       Timed link results).
    * - ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl``, ``model_twin_snr_long_100m``
        (long list, not in CI)
@@ -221,7 +228,8 @@ Weaknesses
   with which one pass alone would take most of W1.
 * The twin's frequency error at the end of the slave's W1 on ``short_5m`` is up
   to 0.40 ppm, and 1.95 ppm from one phase, against the 0.25 ppm that keeps
-  the W2 drift below 1/16 symbol.
+  the W2 drift below 1/16 symbol. The narrow gear (kp 8, ki 7) for the last
+  part of W1 is not narrow enough.
 * The timed link sums every ADC sample on the grid and takes about 38 ms per
   clock for 24 link instances at a load of 15, so a W1 sweep takes about 33
   minutes and a whole link of one instance about half an hour.

@@ -31,7 +31,7 @@ def main():
     # Start both clocks where the testbench starts them
     case = Case(os.path.join(ROOT, "dv", "tests", "cases", args.case))
     link = TimedLink([case], [(0, int(round(args.ppm * 1000)), SLAVE_START_FS)], Schedule(), exact=True,
-                     seed=args.seed)
+                     data_clocks=(1 << 15) + 2048, seed=args.seed)
     print(f"twin_snr: {args.case} at {args.ppm:+.0f} ppm, {link.clocks} clocks", flush=True)
     started = time.time()
     entry = link.timed_results(link.run())[0]
