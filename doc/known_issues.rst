@@ -208,8 +208,9 @@ Not built yet
   consistency are not proved yet.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
-* The model has no snapshot or preload operation, no per-canceller clear, no
-  timing loop or restart. The replay applies the preloads, captures and
+* The model has no snapshot or preload operation, no per-canceller clear and no
+  restart. Its timing loop and acquisition steps run only in the timed link,
+  which the replay does not use. The replay applies the preloads, captures and
   per-canceller clears itself and takes the decision history from the log.
 
 Weaknesses
