@@ -201,6 +201,103 @@ requirements and the revised architecture then worked cases through it.
        code, and budgets of 3.45 mm^2 in all.
      - ``make synth`` per unit against the budget
 
+Slave acquisition
+-----------------
+
+The first back-to-back links came up only at 0 ppm with the slave placed at
+each pair's best phase, because the decision-directed start on the three-level
+slicer can settle at zero output. The architecture added a blind start, a loop
+on pair A, a search of codes B to D, a per-pair check and retry, an FFE
+anchor and a narrow gear before W2. One reviewer with only the requirements
+and the revised architecture hunted faults in the startup at up to 200 ppm.
+Where this table says that a run is not done, no test covers the case yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 19
+     - The slave's check and retries fall after the master's fixed W1 has
+       ended: its check window holds silence, a retried pair starts on
+       silence, and a failed slave leaves the master waiting in W2 until its
+       timer, so the ends can fall out of step on every attempt.
+     - high
+     - The slave's acquisition has a budget (T_ACQ) from its W1 entry, after
+       which its FFE and DFE freeze and a pair that has not passed restarts
+       the slave with ``ALP_RSN_ACQ``. A failed slave is silent through its
+       quiet time. The master waits T_W2WAIT for the slave's W2 transmission
+       and then restarts. The rules that tie T_ACQ, T_W2WAIT, T_W1 and T_QUIET
+       together are in *Startup sequencer*, Equalizer acquisition.
+     - ``seq_acq`` (freeze, retries running out). The back-to-back runs with
+       a pair forced to fail are not built yet.
+   * - 20
+     - Codes B to D were searched after those pairs had trained, so their
+       equalizers resumed up to half a symbol from their training phase.
+     - high
+     - The search of codes B to D starts when pair A passes its check, with
+       B to D idle, and B to D start blind at their codes when the search
+       ends.
+     - ``seq_acq`` and the bound ``alp_seq_acq_check`` (no pair B to D active
+       before pair A passed or before the search ended). The back-to-back run
+       with a fractional skew of 3.5 symbols at 200 ppm is not done.
+   * - 21
+     - A per-pair retry moved the shared clock under pairs that had passed.
+     - high
+     - A failure of pair A restarts every pair. A retry of B to D clears that
+       pair alone, and a pair's detector joins ``det_mask`` only after it
+       passes.
+     - ``seq_acq`` (pair A failing once, pair C collapsing once) and the
+       detector-mask assertion of ``alp_seq_acq_check``. The forced-failure
+       back-to-back runs are not done.
+   * - 22
+     - The master's W2 equalizer start was the decision-directed start that
+       collapses, with no check or retry, and its FFE preset started at a
+       gain near 0.45.
+     - high
+     - The master runs the same blind start, check and retry on all four
+       pairs at once in W2 and restarts with ``ALP_RSN_ACQ`` if the slave
+       goes silent first. The cursor preset scaled by the ratio of far-end to
+       summed power is not implemented: the master still loads ``cfg_init``.
+     - ``seq_acq`` (master start with a retry). No back-to-back run and no
+       master-side forced failure are done.
+   * - 23
+     - The measurement list could pass while the requirement was missed: 200
+       ppm only, no time limit, link-up timed in one attempt.
+     - high
+     - Link-up is counted from the master's first W1 entry across restarts.
+     - ``top_b2b_long_100m_p200`` (+200 ppm, free-running slave at a phase
+       drawn from the seed). The sweep over offsets, phases and seeds is not
+       run in the RTL.
+   * - 24
+     - The pattern's share of zeros was given as one half and one third, so
+       a check band centred on one half could fail every pair.
+     - low
+     - The check band is centred on one half of the window's symbols, with a
+       width of 2^-ZERO_BAND of them.
+     - ``seq_acq`` (band limits). ``tx_frame_mean`` checks the pattern
+       symbol by symbol against its PRBS mapping, but no test counts the
+       share of zeros itself.
+   * - 25
+     - In 100BASE-TX the acquisition named pair A, which carries only the own
+       echo in build T.
+     - low
+     - In 100BASE-TX mode the lead pair is the receive pair, there is no code
+       search, the check covers the receive pair only and the loop steers
+       code A from the receive pair's detector.
+     - ``seq_acq`` (receive pair alone), ``timing_slave_100tx``. The build T
+       top-level receive at 100 ppm is not run.
+   * - 26
+     - Each forward code step shortens one slave clock by 62.5 ps.
+     - low
+     - The SDC carries 0.3 ns of setup uncertainty, with that reason.
+     - ``make synth`` and ``make pnr`` with that SDC (not rerun for this
+       change)
+
 Second reading
 --------------
 

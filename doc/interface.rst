@@ -303,6 +303,9 @@ Offset   Register          Contents
 0x09C    GEAR_CTRL         manual gear
 0x0A0    FORCE             sequencer force window
 0x0A4    CLIP_THRESH       clip count for link loss
+0x0A8    ACQ_CTRL          equalizer acquisition control
+0x0AC    ACQ_THRESH        acquisition error power thresholds
+0x0B0    T_ACQ             acquisition budget, master's wait for the slave
 0x0C0    LIVE_PGA          live PGA codes
 0x0C4    LIVE_PHASE        live phase codes
 0x0C8    LIVE_FINE_AB      live fine gains of pairs A and B
@@ -320,6 +323,7 @@ Offset   Register          Contents
 0x10C    MSE_CD            MSE of pairs C and D
 0x110    SNR               SNR per pair
 0x114    SNR_MARGIN        SNR margin per pair
+0x118    ACQ_STATUS        acquisition check per pair
 0x120    CLIP_A to CLIP_D  clip counters (0x120 to 0x12C)
 0x130    ILLEGAL           illegal PCS symbol counter
 0x134    SAT_STATUS        sticky saturation per class
@@ -343,7 +347,7 @@ Register  Bits     Field         Access  Reset         Meaning
 ========  =======  ============  ======  ============  ==============================
 ID        31:0     ID            RO      0x414C5048    ASCII "ALPH"
 BUILD     0        BUILD_T       RO      build         1 in build T
-BUILD     11:8     MAP_VERSION   RO      2             register map version
+BUILD     11:8     MAP_VERSION   RO      3             register map version
 ========  =======  ============  ======  ============  ==============================
 
 Control and transmit
@@ -481,6 +485,50 @@ RTL has been shown with these defaults yet. FORCE holds the sequencer in the cho
 that window's settings and no timeouts, for bring-up and tests. CLIP_THRESH
 counts clipped ADC samples of each pair over one MSE window of *Link
 diagnostics*. A count above it in link is a cause of link loss.
+
+Equalizer acquisition
+~~~~~~~~~~~~~~~~~~~~~
+
+These registers set the blind start, the acquisition check and the retries
+of *Startup sequencer*, Equalizer acquisition. With ACQ_CTRL.EN at 0 the
+sequencer starts the equalizers decision-directed as before and ignores the
+other fields, except that the timing loop still holds on lost energy.
+
+=========== ======= ============= ====== ====== ==============================================
+Register    Bits    Field         Access Reset  Meaning
+=========== ======= ============= ====== ====== ==============================================
+ACQ_CTRL    0       EN            RW     0      blind start, check and retry in the slave's W1
+                                                and the master's W2
+ACQ_CTRL    1       HOLD          RW     1      hold the slave's FFE cursor tap from W1 to link
+                                                while EN is set
+ACQ_CTRL    7:4     WINDOW        RW     10     check window of 2^WINDOW clocks (4 to 15,
+                                                smaller values read as 4)
+ACQ_CTRL    11:8    ZERO_BAND     RW     3      zero-decision band, +-2^-ZERO_BAND of the
+                                                window's symbols around one half
+ACQ_CTRL    15:12   RETRIES       RW     2      retries in one attempt before a restart
+ACQ_CTRL    19:16   BLIND_WINDOWS RW     8      windows a pair may stay blind
+ACQ_CTRL    23:20   DD_WINDOWS    RW     4      decision-directed windows up to the check
+ACQ_THRESH  9:0     SWITCH        RW     16     error power below which a blind pair turns
+                                                decision-directed
+ACQ_THRESH  25:16   CHECK         RW     16     error power below which a pair passes
+T_ACQ       15:0    T_ACQ         RW     0x0E00 slave's W1 acquisition budget, timer units
+                                                from its W1 entry
+T_ACQ       31:16   T_W2WAIT      RW     0x0100 master's wait for the slave's W2
+                                                transmission, timer units
+ACQ_STATUS  3:0     PASSED        RO     0      pair p passed its check (bit p)
+ACQ_STATUS  7:4     BLIND         RO     0      pair p adapts on the blind error (bit 4+p)
+ACQ_STATUS  11:8    RETRIES       RO     0      retries used in this attempt
+ACQ_STATUS  12      DONE          RO     0      every pair in use passed
+ACQ_STATUS  13      FAILED        RO     0      the retries ran out
+=========== ======= ============= ====== ====== ==============================================
+
+The error power is the mean square of the three-level slicer error in
+(1/16 slicer unit)^2, with each error magnitude clamped at 31/16. The reset
+values are starting points, not yet confirmed by the double-precision twin.
+T_ACQ must end the slave's acquisition a margin before the master's W1 ends,
+and T_W2WAIT must exceed the slave's energy-detect delay. *Startup sequencer*,
+Equalizer acquisition gives the rules that tie these timers to T_W1 and
+T_QUIET. The ACQ_STATUS fields read 0 outside the acquisition steps.
 
 Held state
 ~~~~~~~~~~

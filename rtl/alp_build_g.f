@@ -32,6 +32,7 @@ rtl/alp_seq_out.v
 rtl/alp_seq_timer.v
 rtl/alp_seq_link.v
 rtl/alp_seq_fsm.v
+rtl/alp_seq_acq.v
 rtl/alp_seq.v
 rtl/alp_coef_ctl.v
 rtl/alp_regs_shadow.v

@@ -86,6 +86,9 @@
 `define ALP_FINE_FRAC        10
 `define ALP_FREQ_W           16
 
+// Acquisition check thresholds, in (1/16 slicer unit)^2
+`define ALP_ACQ_THRESH_W     10
+
 // Diagnostics
 `define ALP_MSE_W            16
 `define ALP_SNR_W            8
@@ -139,6 +142,7 @@
 `define ALP_RSN_SOFTWARE     4'd11
 `define ALP_RSN_MARKER_STUCK 4'd12
 `define ALP_RSN_CLIP         4'd13
+`define ALP_RSN_ACQ          4'd14
 
 // Interrupt sources
 `define ALP_IRQ_W            8

@@ -14,6 +14,7 @@ module alp_dfe #(
     input  wire                      adapt,
     input  wire                      clear,
     input  wire                      far_silent,
+    input  wire                      blind,
     input  wire [               1:0] five_level,
     input  wire [               3:0] err_shift,
     input  wire                      cfg_mode_100tx,
@@ -28,6 +29,7 @@ module alp_dfe #(
     output wire [  2*`ALP_SYM_W-1:0] dec_sym,
     output wire [ 2*`ALP_SOFT_W-1:0] dec_soft,
     output wire [2*`ALP_EQERR_W-1:0] eq_err,
+    output wire [2*`ALP_EQERR_W-1:0] adapt_err,
     output wire [ 2*`ALP_CERR_W-1:0] canc_err,
     output wire                      sat_event
 );
@@ -54,6 +56,8 @@ module alp_dfe #(
     localparam [LFSR_W-1:0] LFSR_SEED = 16'h1D0F;
     localparam integer DITHER_W = LFSR_W + 1;
     localparam integer STEP_W = ERR_W + 2;
+    localparam [ERR_W-LEVEL_SHIFT-1:0] BLIND_HIGH = 2;
+    localparam [ERR_W-LEVEL_SHIFT-1:0] BLIND_LOW = {{(ERR_W - LEVEL_SHIFT - 2) {1'b1}}, 2'b10};
 
     // Feedback and slicer
     wire [ HISTORY*SYM_W-1:0] history;
@@ -187,6 +191,12 @@ module alp_dfe #(
                 z[Z_W-1:LEVEL_SHIFT] - {{(ERR_W - LEVEL_SHIFT - SYM_W) {decision[SYM_W-1]}}, decision};
             assign eq_err[k*ERR_W+:LEVEL_SHIFT] = z[LEVEL_SHIFT-1:0];
 
+            // Take the blind target 2 sgn(z), with sgn(0) = +1. The difference always fits ERR_W bits.
+            assign adapt_err[k*ERR_W+LEVEL_SHIFT+:ERR_W-LEVEL_SHIFT] = blind ?
+                z[Z_W-1:LEVEL_SHIFT] - (z[Z_W-1] ? BLIND_LOW : BLIND_HIGH) :
+                eq_err[k*ERR_W+LEVEL_SHIFT+:ERR_W-LEVEL_SHIFT];
+            assign adapt_err[k*ERR_W+:LEVEL_SHIFT] = z[LEVEL_SHIFT-1:0];
+
             // Take the level off the exact slicer input, then shift and saturate
             assign residual[ZQ_W-1:LEVEL_SHIFT+FRAC] =
                 zq[ZQ_W-1:LEVEL_SHIFT+FRAC] - {{(ZQ_W - LEVEL_SHIFT - FRAC - SYM_W) {decision[SYM_W-1]}}, decision};
@@ -241,7 +251,7 @@ module alp_dfe #(
     endgenerate
 
     // Scale the error of this slot with dither
-    assign error_slot = grp_phase[0] ? eq_err[2*ERR_W-1:ERR_W] : eq_err[ERR_W-1:0];
+    assign error_slot = grp_phase[0] ? adapt_err[2*ERR_W-1:ERR_W] : adapt_err[ERR_W-1:0];
     assign dither = {2'b00, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
     assign dithered = {{(DITHER_W - ERR_W) {error_slot[ERR_W-1]}}, error_slot} + dither;
     assign scaled = $unsigned($signed(dithered) >>> mu);

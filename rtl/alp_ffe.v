@@ -10,6 +10,7 @@ module alp_ffe (
     input  wire [     `ALP_MU_W-1:0] mu,
     input  wire                      adapt,
     input  wire                      clear,
+    input  wire                      hold_cursor,
     input  wire [               3:0] cfg_cursor,
     input  wire [  `ALP_FFE_C_W-1:0] cfg_init,
     input  wire [  `ALP_GROUP_W-1:0] grp_phase,
@@ -346,9 +347,15 @@ module alp_ffe (
             assign clear_value = (tap_index == cfg_cursor) ? cfg_init :
                 ({1'b0, tap_index} == post_index) ? post_value : {C_W{1'b0}};
 
+            // Keep the cursor tap while it is held
+            wire held;
+
+            assign held = hold_cursor & (tap_index == cfg_cursor);
+
             // Pick by slot priority
-            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? clear_value : adapted;
-            assign lane_saturated[l] = adapt_saturated;
+            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? clear_value :
+                held ? read_value : adapted;
+            assign lane_saturated[l] = adapt_saturated & ~held;
             assign read_data[l*C_W+:C_W] = read_value;
         end
     endgenerate

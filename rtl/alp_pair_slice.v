@@ -39,6 +39,8 @@ module alp_pair_slice #(
     input  wire                                         dc_hold,
     input  wire                                         gain_hold,
     input  wire                                         far_silent,
+    input  wire                                         blind,
+    input  wire                                         ffe_hold,
     input  wire [1:0]                                   five_level,
     input  wire [3:0]                                   err_shift,
     input  wire                                         held_load,
@@ -82,6 +84,7 @@ module alp_pair_slice #(
     wire [2*`ALP_CANC_W-1:0]  next_est;
     wire [2*`ALP_CERR_W-1:0]  canc_err;
     wire [2*`ALP_FFE_Y_W-1:0] ffe_y;
+    wire [2*`ALP_EQERR_W-1:0] adapt_err;
 
     wire                      ec_cap_valid;
     wire [`ALP_GROUP_W-1:0]   ec_cap_group;
@@ -201,10 +204,11 @@ module alp_pair_slice #(
         .clk        (clk),
         .rst_n      (rst_n),
         .x          (ffe_x),
-        .eq_err     (eq_err),
+        .eq_err     (adapt_err),
         .mu         (ffe_mu),
         .adapt      (ffe_adapt),
         .clear      (coef_clear[4]),
+        .hold_cursor(ffe_hold),
         .cfg_cursor (cfg_ffe_cursor),
         .cfg_init   (cfg_ffe_init),
         .grp_phase  (grp_phase),
@@ -232,6 +236,7 @@ module alp_pair_slice #(
         .adapt         (dfe_adapt),
         .clear         (coef_clear[5]),
         .far_silent    (far_silent),
+        .blind         (blind),
         .five_level    (five_level),
         .err_shift     (err_shift),
         .cfg_mode_100tx(cfg_mode_100tx),
@@ -246,6 +251,7 @@ module alp_pair_slice #(
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
+        .adapt_err     (adapt_err),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );

@@ -73,6 +73,17 @@ module alp_regs #(
     output wire [1:0]                                    cfg_diag_pair,
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
     output wire [15:0]                                   cfg_diag_thresh,
+    output wire                                                      cfg_acq_en,
+    output wire                                                      cfg_acq_hold,
+    output wire [3:0]                                                cfg_acq_log2,
+    output wire [3:0]                                                cfg_acq_zero_band,
+    output wire [3:0]                                                cfg_acq_retries,
+    output wire [3:0]                                                cfg_acq_blind_windows,
+    output wire [3:0]                                                cfg_acq_dd_windows,
+    output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_switch,
+    output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_check,
+    output wire [`ALP_TIMER_W-1:0]                                   cfg_t_acq,
+    output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait,
     output wire                                          op_start,
     output wire [1:0]                                    op_code,
     output wire [`ALP_FILT_W-1:0]                        op_filter,
@@ -92,6 +103,7 @@ module alp_regs #(
     input  wire [4:0]                                    seq_state,
     input  wire [`ALP_GEAR_W-1:0]                        seq_gear,
     input  wire [`ALP_RSN_W-1:0]                         seq_reason,
+    input  wire [15:0]                                   acq_status,
     input  wire                                          link_up,
     input  wire                                          ev_link_up,
     input  wire                                          ev_link_down,
@@ -121,7 +133,7 @@ module alp_regs #(
 
     // Reset values
     localparam [31:0] ID_VALUE = 32'h414C_5048;
-    localparam [3:0] MAP_VERSION = 4'd2;
+    localparam [3:0] MAP_VERSION = 4'd3;
     localparam [`ALP_SHADOW_ADDR_W-1:0] LAST_WORD = 7'd95;
     localparam integer CW = 16;
 
@@ -282,6 +294,11 @@ module alp_regs #(
             `ALP_A_BANK_VALID:    read_value = {8'd0, bank_valid};
             `ALP_A_DIAG_CTRL:     read_value = {17'd0, cfg_diag_start_tap, 2'd0, cfg_diag_pair, 4'd0};
             `ALP_A_DIAG_THRESH:   read_value = {16'd0, cfg_diag_thresh};
+            `ALP_A_ACQ_CTRL:      read_value = {8'd0, cfg_acq_dd_windows, cfg_acq_blind_windows, cfg_acq_retries,
+                                                cfg_acq_zero_band, cfg_acq_log2, 2'd0, cfg_acq_hold, cfg_acq_en};
+            `ALP_A_ACQ_THRESH:    read_value = {6'd0, cfg_acq_check, 6'd0, cfg_acq_switch};
+            `ALP_A_T_ACQ:         read_value = {cfg_t_w2wait, cfg_t_acq};
+            `ALP_A_ACQ_STATUS:    read_value = {16'd0, acq_status};
             `ALP_A_DIAG_RESULT:   read_value = {fault_amp, fault_tap, 6'd0, fault_short, fault_found};
             default:         mapped = 1'b0;
         endcase
@@ -365,7 +382,18 @@ module alp_regs #(
         .cfg_held_valid    (cfg_held_valid),
         .cfg_diag_pair     (cfg_diag_pair),
         .cfg_diag_start_tap(cfg_diag_start_tap),
-        .cfg_diag_thresh   (cfg_diag_thresh)
+        .cfg_diag_thresh   (cfg_diag_thresh),
+        .cfg_acq_en        (cfg_acq_en),
+        .cfg_acq_hold      (cfg_acq_hold),
+        .cfg_acq_log2      (cfg_acq_log2),
+        .cfg_acq_zero_band (cfg_acq_zero_band),
+        .cfg_acq_retries   (cfg_acq_retries),
+        .cfg_acq_blind_windows(cfg_acq_blind_windows),
+        .cfg_acq_dd_windows(cfg_acq_dd_windows),
+        .cfg_acq_switch    (cfg_acq_switch),
+        .cfg_acq_check     (cfg_acq_check),
+        .cfg_t_acq         (cfg_t_acq),
+        .cfg_t_w2wait      (cfg_t_w2wait)
     );
 
     // Produce the one-clock command pulses

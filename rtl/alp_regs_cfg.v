@@ -63,7 +63,18 @@ module alp_regs_cfg #(
     output wire                                          cfg_held_valid,
     output wire [1:0]                                    cfg_diag_pair,
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
-    output wire [15:0]                                   cfg_diag_thresh
+    output wire [15:0]                                   cfg_diag_thresh,
+    output wire                                                      cfg_acq_en,
+    output wire                                                      cfg_acq_hold,
+    output wire [3:0]                                                cfg_acq_log2,
+    output wire [3:0]                                                cfg_acq_zero_band,
+    output wire [3:0]                                                cfg_acq_retries,
+    output wire [3:0]                                                cfg_acq_blind_windows,
+    output wire [3:0]                                                cfg_acq_dd_windows,
+    output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_switch,
+    output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_check,
+    output wire [`ALP_TIMER_W-1:0]                                   cfg_t_acq,
+    output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -96,6 +107,11 @@ module alp_regs_cfg #(
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
     localparam [6:0] DIAG_TAP_RESET = 7'd8;
     localparam [15:0] DIAG_THRESH_RESET = 16'h0100;
+    localparam [23:0] ACQ_CTRL_RESET = 24'h48_23_A2;
+    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_SWITCH_RESET = 10'd16;
+    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_CHECK_RESET = 10'd16;
+    localparam [`ALP_TIMER_W-1:0] T_ACQ_RESET = 16'h0E00;
+    localparam [`ALP_TIMER_W-1:0] T_W2WAIT_RESET = 16'h0100;
 
     // Register state
     reg                                 link_en_reg;
@@ -147,6 +163,11 @@ module alp_regs_cfg #(
     reg  [1:0]                          diag_pair_reg;
     reg  [`ALP_SHADOW_ADDR_W-1:0]       diag_start_tap_reg;
     reg  [15:0]                         diag_thresh_reg;
+    reg  [23:0]                         acq_ctrl_reg;
+    reg  [`ALP_ACQ_THRESH_W-1:0]        acq_switch_reg;
+    reg  [`ALP_ACQ_THRESH_W-1:0]        acq_check_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_acq_reg;
+    reg  [`ALP_TIMER_W-1:0]             t_w2wait_reg;
 
     wire reset;
 
@@ -310,6 +331,25 @@ module alp_regs_cfg #(
         end
     end
 
+    // Acquisition control, thresholds and timers
+    always @(posedge clk) begin
+        if (load(`ALP_A_ACQ_CTRL)) begin
+            acq_ctrl_reg <= apb_rst_n ? wdata[23:0] : ACQ_CTRL_RESET;
+        end
+        if (load(`ALP_A_ACQ_THRESH)) begin
+            acq_switch_reg <= apb_rst_n ? wdata[9:0] : ACQ_SWITCH_RESET;
+            acq_check_reg  <= apb_rst_n ? wdata[25:16] : ACQ_CHECK_RESET;
+        end
+        if (load(`ALP_A_T_ACQ)) begin
+            t_acq_reg    <= apb_rst_n ? wdata[15:0] : T_ACQ_RESET;
+            t_w2wait_reg <= apb_rst_n ? wdata[31:16] : T_W2WAIT_RESET;
+        end
+    end
+
+    wire [1:0] unused_acq_ctrl;
+
+    assign unused_acq_ctrl = acq_ctrl_reg[3:2];
+
     // Outputs
     assign cfg_link_en        = link_en_reg;
     assign cfg_role_master    = role_master_reg;
@@ -364,5 +404,16 @@ module alp_regs_cfg #(
     assign cfg_diag_pair      = diag_pair_reg;
     assign cfg_diag_start_tap = diag_start_tap_reg;
     assign cfg_diag_thresh    = diag_thresh_reg;
+    assign cfg_acq_en         = acq_ctrl_reg[0];
+    assign cfg_acq_hold       = acq_ctrl_reg[1];
+    assign cfg_acq_log2       = acq_ctrl_reg[7:4];
+    assign cfg_acq_zero_band  = acq_ctrl_reg[11:8];
+    assign cfg_acq_retries    = acq_ctrl_reg[15:12];
+    assign cfg_acq_blind_windows = acq_ctrl_reg[19:16];
+    assign cfg_acq_dd_windows = acq_ctrl_reg[23:20];
+    assign cfg_acq_switch     = acq_switch_reg;
+    assign cfg_acq_check      = acq_check_reg;
+    assign cfg_t_acq          = t_acq_reg;
+    assign cfg_t_w2wait       = t_w2wait_reg;
 
 endmodule

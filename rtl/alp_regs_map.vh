@@ -30,6 +30,9 @@
 `define ALP_A_GEAR_CTRL     12'h09C
 `define ALP_A_FORCE         12'h0A0
 `define ALP_A_CLIP_THRESH   12'h0A4
+`define ALP_A_ACQ_CTRL      12'h0A8
+`define ALP_A_ACQ_THRESH    12'h0AC
+`define ALP_A_T_ACQ         12'h0B0
 `define ALP_A_LIVE_PGA      12'h0C0
 `define ALP_A_LIVE_PHASE    12'h0C4
 `define ALP_A_LIVE_FINE_AB  12'h0C8
@@ -47,6 +50,7 @@
 `define ALP_A_MSE_CD        12'h10C
 `define ALP_A_SNR           12'h110
 `define ALP_A_SNR_MARGIN    12'h114
+`define ALP_A_ACQ_STATUS    12'h118
 `define ALP_A_CLIP_A        12'h120
 `define ALP_A_ILLEGAL       12'h130
 `define ALP_A_SAT_STATUS    12'h134

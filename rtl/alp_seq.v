@@ -36,6 +36,19 @@ module alp_seq (
     input  wire [`ALP_MSE_W-1:0]                         cfg_mse_thresh,
     input  wire                                          cfg_diag_start,
     input  wire [1:0]                                    cfg_diag_pair,
+    input  wire                                          cfg_acq_en,
+    input  wire                                          cfg_acq_hold,
+    input  wire [3:0]                                    cfg_acq_log2,
+    input  wire [3:0]                                    cfg_acq_zero_band,
+    input  wire [3:0]                                    cfg_acq_retries,
+    input  wire [3:0]                                    cfg_acq_blind_windows,
+    input  wire [3:0]                                    cfg_acq_dd_windows,
+    input  wire [`ALP_ACQ_THRESH_W-1:0]                  cfg_acq_switch,
+    input  wire [`ALP_ACQ_THRESH_W-1:0]                  cfg_acq_check,
+    input  wire [`ALP_TIMER_W-1:0]                       cfg_t_acq,
+    input  wire [`ALP_TIMER_W-1:0]                       cfg_t_w2wait,
+    input  wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]            dec_sym,
+    input  wire [`ALP_PAIRS*2*`ALP_EQERR_W-1:0]          eq_err,
     input  wire [`ALP_PAIRS-1:0]                         energy_det,
     input  wire [`ALP_PAIRS*`ALP_MSE_W-1:0]              mse,
     input  wire                                          mse_valid,
@@ -52,6 +65,10 @@ module alp_seq (
     input  wire                                          far_eot,
     input  wire [`ALP_FILTERS-1:0]                       bank_valid,
     input  wire                                          diag_done,
+    output wire [`ALP_PAIRS-1:0]                         blind,
+    output wire [`ALP_PAIRS-1:0]                         ffe_hold,
+    output wire [`ALP_PAIRS-1:0]                         tim_det_mask,
+    output wire [15:0]                                   acq_status,
     output wire [1:0]                                    tx_mode,
     output wire                                          tx_ready_flag,
     output wire                                          tx_short_flag,
@@ -128,6 +145,22 @@ module alp_seq (
     wire                  clip_lost;
     wire                  marker_lost;
     wire                  tx_train;
+    wire                  gears_step;
+    wire                  acq_over;
+    wire                  acq_run;
+    wire                  acq_freeze;
+    wire                  acq_done;
+    wire                  acq_failed;
+    wire                  acq_search_start;
+    wire                  fsm_search_start;
+    wire [`ALP_PAIRS-1:0] acq_adapt;
+    wire [`ALP_PAIRS-1:0] acq_clear;
+    wire [`ALP_PAIRS-1:0] acq_det_mask;
+    wire [`ALP_PAIRS-1:0] acq_passed;
+    wire [3:0]            acq_retries;
+    wire [`ALP_PAIRS-1:0] out_ffe_adapt;
+    wire [`ALP_PAIRS-1:0] out_dfe_adapt;
+    wire [`ALP_FILTERS-1:0] out_coef_clear;
 
     assign tx_train = (tx_mode == `ALP_TXM_TRAIN);
 
@@ -146,6 +179,7 @@ module alp_seq (
         .cfg_force_en     (cfg_force_en),
         .cfg_force_window (cfg_force_window),
         .cfg_diag_start   (cfg_diag_start),
+        .cfg_acq_en       (cfg_acq_en),
         .energy_det       (energy_det),
         .agc_settled      (agc_settled),
         .tim_search_done  (tim_search_done),
@@ -164,6 +198,9 @@ module alp_seq (
         .clip_lost        (clip_lost),
         .marker_lost      (marker_lost),
         .canc_train       (canc_train),
+        .acq_over         (acq_over),
+        .acq_done         (acq_done),
+        .acq_failed       (acq_failed),
         .master_path      (master_path),
         .used_pairs       (used_pairs),
         .state            (state_reg),
@@ -179,9 +216,11 @@ module alp_seq (
         .agc_clear        (agc_clear),
         .agc_set          (agc_set),
         .held_load        (held_load),
-        .tim_search_start (tim_search_start),
+        .tim_search_start (fsm_search_start),
         .dsk_start        (dsk_start),
         .diag_snap_req    (diag_snap_req),
+        .acq_run          (acq_run),
+        .acq_freeze       (acq_freeze),
         .reason           (reason),
         .ev_link_up       (ev_link_up),
         .ev_link_down     (ev_link_down),
@@ -202,6 +241,8 @@ module alp_seq (
         .cfg_t_w3       (cfg_t_w3),
         .cfg_t_w4       (cfg_t_w4),
         .cfg_t_ready    (cfg_t_ready),
+        .cfg_t_acq      (cfg_t_acq),
+        .cfg_t_w2wait   (cfg_t_w2wait),
         .cfg_gear_timer (cfg_gear_timer),
         .state          (state_reg),
         .state_next     (state_next),
@@ -209,10 +250,11 @@ module alp_seq (
         .window_enter   (window_enter),
         .step_enter     (step_enter),
         .short_mode     (short_mode),
-        .gears_run      (gears_run),
+        .gears_run      (gears_step),
         .frame_tick     (frame_tick),
         .win_expired    (win_expired),
         .win_started    (win_started),
+        .acq_over       (acq_over),
         .step_expired   (step_expired),
         .step_settled   (step_settled),
         .clear_done     (clear_done),
@@ -281,10 +323,10 @@ module alp_seq (
         .tx_silence        (tx_silence),
         .ec_adapt          (ec_adapt),
         .next_adapt        (next_adapt),
-        .ffe_adapt         (ffe_adapt),
-        .dfe_adapt         (dfe_adapt),
+        .ffe_adapt         (out_ffe_adapt),
+        .dfe_adapt         (out_dfe_adapt),
         .canc_off          (canc_off),
-        .coef_clear        (coef_clear),
+        .coef_clear        (out_coef_clear),
         .bank_cleared      (bank_cleared),
         .ec_mu             (ec_mu),
         .next_mu           (next_mu),
@@ -304,6 +346,64 @@ module alp_seq (
         .tim_loop_hold     (tim_loop_hold),
         .gear              (gear)
     );
+
+    // Equalizer acquisition and check
+    wire [`ALP_PAIRS-1:0] lead_pair;
+
+    assign lead_pair = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b0001;
+
+    alp_seq_acq u_acq (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_check_log2   (cfg_acq_log2),
+        .cfg_zero_band    (cfg_acq_zero_band),
+        .cfg_retries      (cfg_acq_retries),
+        .cfg_blind_windows(cfg_acq_blind_windows),
+        .cfg_dd_windows   (cfg_acq_dd_windows),
+        .cfg_switch_thresh(cfg_acq_switch),
+        .cfg_check_thresh (cfg_acq_check),
+        .used_pairs       (used_pairs),
+        .lead_pair        (lead_pair),
+        .run              (acq_run),
+        .all_pairs        (master_path),
+        .freeze           (acq_freeze),
+        .search_done      (tim_search_done),
+        .dec_sym          (dec_sym),
+        .eq_err           (eq_err),
+        .pair_adapt       (acq_adapt),
+        .pair_blind       (blind),
+        .pair_clear       (acq_clear),
+        .det_mask         (acq_det_mask),
+        .passed           (acq_passed),
+        .search_start     (acq_search_start),
+        .done             (acq_done),
+        .failed           (acq_failed),
+        .retries          (acq_retries)
+    );
+
+    // Keep the first gear until every pair has passed its check
+    assign gears_step = gears_run && !(acq_run && !acq_done);
+
+    // Hand the equalizers of each pair to the acquisition while it runs. The DFE waits while its pair is
+    // blind, because on the blind error it can drive its own output to +-2 through its decisions.
+    wire [`ALP_FILTERS-1:0] acq_clear_banks;
+    wire                    slave_trained;
+
+    assign acq_clear_banks  = {acq_clear, acq_clear, {`ALP_FILT_FFE{1'b0}}};
+    assign ffe_adapt        = acq_run ? acq_adapt : out_ffe_adapt;
+    assign dfe_adapt        = acq_run ? (acq_adapt & ~blind) : out_dfe_adapt;
+    assign coef_clear       = out_coef_clear | acq_clear_banks;
+    assign tim_search_start = fsm_search_start | acq_search_start;
+
+    // Anchor the slave's FFE by its cursor tap from W1 to link
+    assign slave_trained = !master_path && (state_reg >= `ALP_SEQ_W1) && (state_reg <= `ALP_SEQ_LINK);
+    assign ffe_hold      = (cfg_acq_en && cfg_acq_hold && slave_trained) ? used_pairs : {`ALP_PAIRS{1'b0}};
+
+    // Include the pairs that passed in the timing detector, or pair A until the search of the others ends
+    assign tim_det_mask = cfg_acq_en ? (acq_run ? acq_det_mask : used_pairs) :
+                          cfg_mode_100tx ? used_pairs : tim_search_done ? 4'b1111 : 4'b0001;
+
+    assign acq_status = {2'b00, acq_failed, acq_done, acq_retries, blind, acq_passed};
 
     // Status
     assign diag_busy = (state_reg == `ALP_SEQ_DIAG);

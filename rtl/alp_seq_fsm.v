@@ -17,6 +17,7 @@ module alp_seq_fsm (
     input  wire                   cfg_force_en,
     input  wire [2:0]             cfg_force_window,
     input  wire                   cfg_diag_start,
+    input  wire                   cfg_acq_en,
     input  wire [`ALP_PAIRS-1:0]  energy_det,
     input  wire [`ALP_PAIRS-1:0]  agc_settled,
     input  wire                   tim_search_done,
@@ -35,6 +36,9 @@ module alp_seq_fsm (
     input  wire                   clip_lost,
     input  wire                   marker_lost,
     input  wire                   canc_train,
+    input  wire                   acq_over,
+    input  wire                   acq_done,
+    input  wire                   acq_failed,
     output wire                   master_path,
     output wire [`ALP_PAIRS-1:0]  used_pairs,
     output wire [4:0]             state,
@@ -53,6 +57,8 @@ module alp_seq_fsm (
     output wire                   tim_search_start,
     output wire                   dsk_start,
     output wire                   diag_snap_req,
+    output wire                   acq_run,
+    output wire                   acq_freeze,
     output wire [`ALP_RSN_W-1:0]  reason,
     output wire                   ev_link_up,
     output wire                   ev_link_down,
@@ -169,6 +175,17 @@ module alp_seq_fsm (
     assign in_run   = (step_reg == STEP_RUN);
     assign far_last = (far_step_reg == FAR_LAST);
 
+    // Acquisition steps: the slave's W1 and the master's W2, not in a held attempt
+    wire acq_on;
+    wire acq_window;
+    wire acq_ready;
+
+    assign acq_on     = cfg_acq_en && !held_attempt_reg;
+    assign acq_window = (master_path && state_reg == ST_W2) || (!master_path && state_reg == ST_W1);
+    assign acq_run    = acq_on && acq_window && in_run;
+    assign acq_freeze = acq_run && !master_path && acq_over;
+    assign acq_ready  = acq_on ? acq_done : (search_seen_reg || held_attempt_reg);
+
     // Forced window and its first step
     reg [4:0] force_state;
     reg [2:0] force_step;
@@ -275,7 +292,7 @@ module alp_seq_fsm (
                         step_next  = STEP_RUN;
                         step_enter = 1'b1;
                         if (!cfg_mode_100tx) begin
-                            search_start_next = 1'b1;
+                            search_start_next = !acq_on;
                             dsk_start_next    = 1'b1;
                         end
                     end
@@ -283,9 +300,12 @@ module alp_seq_fsm (
                     // Leave when the master goes silent
                     if (forced_reg) begin
                         state_next = state_reg;
+                    end else if (acq_run && (acq_failed || (acq_over && !acq_done))) begin
+                        restart        = 1'b1;
+                        restart_reason = `ALP_RSN_ACQ;
                     end else if (cfg_mode_100tx) begin
                         if (win_expired) begin
-                            if (in_run) begin
+                            if (in_run && (!acq_on || acq_done)) begin
                                 state_next     = ST_LINK;
                                 step_next      = STEP_RUN;
                                 window_enter   = 1'b1;
@@ -296,7 +316,7 @@ module alp_seq_fsm (
                             end
                         end
                     end else if (energy_none) begin
-                        if (in_run && frame_seen_reg && (search_seen_reg || held_attempt_reg)) begin
+                        if (in_run && frame_seen_reg && acq_ready) begin
                             state_next   = ST_W2;
                             step_next    = STEP_GAP;
                             window_enter = 1'b1;
@@ -320,6 +340,9 @@ module alp_seq_fsm (
                                 step_next      = held_attempt_reg ? STEP_RUN : STEP_MEAS;
                                 step_enter     = 1'b1;
                                 dsk_start_next = 1'b1;
+                            end else if (cfg_acq_en && step_expired && !forced_reg) begin
+                                restart        = 1'b1;
+                                restart_reason = `ALP_RSN_W2_TIMEOUT;
                             end
                         end
                         STEP_MEAS: begin
@@ -346,14 +369,22 @@ module alp_seq_fsm (
                             end
                         end
                         default: begin
-                            if (energy_none && !forced_reg) begin
-                                state_next   = ST_W3;
-                                step_next    = STEP_RUN;
-                                window_enter = 1'b1;
+                            if (acq_run && acq_failed && !forced_reg) begin
+                                restart        = 1'b1;
+                                restart_reason = `ALP_RSN_ACQ;
+                            end else if (energy_none && !forced_reg) begin
+                                if (!acq_run || acq_done) begin
+                                    state_next   = ST_W3;
+                                    step_next    = STEP_RUN;
+                                    window_enter = 1'b1;
+                                end else begin
+                                    restart        = 1'b1;
+                                    restart_reason = `ALP_RSN_ACQ;
+                                end
                             end
                         end
                     endcase
-                    if (win_expired && !forced_reg && state_next == ST_W2) begin
+                    if (win_expired && !forced_reg && state_next == ST_W2 && !restart) begin
                         restart        = 1'b1;
                         restart_reason = `ALP_RSN_W2_TIMEOUT;
                     end

@@ -16,6 +16,8 @@ module alp_seq_timer (
     input  wire [`ALP_TIMER_W-1:0]                cfg_t_w3,
     input  wire [`ALP_TIMER_W-1:0]                cfg_t_w4,
     input  wire [`ALP_TIMER_W-1:0]                cfg_t_ready,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_acq,
+    input  wire [`ALP_TIMER_W-1:0]                cfg_t_w2wait,
     input  wire [(`ALP_GEARS-1)*`ALP_TIMER_W-1:0] cfg_gear_timer,
     input  wire [4:0]                             state,
     input  wire [4:0]                             state_next,
@@ -27,6 +29,7 @@ module alp_seq_timer (
     output wire                                   frame_tick,
     output wire                                   win_expired,
     output wire                                   win_started,
+    output wire                                   acq_over,
     output wire                                   step_expired,
     output wire                                   step_settled,
     output wire                                   clear_done,
@@ -56,6 +59,7 @@ module alp_seq_timer (
     localparam [4:0] ST_READY = `ALP_SEQ_READY;
     localparam [4:0] ST_LINK = `ALP_SEQ_LINK;
     localparam [4:0] ST_DIAG = `ALP_SEQ_DIAG;
+    localparam [2:0] STEP_WAIT = `ALP_SEQ_STEP_WAIT;
     localparam [2:0] STEP_GAP = `ALP_SEQ_STEP_GAP;
     localparam [2:0] STEP_MEAS = `ALP_SEQ_STEP_MEAS;
     localparam [2:0] STEP_SETTLE = `ALP_SEQ_STEP_SETTLE;
@@ -130,6 +134,7 @@ module alp_seq_timer (
 
     always @(*) begin
         case (step)
+            STEP_WAIT:   step_limit = cfg_t_w2wait;
             STEP_GAP:    step_limit = GUARD;
             STEP_MEAS:   step_limit = (state == ST_W2 && !master_path) ? cfg_t_w2sub : far_time;
             STEP_SETTLE: step_limit = SETTLE_MIN;
@@ -156,6 +161,7 @@ module alp_seq_timer (
 
     assign win_expired  = (win_count_reg >= win_limit);
     assign win_started  = (win_count_reg != {WIN_W{1'b0}});
+    assign acq_over     = (win_count_reg >= {2'b00, cfg_t_acq});
     assign step_expired = (step_count_reg >= step_limit);
     assign step_settled = (step_count_reg >= SETTLE_MIN);
     assign clear_done   = (clear_count_reg == CLEAR_DONE);

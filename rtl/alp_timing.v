@@ -7,7 +7,6 @@ module alp_timing (
     input  wire                                 rst_n,
     input  wire                                 cfg_role_master,
     input  wire                                 cfg_mode_100tx,
-    input  wire [                          1:0] cfg_rx_pair,
     input  wire [             `ALP_TIMER_W-1:0] cfg_t_dwell,
     input  wire [`ALP_PAIRS*2*`ALP_FFE_X_W-1:0] ffe_x,
     input  wire [  `ALP_PAIRS*2*`ALP_SYM_W-1:0] dec_sym,
@@ -17,6 +16,8 @@ module alp_timing (
     input  wire                                 search_start,
     input  wire                                 loop_run,
     input  wire                                 loop_hold,
+    input  wire [                `ALP_PAIRS-1:0] det_mask,
+    input  wire [                `ALP_PAIRS-1:0] energy_det,
     input  wire                                 held_load,
     input  wire [  `ALP_PAIRS*`ALP_PHASE_W-1:0] held_phase,
     input  wire [              `ALP_FREQ_W-1:0] held_freq,
@@ -88,6 +89,8 @@ module alp_timing (
     wire [        DET_W-1:0] det_sum;
     wire                     loop_active;
     wire                     loop_adapt;
+    wire                     energy_lost;
+    wire                     hold;
     wire [      INTEG_W-1:0] integ_next;
     wire                     integ_sat;
     wire                     det_sign;
@@ -213,8 +216,8 @@ module alp_timing (
         end
     endgenerate
 
-    // Mueller-Muller detector per pair
-    assign det_pairs = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : (search_done_reg ? 4'b1111 : 4'b0001);
+    // Mueller-Muller detector per pair, over the pairs that the sequencer includes
+    assign det_pairs = det_mask;
 
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_detector
@@ -311,7 +314,9 @@ module alp_timing (
 
     // Loop filter
     assign loop_active = loop_run & (~cfg_role_master | cfg_mode_100tx);
-    assign loop_adapt  = loop_active & ~loop_hold;
+    assign energy_lost = |(det_mask & ~energy_det);
+    assign hold        = loop_hold | energy_lost;
+    assign loop_adapt  = loop_active & ~hold;
 
     // Scale the detector by the proportional gain, a left shift by 16 - kp. Only the low 16 bits are
     // shifted. The product saturates when a detector bit that lands at 15 or above differs from the sign,
@@ -350,7 +355,7 @@ module alp_timing (
     // Advance the phase register and step the code past one code
     assign frac_sum  = {frac_reg[FRAC_W-1], frac_reg} +
                        {{(STEP_W - FREQ_W) {loop_freq[FREQ_W-1]}}, loop_freq} +
-                       (loop_hold ? {STEP_W{1'b0}} : {{(STEP_W - PROP_W) {prop_term[PROP_W-1]}}, prop_term});
+                       (hold ? {STEP_W{1'b0}} : {{(STEP_W - PROP_W) {prop_term[PROP_W-1]}}, prop_term});
     assign step_up = ($signed(frac_sum) >= $signed(ONE_CODE));
     assign step_down = ($signed(frac_sum) <= $signed(MINUS_CODE));
     assign {unused_frac_sign, frac_next} = step_up ? frac_sum - ONE_CODE : step_down ? frac_sum + ONE_CODE : frac_sum;
@@ -364,7 +369,7 @@ module alp_timing (
             integ_reg <= {held_freq, {FREQ_FRAC{1'b0}}};
             frac_reg  <= {FRAC_W{1'b0}};
         end else if (loop_active) begin
-            if (!loop_hold) begin
+            if (!hold) begin
                 integ_reg <= integ_next;
             end
             frac_reg <= frac_next;

@@ -99,6 +99,21 @@ module alp_top #(
     wire [1:0]                        cfg_diag_pair;
     wire [`ALP_SHADOW_ADDR_W-1:0]     cfg_diag_start_tap;
     wire [15:0]                       cfg_diag_thresh;
+    wire                              cfg_acq_en;
+    wire                              cfg_acq_hold;
+    wire [3:0]                        cfg_acq_log2;
+    wire [3:0]                        cfg_acq_zero_band;
+    wire [3:0]                        cfg_acq_retries;
+    wire [3:0]                        cfg_acq_blind_windows;
+    wire [3:0]                        cfg_acq_dd_windows;
+    wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_switch;
+    wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_check;
+    wire [`ALP_TIMER_W-1:0]           cfg_t_acq;
+    wire [`ALP_TIMER_W-1:0]           cfg_t_w2wait;
+    wire [NP-1:0]                     acq_blind;
+    wire [NP-1:0]                     ffe_hold;
+    wire [NP-1:0]                     tim_det_mask;
+    wire [15:0]                       acq_status;
     wire                              cfg_diag_start;
     wire                              op_start;
     wire [1:0]                        op_code;
@@ -292,6 +307,8 @@ module alp_top #(
                 .dc_hold          (dc_hold),
                 .gain_hold        (gain_hold),
                 .far_silent       (rx_far_silent[p]),
+                .blind            (acq_blind[p]),
+                .ffe_hold         (ffe_hold[p]),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),
@@ -340,7 +357,6 @@ module alp_top #(
         .rst_n            (core_rst_n),
         .cfg_role_master  (cfg_role_master),
         .cfg_mode_100tx   (cfg_mode_100tx),
-        .cfg_rx_pair      (cfg_rx_pair),
         .cfg_t_dwell      (cfg_t_dwell),
         .ffe_x            (ffe_x),
         .dec_sym          (dec_sym),
@@ -350,6 +366,8 @@ module alp_top #(
         .search_start     (tim_search_start),
         .loop_run         (tim_loop_run),
         .loop_hold        (tim_loop_hold),
+        .det_mask         (tim_det_mask),
+        .energy_det       (energy_det),
         .held_load        (held_load),
         .held_phase       (cfg_held_phase),
         .held_freq        (cfg_held_freq),
@@ -451,6 +469,19 @@ module alp_top #(
         .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_diag_start   (cfg_diag_start),
         .cfg_diag_pair    (cfg_diag_pair),
+        .cfg_acq_en       (cfg_acq_en),
+        .cfg_acq_hold     (cfg_acq_hold),
+        .cfg_acq_log2     (cfg_acq_log2),
+        .cfg_acq_zero_band(cfg_acq_zero_band),
+        .cfg_acq_retries  (cfg_acq_retries),
+        .cfg_acq_blind_windows(cfg_acq_blind_windows),
+        .cfg_acq_dd_windows(cfg_acq_dd_windows),
+        .cfg_acq_switch   (cfg_acq_switch),
+        .cfg_acq_check    (cfg_acq_check),
+        .cfg_t_acq        (cfg_t_acq),
+        .cfg_t_w2wait     (cfg_t_w2wait),
+        .dec_sym          (dec_sym),
+        .eq_err           (eq_err),
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
@@ -467,6 +498,10 @@ module alp_top #(
         .clip_over        (clip_over),
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
+        .blind            (acq_blind),
+        .ffe_hold         (ffe_hold),
+        .tim_det_mask     (tim_det_mask),
+        .acq_status       (acq_status),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
@@ -618,6 +653,17 @@ module alp_top #(
         .cfg_diag_pair    (cfg_diag_pair),
         .cfg_diag_start_tap(cfg_diag_start_tap),
         .cfg_diag_thresh  (cfg_diag_thresh),
+        .cfg_acq_en       (cfg_acq_en),
+        .cfg_acq_hold     (cfg_acq_hold),
+        .cfg_acq_log2     (cfg_acq_log2),
+        .cfg_acq_zero_band(cfg_acq_zero_band),
+        .cfg_acq_retries  (cfg_acq_retries),
+        .cfg_acq_blind_windows(cfg_acq_blind_windows),
+        .cfg_acq_dd_windows(cfg_acq_dd_windows),
+        .cfg_acq_switch   (cfg_acq_switch),
+        .cfg_acq_check    (cfg_acq_check),
+        .cfg_t_acq        (cfg_t_acq),
+        .cfg_t_w2wait     (cfg_t_w2wait),
         .op_start         (op_start),
         .op_code          (op_code),
         .op_filter        (op_filter),
@@ -637,6 +683,7 @@ module alp_top #(
         .seq_state        (seq_state),
         .seq_gear         (seq_gear),
         .seq_reason       (seq_reason),
+        .acq_status       (acq_status),
         .link_up          (link_up),
         .ev_link_up       (ev_link_up),
         .ev_link_down     (ev_link_down),

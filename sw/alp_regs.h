@@ -17,8 +17,8 @@
 #define ALP_ID_RESET                    0x414C5048u
 
 #define ALP_REG_BUILD                   0x004u
-#define ALP_BUILD_RESET_G               0x00000200u
-#define ALP_BUILD_RESET_T               0x00000201u
+#define ALP_BUILD_RESET_G               0x00000300u
+#define ALP_BUILD_RESET_T               0x00000301u
 #define ALP_BUILD_BUILD_T_SHIFT         0
 #define ALP_BUILD_BUILD_T_MASK          0x00000001u
 #define ALP_BUILD_MAP_VERSION_SHIFT     8
@@ -247,6 +247,41 @@
 #define ALP_CLIP_THRESH_CLIP_THRESH_SHIFT 0
 #define ALP_CLIP_THRESH_CLIP_THRESH_MASK 0x0000FFFFu
 
+/* Equalizer acquisition: blind start, check and retries */
+#define ALP_REG_ACQ_CTRL                0x0A8u
+#define ALP_ACQ_CTRL_RESET              0x004823A2u
+#define ALP_ACQ_CTRL_RW_MASK            0x00FFFFF3u
+#define ALP_ACQ_CTRL_EN_SHIFT           0
+#define ALP_ACQ_CTRL_EN_MASK            0x00000001u
+#define ALP_ACQ_CTRL_HOLD_SHIFT         1
+#define ALP_ACQ_CTRL_HOLD_MASK          0x00000002u
+#define ALP_ACQ_CTRL_WINDOW_SHIFT       4
+#define ALP_ACQ_CTRL_WINDOW_MASK        0x000000F0u
+#define ALP_ACQ_CTRL_ZERO_BAND_SHIFT    8
+#define ALP_ACQ_CTRL_ZERO_BAND_MASK     0x00000F00u
+#define ALP_ACQ_CTRL_RETRIES_SHIFT      12
+#define ALP_ACQ_CTRL_RETRIES_MASK       0x0000F000u
+#define ALP_ACQ_CTRL_BLIND_WINDOWS_SHIFT 16
+#define ALP_ACQ_CTRL_BLIND_WINDOWS_MASK 0x000F0000u
+#define ALP_ACQ_CTRL_DD_WINDOWS_SHIFT   20
+#define ALP_ACQ_CTRL_DD_WINDOWS_MASK    0x00F00000u
+
+#define ALP_REG_ACQ_THRESH              0x0ACu
+#define ALP_ACQ_THRESH_RESET            0x00100010u
+#define ALP_ACQ_THRESH_RW_MASK          0x03FF03FFu
+#define ALP_ACQ_THRESH_SWITCH_SHIFT     0
+#define ALP_ACQ_THRESH_SWITCH_MASK      0x000003FFu
+#define ALP_ACQ_THRESH_CHECK_SHIFT      16
+#define ALP_ACQ_THRESH_CHECK_MASK       0x03FF0000u
+
+#define ALP_REG_T_ACQ                   0x0B0u
+#define ALP_T_ACQ_RESET                 0x01000E00u
+#define ALP_T_ACQ_RW_MASK               0xFFFFFFFFu
+#define ALP_T_ACQ_T_ACQ_SHIFT           0
+#define ALP_T_ACQ_T_ACQ_MASK            0x0000FFFFu
+#define ALP_T_ACQ_T_W2WAIT_SHIFT        16
+#define ALP_T_ACQ_T_W2WAIT_MASK         0xFFFF0000u
+
 /* Live values from the core, read only */
 #define ALP_REG_LIVE_PGA                0x0C0u
 #define ALP_LIVE_PGA_RESET              0x10101010u
@@ -330,6 +365,19 @@
 
 #define ALP_REG_SNR_MARGIN              0x114u
 #define ALP_SNR_MARGIN_RESET            0x00000000u
+
+#define ALP_REG_ACQ_STATUS              0x118u
+#define ALP_ACQ_STATUS_RESET            0x00000000u
+#define ALP_ACQ_STATUS_PASSED_SHIFT     0
+#define ALP_ACQ_STATUS_PASSED_MASK      0x0000000Fu
+#define ALP_ACQ_STATUS_BLIND_SHIFT      4
+#define ALP_ACQ_STATUS_BLIND_MASK       0x000000F0u
+#define ALP_ACQ_STATUS_RETRIES_SHIFT    8
+#define ALP_ACQ_STATUS_RETRIES_MASK     0x00000F00u
+#define ALP_ACQ_STATUS_DONE_SHIFT       12
+#define ALP_ACQ_STATUS_DONE_MASK        0x00001000u
+#define ALP_ACQ_STATUS_FAILED_SHIFT     13
+#define ALP_ACQ_STATUS_FAILED_MASK      0x00002000u
 
 /* Counters, cleared by any write */
 #define ALP_REG_CLIP_A                  0x120u

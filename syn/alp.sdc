@@ -4,6 +4,7 @@ set clk_period 16.0
 set clk_port   [get_ports clk]
 
 create_clock -name clk -period $clk_period $clk_port
+# Cover at least the 62.5 ps by which each forward step of the slave's steering code shortens one clock
 set_clock_uncertainty 0.3 [get_clocks clk]
 
 # Converter, PCS and APB ports

@@ -35,6 +35,10 @@ Port                 Width  Use
 ``ec_est``           2x16   echo estimate in 1/16 slicer unit (alp_dfe)
 ``next_est``         2x16   sum of the NEXT estimates in 1/16 slicer unit (alp_dfe)
 ``eq_err``           2x12   slicer error, an output of alp_dfe and an input of alp_ffe
+``adapt_err``        2x12   adaptation error of the pair's filters (alp_dfe), which the pair
+                            slice connects to the ``eq_err`` input of alp_ffe
+``blind``            1      adapt on the blind error (alp_dfe)
+``hold_cursor``      1      keep FFE tap ``cfg_cursor`` while adapting (alp_ffe)
 ``canc_err``         2x6    canceller error (alp_dfe)
 ``dec_sym``          2x3    decisions, -2 to +2 (alp_dfe)
 ``dec_soft``         2x8    soft values (alp_dfe)
@@ -185,6 +189,8 @@ Output                    Value for symbol *n*
 ``dec_sym``               *d[n]*
 ``dec_soft``              sat_8(*z[n]* >>> 2)
 ``eq_err``                *z[n]* - 128 *d[n]*, which always fits 12 bits
+``adapt_err``             ``eq_err`` when ``blind`` is low, and *z[n]* - 256 sgn(*z[n]*) when it is
+                          high, with sgn(0) = +1, which also always fits 12 bits
 ``canc_err``              sat_6((*z_q[n]* - 512 *d[n]*) >>> ``err_shift``)
 ========================  ====================================================
 
@@ -244,8 +250,11 @@ FFE, four in the DFE) and loads one of these, highest priority first:
 2. the clear value, when ``clear`` is high: ``cfg_init`` for the FFE tap equal
    to ``cfg_cursor``, -(``cfg_init`` >>> 1) for FFE tap ``cfg_cursor`` + 1 and
    zero for every other FFE tap and every DFE tap,
-3. the adapted value, when ``adapt`` is high,
+3. the adapted value, when ``adapt`` is high, except that FFE tap
+   ``cfg_cursor`` keeps its value while ``hold_cursor`` is high,
 4. nothing, and the group keeps its value.
+
+A held cursor tap raises no saturation event.
 
 The tap after the cursor is loaded because, in the reference model, an FFE
 cleared to its cursor alone lets the slave's decision-directed start on the
@@ -257,9 +266,20 @@ between -4096 and 4095.
 Adaptation
 ~~~~~~~~~~
 
-Each update uses one error sample. Groups 0 and 2 use the even half of
-``eq_err`` and groups 1 and 3 the odd half, both as they are on the port in the
-clock of the update (clock *T*). The error is scaled once per clock for all
+Each update uses one error sample. Groups 0 and 2 use the even half of the
+adaptation error and groups 1 and 3 the odd half, both as they are in the clock
+of the update (clock *T*). In alp_dfe the adaptation error is ``adapt_err``,
+and alp_ffe takes it on its ``eq_err`` input.
+
+The adaptation error is a second port beside ``eq_err`` because the slicer
+error fans out to the timing loop, the baseline-wander loop, the diagnostics
+and the acquisition check, and all of them need the three-level slicer error
+while the pair's filters adapt blind. ``blind`` selects the reduced-constellation
+error *z* - 2 U sgn(*z*) of the training alphabet, with U = 128 the slicer unit
+of *z*. It has no stationary point at zero output, so an equalizer that starts
+with too little gain is not pulled to zero. ``blind`` acts in the clock in
+which it is on the input. The decisions, soft values, ``eq_err`` and
+``canc_err`` never depend on it. The error is scaled once per clock for all
 lanes of the unit:
 
 .. math::
@@ -400,6 +420,15 @@ Test                 What it checks
                      ``eq_err`` falls below 100, which is 22 dB below the level
                      step squared, with no symbol error in the last 16384
                      symbols
+``eq_blind``         the FFE starts blind from a cursor preset of 0.45 of the
+                     level gain on the training alphabet with the DFE held,
+                     then both adapt decision-directed and then track with
+                     the cursor held: ``adapt_err`` equals ``eq_err`` or
+                     *z* - 256 sgn(*z*) (*z* rebuilt from ``eq_err`` and
+                     ``dec_sym``) in every clock, the held tap never changes
+                     while tap 4 does, and the final 16384 symbols carry no
+                     symbol error with a share of zero decisions of 0.45 to
+                     0.55
 ``eq_dfe_formal``    unrolled and serial DFE equivalence with its subtraction
                      point at reduced size, unbounded proof by 4-induction
 ===================  ============================================================

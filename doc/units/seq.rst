@@ -17,9 +17,10 @@ The sequencer also selects the step-size gears, clears coefficient banks before
 they are used, holds the DC estimate and the gain where the cancellers need it,
 watches the link and retrains, and runs the cable diagnostic.
 
-alp_seq is a wrapper around four parts: the window state machine
+alp_seq is a wrapper around five parts: the window state machine
 (``alp_seq_fsm``), the timers and gears (``alp_seq_timer``), the flag handshake
-and link monitor (``alp_seq_link``) and the window outputs (``alp_seq_out``).
+and link monitor (``alp_seq_link``), the window outputs (``alp_seq_out``) and the
+equalizer acquisition and check (``alp_seq_acq``).
 
 Ports
 -----
@@ -46,6 +47,10 @@ Ports
    * - ``bank_valid``, ``diag_done``
      - in
      - coefficient bank state and diagnostic completion from alp_coef_ctl
+   * - ``dec_sym``, ``eq_err``
+     - in
+     - decisions and three-level slicer errors of every pair, read by the
+       acquisition check
    * - ``tx_mode``, ``tx_ready_flag``, ``tx_short_flag``, ``tx_eot_flag``,
        ``tx_silence``
      - out
@@ -71,9 +76,17 @@ Ports
        ``blw_run``, ``held_load``
      - out
      - AGC and baseline-wander commands and the held-state load
-   * - ``tim_search_start``, ``tim_loop_run``, ``tim_loop_hold``
+   * - ``tim_search_start``, ``tim_loop_run``, ``tim_loop_hold``,
+       ``tim_det_mask``
      - out
-     - timing commands
+     - timing commands, and per pair, the detectors that the loop sums
+   * - ``blind``, ``ffe_hold``
+     - out
+     - per pair, adapt the FFE and DFE on the blind error (alp_dfe), and hold
+       the FFE cursor tap (alp_ffe)
+   * - ``acq_status``
+     - out
+     - acquisition status to alp_regs (ACQ_STATUS)
    * - ``dsk_start``, ``rx_enable``
      - out
      - deskew start and PCS receive enable
@@ -117,6 +130,10 @@ between 16(*n* - 1) + 1 and 16 *n* clocks. A timer of 0 expires at once.
        snapshot timeout
    * - ``cfg_gear_timer``
      - lengths of gears 0, 1 and 2 (timer *g* in bits 16 *g* + 15 : 16 *g*)
+   * - ``cfg_t_acq``
+     - the slave's W1 acquisition budget from its W1 entry
+   * - ``cfg_t_w2wait``
+     - the master's wait at the start of W2 for the slave's transmission
 
 The guard is a fixed 64 units (1024 clocks). It covers the latency of the far
 end's energy detect, which is at most two energy windows of alp_diag (512 clocks)
@@ -343,6 +360,95 @@ receiver. Gear word *g* sits in bits 32 *g* + 31 : 32 *g* of ``cfg_gear``.
 ``err_shift`` is field *g* (bits 4 *g* + 3 : 4 *g*) of ``cfg_err_shift_gear``,
 where *g* is the cancellers' gear, so it changes together with ``ec_mu``.
 
+Equalizer acquisition
+---------------------
+
+With ``cfg_acq_en`` set, the equalizers of the slave in W1 and of the master in
+W2 start blind and every pair must pass an acquisition check before the
+window may end. ``alp_seq_acq`` runs the pairs, and the window state machine
+reads its ``done`` and ``failed`` levels. The steps run in the window's run
+step, after the AGC setting (and for the master after the phase search), and
+never in a held attempt, whose banks are already trained.
+
+Each pair goes through the states below. A pair changes state only at the
+end of a check window of 2^``cfg_acq_log2`` clocks (4 to 15, smaller values act
+as 4), counted on a free-running counter shared by the pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair state
+     - Controls of the pair
+     - Leaves at a window end
+   * - idle
+     - no adaptation
+     - on a start, to clear
+   * - clear
+     - FFE and DFE banks cleared (the FFE loads its cursor preset)
+     - always, to blind
+   * - blind
+     - FFE and DFE adapt, ``blind`` high
+     - to decision-directed when the window's error power is below
+       ``cfg_acq_switch``, or fails after ``cfg_acq_blind_windows`` windows
+   * - decision-directed
+     - FFE and DFE adapt on the slicer error
+     - after ``cfg_acq_dd_windows`` windows (0 acts as 1), passes or fails on
+       the last window
+   * - passed
+     - FFE and DFE adapt on the slicer error
+     - stays until the acquisition ends
+
+The check of a window passes when the error power is below
+``cfg_acq_check`` and the number of zero decisions *Z* over the window's
+*N* = 2^(``cfg_acq_log2`` + 1) symbols meets |*Z* - *N*/2| <= *N* /
+2^``cfg_acq_zero_band``. The training pattern sends zero half the time, so a
+pair that collapsed to zero output fails the zero band even though its error
+is small. The error power sums one symbol per clock, even and odd in turn,
+of the three-level slicer error: the magnitude in 1/16 slicer units (a one's
+complement magnitude of ``eq_err`` shifted right by 3), clamped at 31 and
+squared, compared with the threshold times the window length.
+
+The slave starts pair A alone (the receive pair in 100BASE-TX mode), with
+the timing loop on its detector. When pair A passes, ``tim_search_start``
+starts the search of codes B to D while those pairs stay idle, and when
+``tim_search_done`` rises the pairs B to D start together at their codes.
+Each of them joins ``tim_det_mask`` when it passes. The master starts every
+pair at once. A pair that fails is cleared and started again, except that a
+failure of the slave's pair A stops every pair and starts pair A again,
+because the loop moves the clock under the others. Every failure at one window
+end counts as one retry. A failure after ``cfg_acq_retries`` retries stops
+every pair and raises ``failed``.
+
+The slave restarts with ``ALP_RSN_ACQ`` when ``failed`` rises, or when its
+window count reaches ``cfg_t_acq`` before every pair has passed. At that
+count the acquisition freezes: the FFE and DFE stop adapting until W1 ends,
+and the timing loop goes on in its current gear. The slave leaves W1, as
+before, when the master goes silent, and only with every pair passed and a
+valid frame seen. The master restarts with ``ALP_RSN_ACQ`` when ``failed``
+rises, or when the far end goes silent before every pair has passed. In the
+acquisition steps the gear counter stays in gear 0 until every pair has passed,
+and then steps on its timers as in any other run step, so the timing loop
+reaches its narrow gear after the acquisition.
+
+The timers of both ends are set together. The slave's W1 starts the far
+end's energy-detect latency (at most the guard) after the master's, so
+``cfg_t_acq`` plus the guard must be below ``cfg_t_w1`` by the margin that the
+loop needs to settle. A slave that fails is silent through its quiet time
+and listens again. The master, in W2 with ``cfg_acq_en`` set, waits
+``cfg_t_w2wait`` for the far energy to go away and come back and then
+restarts with ``ALP_RSN_W2_TIMEOUT``. With ``cfg_t_w2wait`` above the guard and
+below the slave's quiet time plus its listening start, both ends are quiet
+before the master's next W1 and the slave listens when it starts.
+
+With ``cfg_acq_en`` and ``cfg_acq_hold`` set, ``ffe_hold`` is high on every used
+pair of the slave from W1 to link, so the FFE cursor tap keeps its preset and
+the timing loop cannot walk the response along the taps. ``tim_det_mask`` is
+the acquisition's mask in the acquisition steps and every used pair elsewhere.
+With ``cfg_acq_en`` clear, the equalizers start decision-directed on every pair
+when the run step begins, ``tim_det_mask`` is pair A until ``tim_search_done``
+and every pair after it (the receive pair in 100BASE-TX mode), and none of the
+above applies.
+
 Coefficient clearing
 --------------------
 
@@ -443,7 +549,8 @@ quiet state. ``reason`` keeps its value until the next restart and reads
    * - ``ALP_RSN_W2_TIMEOUT``
      - the master W2 is not finished (far energy, PGA, phase search, far end
        silent again) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus three guards, or
-       the slave's PGA has not settled by the end of its W2
+       with ``cfg_acq_en`` set the far energy has not come back within
+       ``cfg_t_w2wait``, or the slave's PGA has not settled by the end of its W2
    * - ``ALP_RSN_READY_TIMEOUT``
      - the ready state ran for ``cfg_t_ready``
    * - ``ALP_RSN_SKEW``, ``ALP_RSN_MARKER``
@@ -455,6 +562,10 @@ quiet state. ``reason`` keeps its value until the next restart and reads
        ``cfg_t_ready`` of the link entry
    * - ``ALP_RSN_SOFTWARE``
      - a rising edge of ``cfg_restart``, or a change of ``cfg_force_en``
+   * - ``ALP_RSN_ACQ``
+     - the acquisition check failed after its retries, the slave's budget
+       ``cfg_t_acq`` ran out, or the far end went silent before every pair
+       passed (Equalizer acquisition)
 
 The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, because
 W3 and W4 have no wait of their own.

@@ -17,8 +17,7 @@ Ports
 Port                  Dir    Meaning
 ====================  =====  =====================================================
 ``cfg_role_master``   in     master mode when high, slave mode when low
-``cfg_mode_100tx``    in     100BASE-TX: the loop uses ``cfg_rx_pair`` alone
-``cfg_rx_pair``       in     receive pair in 100BASE-TX mode
+``cfg_mode_100tx``    in     100BASE-TX: the loop runs as in slave mode
 ``cfg_t_dwell``       in     clocks of energy accumulation per code (0 acts as 1)
 ``ffe_x``             in     FFE inputs of all pairs (search energy)
 ``dec_sym``           in     decisions of all pairs
@@ -27,6 +26,8 @@ Port                  Dir    Meaning
 ``search_start``      in     one-clock pulse: start the phase search
 ``loop_run``          in     let the slave loop run
 ``loop_hold``         in     hold the loop frequency, ignore the detector
+``det_mask``          in     per pair, include the pair's detector in the loop
+``energy_det``        in     per pair, energy detected on the pair
 ``held_load``         in     load ``held_phase`` and ``held_freq``
 ``search_done``       out    the searched codes are in place
 ``phase_code``        out    phase codes of pairs A to D, pair A in the low bits
@@ -85,13 +86,10 @@ decision codes -4, -3 and +3 count as zero. Because the soft value is
 ``128 * a + e``, this is the Mueller-Muller detector on the soft values. *D* is
 registered, so the decisions of clock *n* act on the loop in clock *n + 1*.
 
-=======================================  ==================
-Condition                                Pairs included
-=======================================  ==================
-``cfg_mode_100tx`` high                  ``cfg_rx_pair``
-slave mode, ``search_done`` low          A
-slave mode, ``search_done`` high         A, B, C and D
-=======================================  ==================
+The sequencer chooses the included pairs through ``det_mask``: pair A alone
+until the other pairs have their codes (and in the equalizer acquisition,
+until each of them has passed its check), then every pair, and the receive
+pair alone in 100BASE-TX mode.
 
 Loop filter
 ~~~~~~~~~~~
@@ -108,7 +106,9 @@ In a clock with ``loop_run`` high in slave mode or 100BASE-TX mode:
 
 ``P1 = P + prop + loop_freq``
 
-using *F* from before the update. With ``loop_hold`` also high, *F* holds and
+using *F* from before the update. The loop holds when ``loop_hold`` is high or
+when any pair of ``det_mask`` has ``energy_det`` low, because a silent far end
+gives the detector nothing to track. While it holds, *F* keeps its value and
 *P1* = *P* + ``loop_freq``. If *P1* is 65536 or more, the code of pair A steps
 up by one modulo 128 and *P* = *P1* - 65536. If *P1* is -65536 or less, the
 code steps down by one and *P* = *P1* + 65536. Otherwise *P* = *P1*. Both
@@ -142,8 +142,7 @@ Held state
 ----------
 
 ``held_load`` sets the four codes to ``held_phase``, *F* to ``held_freq``
-times 256 and *P* to zero, stops any search and sets ``search_done``. The loop
-then includes all pairs in slave mode.
+times 256 and *P* to zero, stops any search and sets ``search_done``.
 
 Saturation and reset
 --------------------
@@ -180,6 +179,12 @@ timing_slave_m200      the same at -200 ppm, with wraps from 0 to 127
 timing_slave_100tx     100BASE-TX mode at 200 ppm with receive pair B: the loop locks pair B
                        within 4 codes through code A while pair A carries a false phase of 0.3
                        symbol that the detector must ignore
+timing_slave_energy    as timing_slave_p200, then the energy of pair C drops while it is
+                       included: ``loop_freq`` keeps its value exactly and the code keeps
+                       tracking within 6 codes; with the energy of every included pair back,
+                       the loop tracks within 6 codes again
+timing_slave_energy    the same in 100BASE-TX mode at -200 ppm with pair B's energy dropping,
+_100tx                 then pair A's, which is outside ``det_mask`` and must not hold the loop
 timing_formal_step     SymbiYosys proves by k-induction (depth 8, unbounded) that code A moves
                        at most one step per clock modulo 128 outside ``held_load``, for every
                        input sequence in slave and 100BASE-TX mode

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from alphard_model.afe import BLW_GAIN, BLW_GAIN_100TX, AfeRx  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
-from alphard_model.equalizer import DFE_SEED, FFE_SEED, Dfe, Ffe  # noqa: E402
+from alphard_model.equalizer import DFE_SEED, FFE_SEED, Dfe, Ffe, adapt_error  # noqa: E402
 from alphard_model.fixed import lfsr17_step  # noqa: E402
 from replay_probe import ENDS, PAIRS, ProbeError, ProbeLog  # noqa: E402
 
@@ -31,7 +31,9 @@ RESET_SETTLE = 16
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CONTROLS = ("ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coef_clear", "ec_mu", "next_mu",
             "ffe_mu", "dfe_mu", "blw_run", "blw_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
-            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload")
+            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "blind", "ffe_hold")
+# Controls that logs of earlier designs lack, taken as 0 there
+OPTIONAL_CONTROLS = ("blind", "ffe_hold")
 # Bits of coef_clear and op_sel in a pair slice, in filter index order
 SEL_EC, SEL_NEXT, SEL_FFE, SEL_DFE = 0x1, 0xE, 0x10, 0x20
 ALL_BANKS = 0x3F
@@ -99,6 +101,9 @@ class EndReplay:
         self.reset = log.end_field(end, "core_rst_n") == 0
         self.controls = {}
         for name in CONTROLS:
+            if name in OPTIONAL_CONTROLS and name not in log.control_names[(end, 0)]:
+                self.controls[name] = np.zeros((len(self.clocks), PAIRS), dtype=np.int32)
+                continue
             self.controls[name] = np.stack([log.control_timeline(end, p, name) for p in range(PAIRS)], 1)
         self.captures = {}
         self.preloads = {}
@@ -228,9 +233,11 @@ class EndReplay:
         expected["ffe_x"] = ffe_x
         self.set_ffe_clear(index)
         ffe_in = ffe_x if self.chained else logged["ffe_x"]
-        err_in = err if self.chained else logged["eq_err"]
+        # Adapt on the blind error where the pair's blind control is set
+        blind = ctl("blind") != 0
+        err_in = adapt_error(err, dec, blind) if self.chained else adapt_error(logged["eq_err"], logged["dec_sym"], blind)
         y = self.ffe.clock(ffe_in, err_in, ctl("ffe_mu"), group, adapt=write & (ctl("ffe_adapt") != 0),
-                           clear=write & ((clear & SEL_FFE) != 0))
+                           clear=write & ((clear & SEL_FFE) != 0), hold=ctl("ffe_hold") != 0)
         expected["y"] = y
 
         # Slice at three levels in 100BASE-TX mode
@@ -241,7 +248,7 @@ class EndReplay:
         else:
             dfe_in = (logged["y"], logged["ec_est"], logged["next_est"])
         self.dfe.clock(*dfe_in, ctl("far_silent") != 0, five, ctl("err_shift"), ctl("dfe_mu"), group,
-                       adapt=write & (ctl("dfe_adapt") != 0), clear=write & ((clear & SEL_DFE) != 0))
+                       adapt=write & (ctl("dfe_adapt") != 0), clear=write & ((clear & SEL_DFE) != 0), blind=blind)
         self.dither = lfsr17_step(self.dither, 4)
         self.apply_preload(index, preload)
 

@@ -30,6 +30,10 @@ module alp_afe_model
   longint ppb_remainder;
   int phase_previous;
   bit fixed_phase;
+  int phase_seed;
+  bit random_phase;
+  real phase_fraction;
+  longint start_delay_fs;
   int fixed_offset[`ALP_PAIRS];
 
   // Sample pipeline: index 0 is the newest clock
@@ -100,6 +104,15 @@ module alp_afe_model
     end
     #(START_FS);
     wait (run);
+
+    // Start a free-running slave at a phase drawn from +random_slave_phase=N, a fraction of a clock
+    random_phase = $value$plusargs("random_slave_phase=%d", phase_seed);
+    if (!master_mode && !fixed_phase && random_phase) begin
+      phase_fraction = real'((longint'(phase_seed) * 40503 + 12345) % 4096) / 4096.0;
+      start_delay_fs = longint'(phase_fraction * real'(CLOCK_FS));
+      $display("afe: end %0d starts %.4f of a clock late", END_INDEX, phase_fraction);
+      #(start_delay_fs);
+    end
 
     // With +slave_phase=best a fixed-phase slave samples every pair at the phase of largest
     // symbol-spaced energy of its through path, as the reference model's link does

@@ -113,6 +113,9 @@ module alp_probe_log #(
       state = end_value[e][E_STATE];
       if (state != last_state[e] && state >= 0 && state < 32) begin
         state_entry[e][state] = clock_count[e];
+        if (first_entry[e][state] == 0) begin
+          first_entry[e][state] = clock_count[e];
+        end
         last_state[e] = state;
       end
 

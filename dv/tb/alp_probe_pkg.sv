@@ -106,6 +106,7 @@ package alp_probe_pkg;
   longint stat_adc_clip_late[ENDS][PAIRS];
   longint stat_ffe_x_full_link[ENDS][PAIRS];
   longint state_entry[ENDS][32];
+  longint first_entry[ENDS][32];
   int last_state[ENDS];
 
   // End index of a hierarchical path inside the testbench

@@ -328,6 +328,7 @@ module alp_tb_top;
       "top_b2b_master_last": test_b2b_ready_order(MASTER);
       "top_b2b_slave_last": test_b2b_ready_order(SLAVE);
       "top_b2b_short_reset": test_b2b_link(1'b1);
+      "top_b2b_long_100m_p200": test_b2b_acq();
       "replay_frozen": test_frozen();
       default: begin
         $display("FAIL: unknown test %s", test_name);

@@ -66,6 +66,22 @@ def slice_symbol(z, five):
     return np.where(five, five_level, three_level)
 
 
+def blind_error(err, dec):
+    """Reduced-constellation error z - 2 U sgn(z) from the slicer error and decision on the ports, sgn(0) = +1."""
+    z = err + (1 << LEVEL_SHIFT) * dec
+    return z - np.where(z >= 0, 2 << LEVEL_SHIFT, -(2 << LEVEL_SHIFT))
+
+
+def adapt_error(err, dec, blind):
+    """Error on which the FFE and DFE adapt: the blind error in the rows where blind is set."""
+    blind = np.asarray(blind, dtype=bool)
+    if not blind.any():
+        return err
+    if blind.ndim == 1:
+        blind = blind[:, None]
+    return np.where(blind, blind_error(err, dec), err)
+
+
 def dfe_serial(u, coef, history, five=True):
     """Serial DFE over DFE inputs u (quarter slicer units) with fixed taps; history holds d[n-1], d[n-2], ..."""
     decisions = list(history)
@@ -139,8 +155,8 @@ class Ffe:
     def output(self):
         return self.pipe[0]
 
-    def clock(self, x, eq_err, mu, group, adapt=True, clear=False):
-        """x, eq_err: (batch, 2) port values of this clock. Returns y on the port in this clock."""
+    def clock(self, x, eq_err, mu, group, adapt=True, clear=False, hold=False):
+        """x, eq_err: (batch, 2) port values of this clock; hold keeps the cursor tap. Returns y on the port."""
         out = self.pipe[0]
 
         # Form the outputs from the samples of the previous clock (x_hist[:, 0] is the newest odd sample)
@@ -167,6 +183,9 @@ class Ffe:
         adapted = state - sign * q[:, None]
         if not self.exact:
             adapted = sat(adapted, FFE_C_BITS)
+        hold = per_row(hold, self.batch, bool)
+        if hold.any():
+            adapted = np.where(hold[:, None] & (lanes[None, :] == self.cursor), state, adapted)
         adapt = per_row(adapt, self.batch, bool)
         clear = per_row(clear, self.batch, bool)
         if clear.any():
@@ -239,12 +258,19 @@ class Dfe:
             d = np.where(far_silent, 0, d)
         return z_q, z, d
 
-    def clock(self, y, ec_est, next_est, far_silent, five_level, err_shift, mu, group, adapt=True, clear=False):
+    def adapt_error(self, blind=False):
+        """Error on which the FFE and DFE adapt in this clock, from the port values."""
+        dec, _, err = self.out
+        return adapt_error(err, dec, per_row(blind, self.batch, bool))
+
+    def clock(self, y, ec_est, next_est, far_silent, five_level, err_shift, mu, group, adapt=True, clear=False,
+              blind=False):
         """y, ec_est, next_est: (batch, 2) inputs of this clock; far_silent per row; five_level (batch, 2).
 
         Returns (dec_sym, dec_soft, eq_err, canc_err) on the ports in this clock.
         """
         ports = self.outputs()
+        adapt_err = self.adapt_error(blind)
         history = self.decisions
         far_silent = per_row(far_silent, self.batch, bool)
         five = np.asarray(five_level, dtype=bool)
@@ -286,7 +312,7 @@ class Dfe:
         # Update one group with the error on the port, from the decisions before this clock's slice
         self.coef_before = self.coef.copy()
         lanes = self.lanes_of_group[group]
-        error = ports[2][:, group & 1]
+        error = adapt_err[:, group & 1]
         q = dithered_step(error if self.exact else error << self.extra, mu, self.lfsr.value, self.exact)
         state = self.coef[:, lanes]
         adapted = state + history[:, self.back_of_group[group]] * q[:, None]

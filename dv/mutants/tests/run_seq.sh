@@ -11,6 +11,7 @@ sources=(
     "$root/rtl/alp_seq_timer.v"
     "$root/rtl/alp_seq_link.v"
     "$root/rtl/alp_seq_fsm.v"
+    "$root/rtl/alp_seq_acq.v"
     "$root/rtl/alp_seq.v"
     "$root/dv/checkers/alp_seq_check.sv"
     "$root/dv/tests/unit/seq/seq_end.sv"

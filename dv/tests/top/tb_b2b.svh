@@ -251,3 +251,68 @@ task automatic test_b2b_ready_order(input int last);
     check_levels();
   end
 endtask
+
+// Link from a free-running slave with the equalizer acquisition on, link-up counted across restarts
+localparam logic [11:0] REG_ACQ_CTRL = 12'h0A8;
+localparam logic [11:0] REG_ACQ_THRESH = 12'h0AC;
+localparam logic [11:0] REG_T_ACQ = 12'h0B0;
+localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
+localparam logic [31:0] ACQ_CTRL_ON = 32'h0048_23A3;
+localparam logic [31:0] ACQ_DWELL = 32'h0000_0040;
+
+task automatic report_acq(input string phase);
+  logic [31:0] status[ENDS];
+  for (int e = 0; e < ENDS; e++) begin
+    reg_read(e, REG_ACQ_STATUS, status[e]);
+  end
+  $display("%s: %s, acquisition status master 0x%04x, slave 0x%04x", test_name, phase, status[MASTER][15:0],
+           status[SLAVE][15:0]);
+endtask
+
+task automatic test_b2b_acq();
+  bit reached;
+  longint clocks;
+  longint link_clock;
+  longint training;
+  logic [31:0] acq_ctrl;
+  logic [31:0] dwell;
+
+  power_up();
+  require_probe();
+  if (!$value$plusargs("acq_ctrl=%h", acq_ctrl)) begin
+    acq_ctrl = ACQ_CTRL_ON;
+  end
+  if (!$value$plusargs("t_dwell=%h", dwell)) begin
+    dwell = ACQ_DWELL;
+  end
+  $display("%s: ACQ_CTRL 0x%08x and T_DWELL 0x%08x at both ends", test_name, acq_ctrl, dwell);
+  for (int e = 0; e < ENDS; e++) begin
+    reg_write(e, REG_ACQ_CTRL, acq_ctrl);
+    reg_write(e, REG_T_DWELL, dwell);
+  end
+  start_link();
+  wait_link(LINK_BUDGET_CLOCKS, reached, clocks);
+  report_acq("end of the link wait");
+
+  // Count from the master's first training symbol, across every restart
+  if (reached) begin
+    link_clock = alp_probe_pkg::state_entry[MASTER][STATE_LINK];
+    if (alp_probe_pkg::state_entry[SLAVE][STATE_LINK] > link_clock) begin
+      link_clock = alp_probe_pkg::state_entry[SLAVE][STATE_LINK];
+    end
+  end else begin
+    link_clock = cycles[MASTER];
+  end
+  training = link_clock - alp_probe_pkg::first_entry[MASTER][STATE_W1];
+  $display("%s: %s %0d symbols after the master's first W1 entry, target %0d symbols (%.2f of it)", test_name,
+           reached ? "link up" : "no link", 2 * training, LINK_TARGET_SYMBOLS,
+           real'(2 * training) / real'(LINK_TARGET_SYMBOLS));
+  check(reached, $sformatf("no link within %0d clocks", LINK_BUDGET_CLOCKS));
+  if (!reached) begin
+    return;
+  end
+  check(2 * training <= LINK_TARGET_SYMBOLS,
+        $sformatf("link-up took %0d symbols across restarts, above the target of 2^20", 2 * training));
+  run_data(DATA_CLOCKS, "first link");
+  check_levels();
+endtask

@@ -63,6 +63,7 @@ module tb_dfe_serial;
         .adapt         (adapt),
         .clear         (clear),
         .far_silent    (far_silent),
+        .blind         (1'b0),
         .five_level    (five_level),
         .err_shift     (err_shift),
         .cfg_mode_100tx(mode_100tx),
@@ -77,6 +78,7 @@ module tb_dfe_serial;
         .dec_sym       (dec_sym[0+:2*`ALP_SYM_W]),
         .dec_soft      (dec_soft[0+:2*`ALP_SOFT_W]),
         .eq_err        (eq_err[0+:2*`ALP_EQERR_W]),
+        .adapt_err     (),
         .canc_err      (canc_err[0+:2*`ALP_CERR_W]),
         .sat_event     (sat_event[0])
     );
@@ -94,6 +96,7 @@ module tb_dfe_serial;
         .adapt         (adapt),
         .clear         (clear),
         .far_silent    (far_silent),
+        .blind         (1'b0),
         .five_level    (five_level),
         .err_shift     (err_shift),
         .cfg_mode_100tx(mode_100tx),
@@ -108,6 +111,7 @@ module tb_dfe_serial;
         .dec_sym       (dec_sym[2*`ALP_SYM_W+:2*`ALP_SYM_W]),
         .dec_soft      (dec_soft[2*`ALP_SOFT_W+:2*`ALP_SOFT_W]),
         .eq_err        (eq_err[2*`ALP_EQERR_W+:2*`ALP_EQERR_W]),
+        .adapt_err     (),
         .canc_err      (canc_err[2*`ALP_CERR_W+:2*`ALP_CERR_W]),
         .sat_event     (sat_event[1])
     );

@@ -61,6 +61,7 @@ module tb_eq_adapt;
         .mu         (ffe_mu),
         .adapt      (adapt),
         .clear      (clear),
+        .hold_cursor(1'b0),
         .cfg_cursor (4'd3),
         .cfg_init   (C_W'(4096)),
         .grp_phase  (grp_phase),
@@ -87,6 +88,7 @@ module tb_eq_adapt;
         .adapt         (adapt),
         .clear         (clear),
         .far_silent    (1'b0),
+        .blind         (1'b0),
         .five_level    (2'b11),
         .err_shift     (4'd0),
         .cfg_mode_100tx(1'b0),
@@ -101,6 +103,7 @@ module tb_eq_adapt;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
+        .adapt_err     (),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );

@@ -87,6 +87,7 @@ module tb_eq_lanes;
         .mu         (ffe_mu),
         .adapt      (ffe_adapt),
         .clear      (ffe_clear),
+        .hold_cursor(1'b0),
         .cfg_cursor (cfg_cursor),
         .cfg_init   (cfg_init),
         .grp_phase  (grp_phase),
@@ -113,6 +114,7 @@ module tb_eq_lanes;
         .adapt         (dfe_adapt),
         .clear         (dfe_clear),
         .far_silent    (far_silent),
+        .blind         (1'b0),
         .five_level    (five_level),
         .err_shift     (4'd4),
         .cfg_mode_100tx(1'b0),
@@ -127,6 +129,7 @@ module tb_eq_lanes;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (dfe_err),
+        .adapt_err     (),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );

@@ -54,6 +54,7 @@ module tb_ffe_frozen;
         .mu         (mu),
         .adapt      (adapt),
         .clear      (clear),
+        .hold_cursor(1'b0),
         .cfg_cursor (cfg_cursor),
         .cfg_init   (cfg_init),
         .grp_phase  (grp_phase),

@@ -28,6 +28,8 @@ module tb_timing_slave;
     logic        loop_run;
     logic        loop_hold;
     logic        mode_100tx;
+    logic [ 3:0] energy_det = 4'b1111;
+    wire  [ 3:0] det_mask;
 
     wire         search_done;
     wire  [27:0] phase_code;
@@ -36,12 +38,14 @@ module tb_timing_slave;
 
     always #8 clk = ~clk;
 
+    // Include pair A until the search ends, or the receive pair in 100BASE-TX mode
+    assign det_mask = mode_100tx ? 4'b0010 : search_done ? 4'b1111 : 4'b0001;
+
     alp_timing dut (
         .clk            (clk),
         .rst_n          (rst_n),
         .cfg_role_master(1'b0),
         .cfg_mode_100tx (mode_100tx),
-        .cfg_rx_pair    (2'd1),
         .cfg_t_dwell    (16'(DWELL)),
         .ffe_x          (ffe_x),
         .dec_sym        (dec_sym),
@@ -51,6 +55,8 @@ module tb_timing_slave;
         .search_start   (search_start),
         .loop_run       (loop_run),
         .loop_hold      (loop_hold),
+        .det_mask       (det_mask),
+        .energy_det     (energy_det),
         .held_load      (1'b0),
         .held_phase     (28'd0),
         .held_freq      (16'd0),
@@ -241,8 +247,23 @@ module tb_timing_slave;
         $display("loop_freq %0d, expected about %.0f", $signed(loop_freq), freq_expected);
         freq_error = real'($signed(loop_freq)) - freq_expected;
         if (freq_error * freq_error > (0.1 * freq_expected) ** 2 + 400.0) errors++;
-        loop_hold = 1'b1;
-        run_tracking(HOLD_CLKS, "held", 6.0);
+        if ($test$plusargs("energy_loss")) begin
+            int freq_before;
+
+            // Lose the energy of one included pair: the loop must hold as with loop_hold
+            freq_before = $signed(loop_freq);
+            energy_det = mode_100tx ? 4'b1101 : 4'b1011;
+            run_tracking(HOLD_CLKS, "energy lost", 6.0);
+            $display("loop_freq %0d before and %0d after the energy loss", freq_before, $signed(loop_freq));
+            if ($signed(loop_freq) != freq_before) errors++;
+
+            // Lose the energy of a pair outside the detector: the loop must keep adapting
+            energy_det = mode_100tx ? 4'b1110 : 4'b1111;
+            run_tracking(HOLD_CLKS, "energy back", 6.0);
+        end else begin
+            loop_hold = 1'b1;
+            run_tracking(HOLD_CLKS, "held", 6.0);
+        end
 
         $display("wraps 127 to 0: %0d, 0 to 127: %0d, steps over one code: %0d", wraps_up, wraps_down, big_steps);
         if (big_steps != 0) errors++;
