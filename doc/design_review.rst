@@ -233,8 +233,10 @@ Where this table says that a run is not done, no test covers the case yet.
        quiet time. The master waits T_W2WAIT for the slave's W2 transmission
        and then restarts. The rules that tie T_ACQ, T_W2WAIT, T_W1 and T_QUIET
        together are in *Startup sequencer*, Equalizer acquisition.
-     - ``seq_acq`` (freeze, retries running out). The back-to-back runs with
-       a pair forced to fail are not built yet.
+     - ``seq_acq`` (freeze, retries running out).
+       ``top_b2b_long_100m_p200_retry`` forces pair A's first check to fail
+       and shows the retry, but does not link (known issues). A slave that
+       fails every retry is not run at the top level.
    * - 20
      - Codes B to D were searched after those pairs had trained, so their
        equalizers resumed up to half a symbol from their training phase.
@@ -252,8 +254,9 @@ Where this table says that a run is not done, no test covers the case yet.
        pair alone, and a pair's detector joins ``det_mask`` only after it
        passes.
      - ``seq_acq`` (pair A failing once, pair C collapsing once) and the
-       detector-mask assertion of ``alp_seq_acq_check``. The forced-failure
-       back-to-back runs are not done.
+       detector-mask assertion of ``alp_seq_acq_check``. At the top level only
+       the forced failure of pair A has run (``top_b2b_long_100m_p200_retry``,
+       no link), not that of pair C.
    * - 22
      - The master's W2 equalizer start was the decision-directed start that
        collapses, with no check or retry, and its FFE preset started at a
@@ -271,8 +274,8 @@ Where this table says that a run is not done, no test covers the case yet.
      - high
      - Link-up is counted from the master's first W1 entry across restarts.
      - ``top_b2b_long_100m_p200`` (+200 ppm, free-running slave at a phase
-       drawn from the seed). The sweep over offsets, phases and seeds is not
-       run in the RTL.
+       drawn from the seed), which fails: no link within 2^20 symbols. The
+       sweep over offsets, phases and seeds is not run in the RTL.
    * - 24
      - The pattern's share of zeros was given as one half and one third, so
        a check band centred on one half could fail every pair.

@@ -499,18 +499,21 @@ Register    Bits    Field         Access Reset  Meaning
 =========== ======= ============= ====== ====== ==============================================
 ACQ_CTRL    0       EN            RW     0      blind start, check and retry in the slave's W1
                                                 and the master's W2
-ACQ_CTRL    1       HOLD          RW     1      hold the slave's FFE cursor tap from W1 to link
-                                                while EN is set
+ACQ_CTRL    1       HOLD          RW     1      hold each slave FFE cursor tap from its pair's
+                                                check to link while EN is set
 ACQ_CTRL    7:4     WINDOW        RW     10     check window of 2^WINDOW clocks (4 to 15,
                                                 smaller values read as 4)
 ACQ_CTRL    11:8    ZERO_BAND     RW     3      zero-decision band, +-2^-ZERO_BAND of the
                                                 window's symbols around one half
-ACQ_CTRL    15:12   RETRIES       RW     2      retries in one attempt before a restart
+ACQ_CTRL    15:12   RETRIES       RW     3      retries in one attempt before a restart
 ACQ_CTRL    19:16   BLIND_WINDOWS RW     8      windows a pair may stay blind
-ACQ_CTRL    23:20   DD_WINDOWS    RW     4      decision-directed windows up to the check
-ACQ_THRESH  9:0     SWITCH        RW     16     error power below which a blind pair turns
+ACQ_CTRL    23:20   DD_WINDOWS    RW     5      decision-directed windows up to the check
+ACQ_CTRL    27:24   BLIND_MU      RW     6      FFE step exponent of a blind pair
+ACQ_CTRL    31:28   LOCK_WINDOWS  RW     4      windows in which the slave's loop locks on
+                                                pair A's preset before pair A adapts
+ACQ_THRESH  9:0     SWITCH        RW     230    error power below which a blind pair turns
                                                 decision-directed
-ACQ_THRESH  25:16   CHECK         RW     16     error power below which a pair passes
+ACQ_THRESH  25:16   CHECK         RW     26     error power below which a pair passes
 T_ACQ       15:0    T_ACQ         RW     0x0E00 slave's W1 acquisition budget, timer units
                                                 from its W1 entry
 T_ACQ       31:16   T_W2WAIT      RW     0x0100 master's wait for the slave's W2
@@ -523,8 +526,11 @@ ACQ_STATUS  13      FAILED        RO     0      the retries ran out
 =========== ======= ============= ====== ====== ==============================================
 
 The error power is the mean square of the three-level slicer error in
-(1/16 slicer unit)^2, with each error magnitude clamped at 31/16. The reset
-values are starting points, not yet confirmed by the double-precision twin.
+(1/16 slicer unit)^2, with each error magnitude clamped at 31/16, so SWITCH
+230 and CHECK 26 are mean square errors of about 0.9 and 0.1 level steps
+squared. The reset values of ACQ_CTRL and ACQ_THRESH are those with which the
+double-precision twin of the reference model was being measured at 200 ppm,
+not yet values with which it links.
 T_ACQ must end the slave's acquisition a margin before the master's W1 ends,
 and T_W2WAIT must exceed the slave's energy-detect delay. *Startup sequencer*,
 Equalizer acquisition gives the rules that tie these timers to T_W1 and

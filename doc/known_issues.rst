@@ -16,6 +16,25 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_b2b_long_100m_p200``
+     - At +200 ppm, with the slave free-running from a phase drawn from seed
+       18 and ACQ_CTRL.EN set, no link within 557,056 clocks (1,081,532
+       symbols after the master's first W1 entry, against 2^20). In every
+       attempt the slave restarts on its acquisition (``ALP_RSN_ACQ``) or on
+       its W1 timeout, and the master on its short W2 wait. A probe run of
+       the first 120,000 clocks shows why: after the lock step pair A failed
+       its check three times with a decision-directed error power of 80 to
+       98 (1/16 slicer unit)^2 and passed on its fourth start with 0.2 and a
+       zero share of 0.48, about 45,000 clocks after the slave's W1 entry, so
+       the search of codes B to D and the start of pairs B to D did not fit
+       in T_ACQ. The twin needs an energy search of pair A before it adapts
+       (Weaknesses), which alp_timing does not have.
+   * - ``top_b2b_long_100m_p200_retry``
+     - Long list. At +200 ppm (seed 19) a check threshold of 0 fails pair A's
+       first check and the slave retries (ACQ_STATUS 0x0100 at clock 29,706),
+       but as in ``top_b2b_long_100m_p200`` the pairs do not all pass within
+       the budget, so there is no link within 586,850 clocks (1,140,886
+       symbols after the master's first W1 entry).
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.4, 43.5, 54.0
        and 51.8 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -170,7 +189,10 @@ Targets
        marker timeout in the ready state, which was not traced. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
        are a per-pair acquisition check in W1 with a retry of that pair's
        equalizer (eq_err or the fraction of zero decisions), and a phase
-       search of pair A before the slave's equalizers start.
+       search of pair A before the slave's equalizers start. The check and
+       retry now exist behind ACQ_CTRL.EN, and at +200 ppm with a
+       free-running slave (``top_b2b_long_100m_p200``) the RTL does not link
+       within 2^20 symbols.
 
 Not built yet
 -------------
@@ -186,6 +208,14 @@ Not built yet
   at the reduced PGA code that the taper needs.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
+* Of the back-to-back runs that the design review names for the slave
+  acquisition, only the forced failure of pair A's first check has run
+  (``top_b2b_long_100m_p200_retry`` in the long list, which forces it through
+  a check threshold of 0): the slave retried, and the run does not link, as
+  below. A pair C failure, a fractional skew of 3.5 symbols, a master-side
+  failure, a slave that fails every retry, and the sweep over offsets,
+  phases and seeds are not run. The build T receive at 100 ppm is not run
+  either.
 * The model has no snapshot or preload operation, no per-canceller clear, no
   timing loop or restart. The replay applies the preloads, captures and
   per-canceller clears itself and takes the decision history from the log.
@@ -202,8 +232,10 @@ Weaknesses
 * In 3 of 84 slave pair starts of the model the decision-directed start in W1
   collapses to an all-zero output (the three-level alphabet sends 0 half the
   time), and the RTL shows the same on one pair in several back-to-back runs.
-  The slave leaves W1 on the frames of its other pairs, and the sequencer
-  notices the collapsed pair only at the end of W3, through energy detect.
+  With ACQ_CTRL.EN at its reset value 0, the slave leaves W1 on the frames of
+  its other pairs, and the sequencer notices the collapsed pair only at the
+  end of W3, through energy detect. With EN set, the acquisition check fails
+  such a pair on its share of zero decisions and retries it.
   The start also depends on the sampling phase: far from the best phase most
   pairs collapse, in the RTL and in the model alike.
 * The baseline-wander loop of *Converter control* adds the error of zero
@@ -251,6 +283,24 @@ Weaknesses
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still
   does not clip on data, because both have the same peak.
-* The timing loop holds its frequency in the slave's W2 by state, not on
-  energy detect, so a far end that goes silent in link reaches the loop only
-  through the restart.
+* The blind error y - 2 U sgn(y) does not converge on the training
+  alphabet, whose zeros are all pulled toward +-2 U. In the 200 ppm runs of
+  ``top_b2b_long_100m_p200`` pair A's error power rose from about 65 at the
+  preset to 110 to 150 in the blind step, and the model's twin finds the same
+  at every step from 2^-4 to 2^-9. The acquisition therefore leaves the blind
+  step after one window (ACQ_THRESH.SWITCH 230). On the synthetic channel of
+  ``eq_blind`` the blind start converges at step 2^-5 but not at 2^-7 to 2^-9
+  within 40,000 clocks, and at 2^-6 it settles on the inverted solution, which
+  the zero-share check cannot see.
+* ACQ_CTRL.EN resets to 0, so the default startup is still the
+  decision-directed start of the rows above, because the acquisition has not
+  yet linked at 200 ppm. ``top_b2b_long_100m`` and its replay run with it off.
+* The slave's acquisition has no energy search of pair A: the loop locks on
+  pair A's preset, where the twin finds the phase about 30 grid steps from the
+  best one on ``long_100m``, and a decision-directed start there collapses in
+  the twin. The twin searches code A with the loop frequency held and adds the
+  best code to the loop's code, which alp_timing cannot do yet.
+* The master's cursor preset is not scaled by its far-end to summed power
+  ratio. A scaling would also need room: with the default preset of 2.25 and
+  FFE coefficients of at most 4.0, a ratio above about 3.2 (5 dB) saturates
+  the preset.

@@ -52,9 +52,9 @@ Field                       Port                    Meaning
 The control inputs of every pair slice are recorded whenever one of them
 changes: ``grp_phase``, the adapt, clear and hold inputs, the step exponents,
 the AGC commands, ``far_silent``, ``five_level``, ``err_shift``, the held values,
-the ``cfg_*`` inputs, the coefficient transfer selects, and last ``blind`` and
-``ffe_hold``. The log header names them in the order of the record. A log
-written before ``blind`` and ``ffe_hold`` existed is replayed with both at 0.
+the ``cfg_*`` inputs, the coefficient transfer selects, and last ``blind``,
+``ffe_hold`` and ``blind_mu``. The log header names them in the order of the
+record. A log written before these three existed is replayed with them at 0.
 
 The coefficient writes are not visible at any unit port, because the lanes
 write their banks from internal write registers. The log therefore takes the
@@ -147,7 +147,8 @@ unit takes its inputs from the log (``ffe_x`` and ``eq_err`` for the FFE,
 ``y`` and both estimates for the DFE, ``canc_err`` for the cancellers), so the
 first mismatch names the unit that differs. In a clock with ``blind`` set, the
 FFE and the DFE adapt on the blind error, which the replay forms from the
-logged ``eq_err`` and ``dec_sym`` as *Equalizers* defines it, and with
+logged ``eq_err`` and ``dec_sym`` as *Equalizers* defines it, and the FFE
+takes ``blind_mu`` as its step exponent, as the pair slice selects it. With
 ``ffe_hold`` set the FFE keeps its cursor tap. The self-test sets both on some
 pairs for part of its run. With ``--chained`` the units feed
 each other as in the design, and only the ADC samples, the symbol lines, the

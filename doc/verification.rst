@@ -288,6 +288,8 @@ Test                               Result     Figure or reason
 ``replay_echo_target``             pass       the master's run matches the model
 ``replay_b2b_long_100m``           pass       both ends of the linking run match the model
 ``top_b2b_long_100m``              pass       link at 798,468 symbols, no symbol error
+``top_b2b_long_100m_p200``         fail       +200 ppm, free-running slave: no link within
+                                              2^20 symbols, pair A passes too late
 ``top_b2b_short_5m``               pass       link at 798,468 symbols, no symbol error
 ``top_b2b_long_100m_refl``         fail       the slave restarts at the end of its W3
 ``top_b2b_master_last``,           fail       the slave restarts at the end of its W3, so

@@ -41,6 +41,7 @@ module alp_pair_slice #(
     input  wire                                         far_silent,
     input  wire                                         blind,
     input  wire                                         ffe_hold,
+    input  wire [`ALP_MU_W-1:0]                         blind_mu,
     input  wire [1:0]                                   five_level,
     input  wire [3:0]                                   err_shift,
     input  wire                                         held_load,
@@ -85,6 +86,10 @@ module alp_pair_slice #(
     wire [2*`ALP_CERR_W-1:0]  canc_err;
     wire [2*`ALP_FFE_Y_W-1:0] ffe_y;
     wire [2*`ALP_EQERR_W-1:0] adapt_err;
+    wire [`ALP_MU_W-1:0]      ffe_step;
+
+    // Take the blind step while the pair adapts on the blind error
+    assign ffe_step = blind ? blind_mu : ffe_mu;
 
     wire                      ec_cap_valid;
     wire [`ALP_GROUP_W-1:0]   ec_cap_group;
@@ -205,7 +210,7 @@ module alp_pair_slice #(
         .rst_n      (rst_n),
         .x          (ffe_x),
         .eq_err     (adapt_err),
-        .mu         (ffe_mu),
+        .mu         (ffe_step),
         .adapt      (ffe_adapt),
         .clear      (coef_clear[4]),
         .hold_cursor(ffe_hold),

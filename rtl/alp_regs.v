@@ -84,6 +84,8 @@ module alp_regs #(
     output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_check,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_acq,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait,
+    output wire [`ALP_MU_W-1:0]                                      cfg_acq_blind_mu,
+    output wire [3:0]                                                cfg_acq_lock_windows,
     output wire                                          op_start,
     output wire [1:0]                                    op_code,
     output wire [`ALP_FILT_W-1:0]                        op_filter,
@@ -294,7 +296,7 @@ module alp_regs #(
             `ALP_A_BANK_VALID:    read_value = {8'd0, bank_valid};
             `ALP_A_DIAG_CTRL:     read_value = {17'd0, cfg_diag_start_tap, 2'd0, cfg_diag_pair, 4'd0};
             `ALP_A_DIAG_THRESH:   read_value = {16'd0, cfg_diag_thresh};
-            `ALP_A_ACQ_CTRL:      read_value = {8'd0, cfg_acq_dd_windows, cfg_acq_blind_windows, cfg_acq_retries,
+            `ALP_A_ACQ_CTRL:      read_value = {cfg_acq_lock_windows, cfg_acq_blind_mu, cfg_acq_dd_windows, cfg_acq_blind_windows, cfg_acq_retries,
                                                 cfg_acq_zero_band, cfg_acq_log2, 2'd0, cfg_acq_hold, cfg_acq_en};
             `ALP_A_ACQ_THRESH:    read_value = {6'd0, cfg_acq_check, 6'd0, cfg_acq_switch};
             `ALP_A_T_ACQ:         read_value = {cfg_t_w2wait, cfg_t_acq};
@@ -393,7 +395,9 @@ module alp_regs #(
         .cfg_acq_switch    (cfg_acq_switch),
         .cfg_acq_check     (cfg_acq_check),
         .cfg_t_acq         (cfg_t_acq),
-        .cfg_t_w2wait      (cfg_t_w2wait)
+        .cfg_t_w2wait      (cfg_t_w2wait),
+        .cfg_acq_blind_mu  (cfg_acq_blind_mu),
+        .cfg_acq_lock_windows(cfg_acq_lock_windows)
     );
 
     // Produce the one-clock command pulses

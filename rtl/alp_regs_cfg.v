@@ -74,7 +74,9 @@ module alp_regs_cfg #(
     output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_switch,
     output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_check,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_acq,
-    output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait
+    output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait,
+    output wire [`ALP_MU_W-1:0]                                      cfg_acq_blind_mu,
+    output wire [3:0]                                                cfg_acq_lock_windows
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -107,9 +109,9 @@ module alp_regs_cfg #(
     localparam [`ALP_FINE_W-1:0] FINE_ONE = 12'h400;
     localparam [6:0] DIAG_TAP_RESET = 7'd8;
     localparam [15:0] DIAG_THRESH_RESET = 16'h0100;
-    localparam [23:0] ACQ_CTRL_RESET = 24'h48_23_A2;
-    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_SWITCH_RESET = 10'd16;
-    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_CHECK_RESET = 10'd16;
+    localparam [31:0] ACQ_CTRL_RESET = 32'h4658_33A2;
+    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_SWITCH_RESET = 10'd230;
+    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_CHECK_RESET = 10'd26;
     localparam [`ALP_TIMER_W-1:0] T_ACQ_RESET = 16'h0E00;
     localparam [`ALP_TIMER_W-1:0] T_W2WAIT_RESET = 16'h0100;
 
@@ -163,7 +165,7 @@ module alp_regs_cfg #(
     reg  [1:0]                          diag_pair_reg;
     reg  [`ALP_SHADOW_ADDR_W-1:0]       diag_start_tap_reg;
     reg  [15:0]                         diag_thresh_reg;
-    reg  [23:0]                         acq_ctrl_reg;
+    reg  [31:0]                         acq_ctrl_reg;
     reg  [`ALP_ACQ_THRESH_W-1:0]        acq_switch_reg;
     reg  [`ALP_ACQ_THRESH_W-1:0]        acq_check_reg;
     reg  [`ALP_TIMER_W-1:0]             t_acq_reg;
@@ -334,7 +336,7 @@ module alp_regs_cfg #(
     // Acquisition control, thresholds and timers
     always @(posedge clk) begin
         if (load(`ALP_A_ACQ_CTRL)) begin
-            acq_ctrl_reg <= apb_rst_n ? wdata[23:0] : ACQ_CTRL_RESET;
+            acq_ctrl_reg <= apb_rst_n ? wdata : ACQ_CTRL_RESET;
         end
         if (load(`ALP_A_ACQ_THRESH)) begin
             acq_switch_reg <= apb_rst_n ? wdata[9:0] : ACQ_SWITCH_RESET;
@@ -415,5 +417,7 @@ module alp_regs_cfg #(
     assign cfg_acq_check      = acq_check_reg;
     assign cfg_t_acq          = t_acq_reg;
     assign cfg_t_w2wait       = t_w2wait_reg;
+    assign cfg_acq_blind_mu   = acq_ctrl_reg[27:24];
+    assign cfg_acq_lock_windows = acq_ctrl_reg[31:28];
 
 endmodule

@@ -43,6 +43,7 @@ module alp_seq (
     input  wire [3:0]                                    cfg_acq_retries,
     input  wire [3:0]                                    cfg_acq_blind_windows,
     input  wire [3:0]                                    cfg_acq_dd_windows,
+    input  wire [3:0]                                    cfg_acq_lock_windows,
     input  wire [`ALP_ACQ_THRESH_W-1:0]                  cfg_acq_switch,
     input  wire [`ALP_ACQ_THRESH_W-1:0]                  cfg_acq_check,
     input  wire [`ALP_TIMER_W-1:0]                       cfg_t_acq,
@@ -156,6 +157,8 @@ module alp_seq (
     wire [`ALP_PAIRS-1:0] acq_adapt;
     wire [`ALP_PAIRS-1:0] acq_clear;
     wire [`ALP_PAIRS-1:0] acq_det_mask;
+    wire                  acq_loop_hold;
+    wire                  out_loop_hold;
     wire [`ALP_PAIRS-1:0] acq_passed;
     wire [3:0]            acq_retries;
     wire [`ALP_PAIRS-1:0] out_ffe_adapt;
@@ -343,7 +346,7 @@ module alp_seq (
         .agc_meas_far      (agc_meas_far),
         .blw_run           (blw_run),
         .tim_loop_run      (tim_loop_run),
-        .tim_loop_hold     (tim_loop_hold),
+        .tim_loop_hold     (out_loop_hold),
         .gear              (gear)
     );
 
@@ -360,6 +363,7 @@ module alp_seq (
         .cfg_retries      (cfg_acq_retries),
         .cfg_blind_windows(cfg_acq_blind_windows),
         .cfg_dd_windows   (cfg_acq_dd_windows),
+        .cfg_lock_windows (cfg_acq_lock_windows),
         .cfg_switch_thresh(cfg_acq_switch),
         .cfg_check_thresh (cfg_acq_check),
         .used_pairs       (used_pairs),
@@ -374,6 +378,7 @@ module alp_seq (
         .pair_blind       (blind),
         .pair_clear       (acq_clear),
         .det_mask         (acq_det_mask),
+        .loop_hold        (acq_loop_hold),
         .passed           (acq_passed),
         .search_start     (acq_search_start),
         .done             (acq_done),
@@ -394,10 +399,14 @@ module alp_seq (
     assign dfe_adapt        = acq_run ? (acq_adapt & ~blind) : out_dfe_adapt;
     assign coef_clear       = out_coef_clear | acq_clear_banks;
     assign tim_search_start = fsm_search_start | acq_search_start;
+    assign tim_loop_hold    = out_loop_hold | (acq_run & acq_loop_hold);
 
-    // Anchor the slave's FFE by its cursor tap from W1 to link
+    // Anchor the slave's FFE by its cursor tap from the pass of each pair's check to link
+    wire [`ALP_PAIRS-1:0] anchored;
+
     assign slave_trained = !master_path && (state_reg >= `ALP_SEQ_W1) && (state_reg <= `ALP_SEQ_LINK);
-    assign ffe_hold      = (cfg_acq_en && cfg_acq_hold && slave_trained) ? used_pairs : {`ALP_PAIRS{1'b0}};
+    assign anchored      = acq_run ? acq_passed : (state_reg == `ALP_SEQ_W1) ? {`ALP_PAIRS{1'b0}} : used_pairs;
+    assign ffe_hold      = (cfg_acq_en && cfg_acq_hold && slave_trained) ? anchored : {`ALP_PAIRS{1'b0}};
 
     // Include the pairs that passed in the timing detector, or pair A until the search of the others ends
     assign tim_det_mask = cfg_acq_en ? (acq_run ? acq_det_mask : used_pairs) :

@@ -10,6 +10,7 @@ module alp_seq_acq (
     input  wire [                          3:0] cfg_retries,
     input  wire [                          3:0] cfg_blind_windows,
     input  wire [                          3:0] cfg_dd_windows,
+    input  wire [                          3:0] cfg_lock_windows,
     input  wire [       `ALP_ACQ_THRESH_W-1:0] cfg_switch_thresh,
     input  wire [       `ALP_ACQ_THRESH_W-1:0] cfg_check_thresh,
     input  wire [               `ALP_PAIRS-1:0] used_pairs,
@@ -24,6 +25,7 @@ module alp_seq_acq (
     output wire [               `ALP_PAIRS-1:0] pair_blind,
     output wire [               `ALP_PAIRS-1:0] pair_clear,
     output wire [               `ALP_PAIRS-1:0] det_mask,
+    output wire                                 loop_hold,
     output wire [               `ALP_PAIRS-1:0] passed,
     output wire                                 search_start,
     output wire                                 done,
@@ -48,6 +50,7 @@ module alp_seq_acq (
     localparam [2:0] PS_BLIND = 3'd2;
     localparam [2:0] PS_DD = 3'd3;
     localparam [2:0] PS_PASS = 3'd4;
+    localparam [2:0] PS_LOCK = 3'd5;
 
     // Phases of the slave's order
     localparam [1:0] PH_IDLE = 2'd0;
@@ -76,6 +79,7 @@ module alp_seq_acq (
     wire [               NP-1:0] power_check;
     wire [               NP-1:0] zeros_ok;
     wire [               NP-1:0] others;
+    wire [               NP-1:0] lead_dd;
 
     genvar p;
 
@@ -147,6 +151,11 @@ module alp_seq_acq (
 
     assign others = used_pairs & ~lead_pair;
 
+    // Let the loop lock on the lead pair's preset before it adapts, in an ordered start only
+    wire [NP-1:0] lock_first;
+
+    assign lock_first = (all_pairs || cfg_lock_windows == 4'd0) ? {NP{1'b0}} : lead_pair;
+
     // Step the pairs at window ends, restart failed pairs, and order the lead pair, search and others
     reg [   NP*3-1:0] state_next;
     reg [   NP*4-1:0] windows_next;
@@ -183,8 +192,16 @@ module alp_seq_acq (
             if (window_end_reg && !freeze && !failed_reg) begin
                 case (state_p)
                     PS_CLEAR: begin
-                        state_next[i*3+:3]   = PS_BLIND;
+                        state_next[i*3+:3]   = lock_first[i] ? PS_LOCK : PS_BLIND;
                         windows_next[i*4+:4] = 4'd0;
+                    end
+                    PS_LOCK: begin
+                        if (windows_p + 4'd1 >= cfg_lock_windows) begin
+                            state_next[i*3+:3]   = PS_BLIND;
+                            windows_next[i*4+:4] = 4'd0;
+                        end else begin
+                            windows_next[i*4+:4] = windows_p + 4'd1;
+                        end
                     end
                     PS_BLIND: begin
                         if (power_switch[i]) begin
@@ -317,12 +334,18 @@ module alp_seq_acq (
             assign passed[p]     = pair_state == PS_PASS;
             assign pair_blind[p] = pair_state == PS_BLIND;
             assign pair_clear[p] = pair_state == PS_CLEAR;
+            assign lead_dd[p]    = pair_state == PS_DD;
             assign pair_adapt[p] = !freeze && (pair_state == PS_BLIND || pair_state == PS_DD || pair_state == PS_PASS);
         end
     endgenerate
 
-    // Close the loop on the lead pair from the start and on the others once they pass
-    assign det_mask     = lead_pair | (passed & others);
+    // Close the loop on the lead pair from the start and on the others once they pass. Hold it while the
+    // lead pair trains after its lock, so that the phase does not move under the adapting FFE.
+    wire [NP-1:0] lead_training;
+
+    assign lead_training = lead_pair & (pair_blind | lead_dd);
+    assign loop_hold     = (lock_first != {NP{1'b0}}) && (lead_training != {NP{1'b0}});
+    assign det_mask      = lead_pair | (passed & others);
     assign search_start = search_start_reg;
     assign done         = run && ((passed | ~used_pairs) == {NP{1'b1}});
     assign failed       = failed_reg;

@@ -110,6 +110,8 @@ module alp_top #(
     wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_check;
     wire [`ALP_TIMER_W-1:0]           cfg_t_acq;
     wire [`ALP_TIMER_W-1:0]           cfg_t_w2wait;
+    wire [`ALP_MU_W-1:0]              cfg_acq_blind_mu;
+    wire [3:0]                        cfg_acq_lock_windows;
     wire [NP-1:0]                     acq_blind;
     wire [NP-1:0]                     ffe_hold;
     wire [NP-1:0]                     tim_det_mask;
@@ -309,6 +311,7 @@ module alp_top #(
                 .far_silent       (rx_far_silent[p]),
                 .blind            (acq_blind[p]),
                 .ffe_hold         (ffe_hold[p]),
+                .blind_mu         (cfg_acq_blind_mu),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),
@@ -480,6 +483,7 @@ module alp_top #(
         .cfg_acq_check    (cfg_acq_check),
         .cfg_t_acq        (cfg_t_acq),
         .cfg_t_w2wait     (cfg_t_w2wait),
+        .cfg_acq_lock_windows(cfg_acq_lock_windows),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
         .energy_det       (energy_det),
@@ -664,6 +668,8 @@ module alp_top #(
         .cfg_acq_check    (cfg_acq_check),
         .cfg_t_acq        (cfg_t_acq),
         .cfg_t_w2wait     (cfg_t_w2wait),
+        .cfg_acq_blind_mu (cfg_acq_blind_mu),
+        .cfg_acq_lock_windows(cfg_acq_lock_windows),
         .op_start         (op_start),
         .op_code          (op_code),
         .op_filter        (op_filter),

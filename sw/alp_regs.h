@@ -249,8 +249,8 @@
 
 /* Equalizer acquisition: blind start, check and retries */
 #define ALP_REG_ACQ_CTRL                0x0A8u
-#define ALP_ACQ_CTRL_RESET              0x004823A2u
-#define ALP_ACQ_CTRL_RW_MASK            0x00FFFFF3u
+#define ALP_ACQ_CTRL_RESET              0x465833A2u
+#define ALP_ACQ_CTRL_RW_MASK            0xFFFFFFF3u
 #define ALP_ACQ_CTRL_EN_SHIFT           0
 #define ALP_ACQ_CTRL_EN_MASK            0x00000001u
 #define ALP_ACQ_CTRL_HOLD_SHIFT         1
@@ -265,9 +265,13 @@
 #define ALP_ACQ_CTRL_BLIND_WINDOWS_MASK 0x000F0000u
 #define ALP_ACQ_CTRL_DD_WINDOWS_SHIFT   20
 #define ALP_ACQ_CTRL_DD_WINDOWS_MASK    0x00F00000u
+#define ALP_ACQ_CTRL_BLIND_MU_SHIFT     24
+#define ALP_ACQ_CTRL_BLIND_MU_MASK      0x0F000000u
+#define ALP_ACQ_CTRL_LOCK_WINDOWS_SHIFT 28
+#define ALP_ACQ_CTRL_LOCK_WINDOWS_MASK  0xF0000000u
 
 #define ALP_REG_ACQ_THRESH              0x0ACu
-#define ALP_ACQ_THRESH_RESET            0x00100010u
+#define ALP_ACQ_THRESH_RESET            0x001A00E6u
 #define ALP_ACQ_THRESH_RW_MASK          0x03FF03FFu
 #define ALP_ACQ_THRESH_SWITCH_SHIFT     0
 #define ALP_ACQ_THRESH_SWITCH_MASK      0x000003FFu

@@ -384,6 +384,15 @@ errors one clock later. It also asserts that the capture bus is zero while idle
 and that the dither register never reaches zero. Its source file carries the
 bind statement, so every test that compiles it checks every alp_dfe instance.
 
+Two more bound checkers cover the acquisition controls. alp_dfe_blind_check
+asserts in every clock that ``adapt_err`` equals ``eq_err``, or with ``blind``
+high the blind error of the slicer input rebuilt from ``eq_err`` and
+``dec_sym``. alp_ffe_hold_check asserts that the cursor tap keeps its value
+once ``hold_cursor`` has been high for three clocks without a clear or
+preload. Each of them fired on a one-line fault of its unit (a blind target of
+1 U, and a cursor that is never held) in a run of ``eq_blind`` on a copy of
+the RTL.
+
 The same equivalence, from the subtraction point on, is proved with SymbiYosys
 on alp_dfe_core at four taps, 4-bit coefficients, a 5-bit FFE output, 6-bit
 estimates and a level step of 4 slicer units, with both alphabets and the

@@ -385,9 +385,15 @@ as 4), counted on a free-running counter shared by the pairs.
      - on a start, to clear
    * - clear
      - FFE and DFE banks cleared (the FFE loads its cursor preset)
-     - always, to blind
+     - always, to lock for the lead pair of an ordered start with
+       ``cfg_acq_lock_windows`` above 0, otherwise to blind
+   * - lock
+     - no adaptation, the FFE stays at its preset while the timing loop
+       locks on it
+     - after ``cfg_acq_lock_windows`` windows, to blind
    * - blind
-     - FFE and DFE adapt, ``blind`` high
+     - ``blind`` high, the FFE adapts with the step exponent
+       ``cfg_acq_blind_mu`` in place of ``ffe_mu``, the DFE holds
      - to decision-directed when the window's error power is below
        ``cfg_acq_switch``, or fails after ``cfg_acq_blind_windows`` windows
    * - decision-directed
@@ -397,6 +403,15 @@ as 4), counted on a free-running counter shared by the pairs.
    * - passed
      - FFE and DFE adapt on the slicer error
      - stays until the acquisition ends
+
+The DFE holds while its pair is blind, because a DFE that adapts on the
+blind error can drive its own output to +-2 U through the feedback of its
+decisions, whatever its input, and then shows no blind error at all
+(``eq_blind`` showed this before the DFE was held). The blind error of a zero
+symbol is always about 2 U, so the FFE needs a much smaller step while blind
+than in the decision-directed acquisition gear. The pair slice selects
+``cfg_acq_blind_mu`` for a blind pair, because the gear's ``ffe_mu`` is shared
+by the pairs.
 
 The check of a window passes when the error power is below
 ``cfg_acq_check`` and the number of zero decisions *Z* over the window's
@@ -409,7 +424,9 @@ complement magnitude of ``eq_err`` shifted right by 3), clamped at 31 and
 squared, compared with the threshold times the window length.
 
 The slave starts pair A alone (the receive pair in 100BASE-TX mode), with
-the timing loop on its detector. When pair A passes, ``tim_search_start``
+the timing loop on its detector. After the lock step the loop holds
+(``tim_loop_hold``) while pair A is blind or decision-directed, so the phase
+does not move under the adapting FFE, and runs again once pair A passes. When pair A passes, ``tim_search_start``
 starts the search of codes B to D while those pairs stay idle, and when
 ``tim_search_done`` rises the pairs B to D start together at their codes.
 Each of them joins ``tim_det_mask`` when it passes. The master starts every
@@ -440,9 +457,12 @@ restarts with ``ALP_RSN_W2_TIMEOUT``. With ``cfg_t_w2wait`` above the guard and
 below the slave's quiet time plus its listening start, both ends are quiet
 before the master's next W1 and the slave listens when it starts.
 
-With ``cfg_acq_en`` and ``cfg_acq_hold`` set, ``ffe_hold`` is high on every used
-pair of the slave from W1 to link, so the FFE cursor tap keeps its preset and
-the timing loop cannot walk the response along the taps. ``tim_det_mask`` is
+With ``cfg_acq_en`` and ``cfg_acq_hold`` set, ``ffe_hold`` is high on a pair of
+the slave from the clock in which it passes its check until link, and on every
+used pair after W1, so the FFE cursor tap keeps its trained value and the
+timing loop cannot walk the response along the taps. A cursor held at the
+preset from the start fails on the 100 m-class channel in the twin, whose
+trained cursor is about 40 % above the preset. ``tim_det_mask`` is
 the acquisition's mask in the acquisition steps and every used pair elsewhere.
 With ``cfg_acq_en`` clear, the equalizers start decision-directed on every pair
 when the run step begins, ``tim_det_mask`` is pair A until ``tim_search_done``
@@ -770,6 +790,50 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
      - force mode (with the holds of a forced W3), the cable diagnostic and its
        timeout, 100BASE-TX mode
+
+``alp_seq_acq`` has its own testbench in ``dv/tests/unit/acq/``
+(``seq_acq``). A pair model answers each pair's state with decisions and
+errors of a chosen behaviour per attempt: good, collapsing to zero decisions,
+noisy, or a fixed error magnitude and zero count. The windows are 16 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario of ``seq_acq``
+     - What it checks
+   * - every pair good, slave order
+     - done without retry, exactly one search, pairs B to D only after the
+       search ended, every pair in the detector mask at the end
+   * - pair C collapses once
+     - pair C alone is cleared and started again, one retry, pair C outside
+       the detector mask until it passes, no passed pair cleared
+   * - pair A fails once
+     - every pair restarts, one retry, still one search
+   * - pair C never passes
+     - ``failed`` after exactly ``cfg_acq_retries`` + 1 attempts of pair C,
+       every pair idle after it
+   * - master start
+     - all pairs together, no search, the collapsed pair B retried alone
+   * - check limits
+     - error powers 9 and 16 against a threshold of 16 and zero counts 20,
+       16, 21 and 12 of 32 against a band of 4: pairs A and D pass, B and C
+       are retried
+   * - freeze
+     - no adaptation and no state change while frozen, done after it
+   * - lock step
+     - pair A adapts exactly three windows after its clear, the loop holds
+       while pair A is blind or decision-directed and runs once it passed
+   * - receive pair alone
+     - the receive pair of 100BASE-TX mode as the only pair, no search
+
+The bound checker ``dv/checkers/alp_seq_acq_check.sv`` asserts that a blind
+pair adapts unless frozen, that no pair adapts while cleared, that a passed
+pair is neither blind nor cleared, that nothing is active outside the
+acquisition, after a failure or on an unused pair, one-clock search starts
+only in an ordered start, a detector mask that always holds the lead pair and
+other pairs only once passed, ``loop_hold`` only while the lead pair trains,
+``done`` only with every used pair passed, and no other pair active before
+the lead pair passed.
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a

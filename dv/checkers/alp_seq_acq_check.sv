@@ -14,6 +14,7 @@ module alp_seq_acq_check #(
     input wire [NP-1:0] pair_blind,
     input wire [NP-1:0] pair_clear,
     input wire [NP-1:0] det_mask,
+    input wire          loop_hold,
     input wire [NP-1:0] passed,
     input wire          search_start,
     input wire          done,
@@ -54,6 +55,11 @@ module alp_seq_acq_check #(
         (det_mask & lead_pair) == lead_pair && (det_mask & ~lead_pair & ~passed) == '0)
     else $error("acq check: detector mask 0x%0h with passed 0x%0h", det_mask, passed);
 
+    // The loop holds only while the lead pair of an ordered start adapts before its pass
+    assert property (@(posedge clk) disable iff (!rst_n)
+        loop_hold |-> (!all_pairs && (lead_pair & pair_adapt & ~passed) != '0) || freeze)
+    else $error("acq check: loop held without a training lead pair");
+
     // Done means every used pair passed
     assert property (@(posedge clk) disable iff (!rst_n) done |-> (run && (passed | ~used_pairs) == '1 && !failed))
     else $error("acq check: done without every pair passed");
@@ -77,6 +83,7 @@ bind alp_seq_acq alp_seq_acq_check u_seq_acq_check (
     .pair_blind  (pair_blind),
     .pair_clear  (pair_clear),
     .det_mask    (det_mask),
+    .loop_hold   (loop_hold),
     .passed      (passed),
     .search_start(search_start),
     .done        (done),

@@ -103,7 +103,8 @@ module alp_seq_check (
         else $error("alp_seq_check: PCS data outside the link state");
     assert property (@(posedge clk) disable iff (!rst_n) !(agc_meas_echo && agc_meas_far))
         else $error("alp_seq_check: both AGC measurements at once");
-    assert property (@(posedge clk) disable iff (!rst_n) !(tim_loop_run && tim_loop_hold))
+    // The loop holds while it runs only in the acquisition steps of the slave's W1
+    assert property (@(posedge clk) disable iff (!rst_n) !(tim_loop_run && tim_loop_hold) || state == ST_W1)
         else $error("alp_seq_check: timing loop run and hold at once");
     assert property (@(posedge clk) disable iff (!rst_n) state <= ST_DIAG)
         else $error("alp_seq_check: illegal state %0d", state);

@@ -25,7 +25,7 @@ CONTROLS = ["ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coe
             "blw_run", "dc_hold", "gain_hold", "far_silent", "five_level", "err_shift", "held_load", "held_pga",
             "held_fine", "cfg_loopback", "cfg_mode_100tx", "cfg_agc_target", "cfg_fine_init",
             "cfg_pga_manual_en", "cfg_pga_manual", "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot",
-            "op_preload", "blind", "ffe_hold"]
+            "op_preload", "blind", "ffe_hold", "blind_mu"]
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CLOCKS = 1000
 # Power-up reset length of each end, so the ends run with different group phases
@@ -71,6 +71,7 @@ def controls_of(step, pair, snapshot, preload):
     # Adapt some pairs on the blind error for a while, and hold the cursor of others
     values["blind"] = int(20 <= step < 150 and pair in (0, 2))
     values["ffe_hold"] = int(100 <= step < 300 and pair in (1, 2))
+    values["blind_mu"] = 10
     if snapshot is not None and snapshot[0] == pair:
         values.update(op_sel=snapshot[1], op_snapshot=1)
     if preload is not None and preload[0] == pair:
@@ -141,6 +142,7 @@ class EndWriter:
         ctl.dfe_adapt = column("dfe_adapt") != 0
         ctl.blind = column("blind") != 0
         ctl.ffe_hold = column("ffe_hold") != 0
+        ctl.blind_mu = column("blind_mu").astype(np.int64)
         ctl.dc_hold = column("dc_hold") != 0
         ctl.far_silent = column("far_silent") != 0
         five = column("five_level")

@@ -31,9 +31,10 @@ RESET_SETTLE = 16
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CONTROLS = ("ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coef_clear", "ec_mu", "next_mu",
             "ffe_mu", "dfe_mu", "blw_run", "blw_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
-            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "blind", "ffe_hold")
+            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "blind", "ffe_hold",
+            "blind_mu")
 # Controls that logs of earlier designs lack, taken as 0 there
-OPTIONAL_CONTROLS = ("blind", "ffe_hold")
+OPTIONAL_CONTROLS = ("blind", "ffe_hold", "blind_mu")
 # Bits of coef_clear and op_sel in a pair slice, in filter index order
 SEL_EC, SEL_NEXT, SEL_FFE, SEL_DFE = 0x1, 0xE, 0x10, 0x20
 ALL_BANKS = 0x3F
@@ -236,7 +237,8 @@ class EndReplay:
         # Adapt on the blind error where the pair's blind control is set
         blind = ctl("blind") != 0
         err_in = adapt_error(err, dec, blind) if self.chained else adapt_error(logged["eq_err"], logged["dec_sym"], blind)
-        y = self.ffe.clock(ffe_in, err_in, ctl("ffe_mu"), group, adapt=write & (ctl("ffe_adapt") != 0),
+        ffe_mu = np.where(blind, ctl("blind_mu"), ctl("ffe_mu"))
+        y = self.ffe.clock(ffe_in, err_in, ffe_mu, group, adapt=write & (ctl("ffe_adapt") != 0),
                            clear=write & ((clear & SEL_FFE) != 0), hold=ctl("ffe_hold") != 0)
         expected["y"] = y
 

@@ -23,7 +23,7 @@ class Controls:
         self.blw_run = np.zeros(rows, dtype=bool)
         self.blw_mu = np.zeros(rows, dtype=np.int64)
         self.blw_gain = np.full(rows, BLW_GAIN, dtype=np.int64)
-        for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu"):
+        for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu", "blind_mu"):
             setattr(self, name, np.zeros(rows, dtype=np.int64))
         for name in ("canc_adapt", "canc_clear", "ffe_adapt", "dfe_adapt", "eq_clear", "blind", "ffe_hold"):
             setattr(self, name, np.zeros(rows, dtype=bool))
@@ -55,7 +55,8 @@ class PairSlice:
                                    ctl.canc_clear)
         fine = ctl.fine_gain if self.exact else ctl.fine_gain.astype(np.int64)
         ffe_x, rx_dc = self.afe.clock(adc, ctl.dc_hold, fine, ctl.blw_run, ctl.blw_mu, dec, err, ctl.blw_gain)
-        y = self.ffe.clock(ffe_x, self.dfe.adapt_error(ctl.blind), ctl.ffe_mu, self.group, ctl.ffe_adapt,
+        ffe_mu = np.where(ctl.blind, ctl.blind_mu, ctl.ffe_mu)
+        y = self.ffe.clock(ffe_x, self.dfe.adapt_error(ctl.blind), ffe_mu, self.group, ctl.ffe_adapt,
                            ctl.eq_clear, ctl.ffe_hold)
         self.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, self.group,
                        ctl.dfe_adapt, ctl.eq_clear, ctl.blind)

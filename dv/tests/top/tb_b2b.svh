@@ -257,7 +257,7 @@ localparam logic [11:0] REG_ACQ_CTRL = 12'h0A8;
 localparam logic [11:0] REG_ACQ_THRESH = 12'h0AC;
 localparam logic [11:0] REG_T_ACQ = 12'h0B0;
 localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
-localparam logic [31:0] ACQ_CTRL_ON = 32'h0048_23A3;
+localparam logic [31:0] ACQ_CTRL_ON = 32'h4658_33A3;
 localparam logic [31:0] ACQ_DWELL = 32'h0000_0040;
 
 task automatic report_acq(input string phase);
@@ -267,6 +267,23 @@ task automatic report_acq(input string phase);
   end
   $display("%s: %s, acquisition status master 0x%04x, slave 0x%04x", test_name, phase, status[MASTER][15:0],
            status[SLAVE][15:0]);
+endtask
+
+task automatic force_first_failure();
+  logic [31:0] status;
+  longint waited;
+  reg_write(SLAVE, REG_ACQ_THRESH, 32'h0000_00E6);
+  status = '0;
+  waited = 0;
+  while (status[11:8] == 4'd0 && status[13] == 1'b0 && waited < LINK_BUDGET_CLOCKS) begin
+    wait_clocks(MASTER, 256);
+    waited += 256;
+    reg_read(SLAVE, REG_ACQ_STATUS, status);
+  end
+  $display("%s: slave acquisition status 0x%04x after the forced failure at clock %0d", test_name, status[15:0],
+           cycles[MASTER]);
+  check(status[11:8] != 4'd0, "the forced check failure did not lead to a retry");
+  reg_write(SLAVE, REG_ACQ_THRESH, 32'h001A_00E6);
 endtask
 
 task automatic test_b2b_acq();
@@ -290,7 +307,18 @@ task automatic test_b2b_acq();
     reg_write(e, REG_ACQ_CTRL, acq_ctrl);
     reg_write(e, REG_T_DWELL, dwell);
   end
+
+  // Give the timing loop the gains of the acquisition steps: 6 and 4 while the pairs acquire, then 7 and 5,
+  // then 8 and 7, with the other fields of every gear at their reset values
+  reg_write(SLAVE, REG_GEAR0, 32'h466741DD);
+  reg_write(SLAVE, REG_GEAR0 + 12'h4, 32'h577942BB);
+  reg_write(SLAVE, REG_GEAR0 + 12'h8, 32'h788A6499);
   start_link();
+
+  // Force the slave's first check to fail by a check threshold of 0, then restore it for the retry
+  if ($test$plusargs("fail_first_check")) begin
+    force_first_failure();
+  end
   wait_link(LINK_BUDGET_CLOCKS, reached, clocks);
   report_acq("end of the link wait");
 

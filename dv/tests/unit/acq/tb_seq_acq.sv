@@ -25,6 +25,7 @@ module tb_seq_acq;
     logic [3:0] cfg_retries = 4'd2;
     logic [3:0] cfg_blind_windows = 4'd4;
     logic [3:0] cfg_dd_windows = 4'd2;
+    logic [3:0] cfg_lock_windows = 4'd0;
     logic [NP-1:0] used_pairs = 4'b1111;
     logic [NP-1:0] lead_pair = 4'b0001;
     logic run = 1'b0;
@@ -38,6 +39,7 @@ module tb_seq_acq;
     wire [NP-1:0] pair_blind;
     wire [NP-1:0] pair_clear;
     wire [NP-1:0] det_mask;
+    wire loop_hold;
     wire [NP-1:0] passed;
     wire search_start;
     wire done;
@@ -52,6 +54,7 @@ module tb_seq_acq;
         .cfg_retries      (cfg_retries),
         .cfg_blind_windows(cfg_blind_windows),
         .cfg_dd_windows   (cfg_dd_windows),
+        .cfg_lock_windows (cfg_lock_windows),
         .cfg_switch_thresh(10'd16),
         .cfg_check_thresh (10'd16),
         .used_pairs       (used_pairs),
@@ -66,6 +69,7 @@ module tb_seq_acq;
         .pair_blind       (pair_blind),
         .pair_clear       (pair_clear),
         .det_mask         (det_mask),
+        .loop_hold        (loop_hold),
         .passed           (passed),
         .search_start     (search_start),
         .done             (done),
@@ -87,6 +91,7 @@ module tb_seq_acq;
     int errors;
     int cycle;
     int search_delay;
+    int lock_clocks;
     int search_count;
     bit adapt_before_search;
     bit was_passed[NP];
@@ -290,6 +295,39 @@ module tb_seq_acq;
         wait_outcome(3000);
         expect_true(done, "no done after the freeze ended");
         end_scenario();
+
+        // The lead pair first lets the loop lock on its preset, and the loop holds while it trains
+        @(negedge clk);
+        cfg_lock_windows = 4'd3;
+        start_scenario("slave, lock step of three windows", 1'b0);
+        while (!pair_clear[0] && cycle < WATCHDOG) @(posedge clk);
+        while (pair_clear[0] && cycle < WATCHDOG) @(posedge clk);
+        lock_clocks = 0;
+        while (!pair_adapt[0] && cycle < WATCHDOG) begin
+            @(posedge clk);
+            if (loop_hold && !pair_adapt[0]) begin
+                $display("tb_seq_acq: FAIL: loop held in the lock step");
+                errors++;
+            end
+            lock_clocks++;
+        end
+        $display("tb_seq_acq: pair A adapts %0d clocks after its clear, loop_hold %0b", lock_clocks, loop_hold);
+        expect_true(lock_clocks >= 3 * WINDOW - 1 && lock_clocks <= 3 * WINDOW + 1, "the lock step is not three windows");
+        expect_true(loop_hold && pair_blind[0], "the loop does not hold while pair A trains");
+        while (!passed[0] && cycle < WATCHDOG) begin
+            @(posedge clk);
+            if (!loop_hold && !passed[0]) begin
+                $display("tb_seq_acq: FAIL: loop not held while pair A trains, state %0d", dut.pair_state_reg[2:0]);
+                errors++;
+            end
+        end
+        @(posedge clk);
+        expect_true(!loop_hold, "the loop still holds after pair A passed");
+        wait_outcome(3000);
+        expect_true(done, "no done after the lock step");
+        end_scenario();
+        @(negedge clk);
+        cfg_lock_windows = 4'd0;
 
         // 100BASE-TX: the receive pair alone
         @(negedge clk);

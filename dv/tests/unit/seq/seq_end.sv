@@ -177,6 +177,7 @@ module seq_end #(
         .cfg_acq_retries  (4'd2),
         .cfg_acq_blind_windows(4'd8),
         .cfg_acq_dd_windows(4'd4),
+        .cfg_acq_lock_windows(4'd4),
         .cfg_acq_switch   (10'd16),
         .cfg_acq_check    (10'd16),
         .cfg_t_acq        (16'd180),

@@ -79,6 +79,7 @@ IHP SG13G2 typical library, before placement.
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
+| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
 | Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) |
