@@ -100,6 +100,23 @@ module alp_top #(
     wire [`ALP_SHADOW_ADDR_W-1:0]     cfg_diag_start_tap;
     wire [15:0]                       cfg_diag_thresh;
     wire [`ALP_PGA_W-1:0]             cfg_diag_pga;
+    wire                              cfg_acq_en;
+    wire                              cfg_acq_hold;
+    wire [3:0]                        cfg_acq_log2;
+    wire [3:0]                        cfg_acq_zero_band;
+    wire [3:0]                        cfg_acq_retries;
+    wire [3:0]                        cfg_acq_blind_windows;
+    wire [3:0]                        cfg_acq_dd_windows;
+    wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_switch;
+    wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_check;
+    wire [`ALP_TIMER_W-1:0]           cfg_t_acq;
+    wire [`ALP_TIMER_W-1:0]           cfg_t_w2wait;
+    wire [`ALP_MU_W-1:0]              cfg_acq_blind_mu;
+    wire [3:0]                        cfg_acq_lock_windows;
+    wire [NP-1:0]                     acq_blind;
+    wire [NP-1:0]                     ffe_hold;
+    wire [NP-1:0]                     tim_det_mask;
+    wire [15:0]                       acq_status;
     wire                              cfg_diag_start;
     wire                              op_start;
     wire [1:0]                        op_code;
@@ -299,6 +316,9 @@ module alp_top #(
                 .dc_hold          (dc_hold),
                 .gain_hold        (gain_hold),
                 .far_silent       (rx_far_silent[p]),
+                .blind            (acq_blind[p]),
+                .ffe_hold         (ffe_hold[p]),
+                .blind_mu         (cfg_acq_blind_mu),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),
@@ -347,7 +367,6 @@ module alp_top #(
         .rst_n            (core_rst_n),
         .cfg_role_master  (cfg_role_master),
         .cfg_mode_100tx   (cfg_mode_100tx),
-        .cfg_rx_pair      (cfg_rx_pair),
         .cfg_t_dwell      (cfg_t_dwell),
         .ffe_x            (ffe_x),
         .dec_sym          (dec_sym),
@@ -357,6 +376,8 @@ module alp_top #(
         .search_start     (tim_search_start),
         .loop_run         (tim_loop_run),
         .loop_hold        (tim_loop_hold),
+        .det_mask         (tim_det_mask),
+        .energy_det       (energy_det),
         .held_load        (held_load),
         .held_phase       (cfg_held_phase),
         .held_freq        (cfg_held_freq),
@@ -464,6 +485,20 @@ module alp_top #(
         .cfg_diag_ext_pair(cfg_diag_ext_pair),
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
+        .cfg_acq_en       (cfg_acq_en),
+        .cfg_acq_hold     (cfg_acq_hold),
+        .cfg_acq_log2     (cfg_acq_log2),
+        .cfg_acq_zero_band(cfg_acq_zero_band),
+        .cfg_acq_retries  (cfg_acq_retries),
+        .cfg_acq_blind_windows(cfg_acq_blind_windows),
+        .cfg_acq_dd_windows(cfg_acq_dd_windows),
+        .cfg_acq_switch   (cfg_acq_switch),
+        .cfg_acq_check    (cfg_acq_check),
+        .cfg_t_acq        (cfg_t_acq),
+        .cfg_t_w2wait     (cfg_t_w2wait),
+        .cfg_acq_lock_windows(cfg_acq_lock_windows),
+        .dec_sym          (dec_sym),
+        .eq_err           (eq_err),
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
@@ -481,6 +516,10 @@ module alp_top #(
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
         .scan_done        (scan_done),
+        .blind            (acq_blind),
+        .ffe_hold         (ffe_hold),
+        .tim_det_mask     (tim_det_mask),
+        .acq_status       (acq_status),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
@@ -639,6 +678,19 @@ module alp_top #(
         .cfg_diag_start_tap(cfg_diag_start_tap),
         .cfg_diag_thresh  (cfg_diag_thresh),
         .cfg_diag_pga     (cfg_diag_pga),
+        .cfg_acq_en       (cfg_acq_en),
+        .cfg_acq_hold     (cfg_acq_hold),
+        .cfg_acq_log2     (cfg_acq_log2),
+        .cfg_acq_zero_band(cfg_acq_zero_band),
+        .cfg_acq_retries  (cfg_acq_retries),
+        .cfg_acq_blind_windows(cfg_acq_blind_windows),
+        .cfg_acq_dd_windows(cfg_acq_dd_windows),
+        .cfg_acq_switch   (cfg_acq_switch),
+        .cfg_acq_check    (cfg_acq_check),
+        .cfg_t_acq        (cfg_t_acq),
+        .cfg_t_w2wait     (cfg_t_w2wait),
+        .cfg_acq_blind_mu (cfg_acq_blind_mu),
+        .cfg_acq_lock_windows(cfg_acq_lock_windows),
         .op_start         (op_start),
         .op_code          (op_code),
         .op_filter        (op_filter),
@@ -658,6 +710,7 @@ module alp_top #(
         .seq_state        (seq_state),
         .seq_gear         (seq_gear),
         .seq_reason       (seq_reason),
+        .acq_status       (acq_status),
         .link_up          (link_up),
         .ev_link_up       (ev_link_up),
         .ev_link_down     (ev_link_down),

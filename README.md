@@ -86,6 +86,7 @@ IHP SG13G2 typical library, before placement.
 | Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) |
 | Whole link of the timed twin on `short_5m` from the testbench's start phase, slave drift over its W2 | at most 1/16 symbol | +200 ppm: links with no symbol error, drift 0.10 symbol, missed, SNR 22.9 to 47.9 dB; -200 ppm: the slave fails W1 | `python3 dv/model/twin_snr.py --case short_5m --ppm 200` (and `--ppm -200`) |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
+| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` |
