@@ -66,7 +66,6 @@ module alp_seq_timer (
     localparam [2:0] STEP_SETTLE = `ALP_SEQ_STEP_SETTLE;
     localparam [2:0] STEP_SEARCH = `ALP_SEQ_STEP_SEARCH;
     localparam [2:0] STEP_SNAP = `ALP_SEQ_STEP_SNAP;
-    localparam [2:0] STEP_WAIT = `ALP_SEQ_STEP_WAIT;
 
     reg [FRAME_W-1:0] prescale_reg;
     reg [WIN_W-1:0]   win_count_reg;
@@ -136,13 +135,12 @@ module alp_seq_timer (
 
     always @(*) begin
         case (step)
-            STEP_WAIT:   step_limit = cfg_t_w2wait;
+            STEP_WAIT:   step_limit = (state == ST_DIAG) ? DIAG_FILL : cfg_t_w2wait;
             STEP_GAP:    step_limit = GUARD;
             STEP_MEAS:   step_limit = (state == ST_W2 && !master_path) ? cfg_t_w2sub : far_time;
             STEP_SETTLE: step_limit = SETTLE_MIN;
             STEP_SEARCH: step_limit = SETTLE_MIN;
             STEP_SNAP:   step_limit = cfg_t_ready;
-            STEP_WAIT:   step_limit = (state == ST_DIAG) ? DIAG_FILL : gear_time;
             default:     step_limit = gear_time;
         endcase
     end
