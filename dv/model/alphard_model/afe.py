@@ -29,7 +29,7 @@ class AfeRx:
     estimates and the fine-gain product are not rounded or saturated.
     """
 
-    def __init__(self, batch, exact=False, dc_frac=DC_FRAC, x_frac=X_FRAC, base_frac=None):
+    def __init__(self, batch, exact=False, dc_frac=DC_FRAC, x_frac=X_FRAC, base_frac=None, out_frac=0):
         dtype = np.float64 if exact else np.int64
         self.exact = exact
         self.dc_frac = dc_frac
@@ -38,6 +38,8 @@ class AfeRx:
         self.base_frac = x_frac if base_frac is None else base_frac
         self.dc_bits = ADC_BITS + x_frac + dc_frac
         self.base_bits = ADC_BITS + self.base_frac + 1
+        # Fraction bits of ffe_x below the ADC LSB, 0 in the specified format
+        self.out_frac = out_frac
         self.in_reg = np.zeros((batch, 2), dtype=np.int64)
         self.dc_reg = np.zeros((batch, 2), dtype=dtype)
         self.ffe_x_reg = np.zeros((batch, 2), dtype=dtype)
@@ -69,8 +71,8 @@ class AfeRx:
             eighths = x_dc << (BLW_UNIT_FRAC - self.x_frac)
             base = sat((eighths - (self.blw_acc >> BLW_FRAC)[:, None]) >> (BLW_UNIT_FRAC - self.base_frac),
                        self.base_bits)
-            shift = FINE_FRAC + self.base_frac
-            x_new = sat((self.dc_reg * fine + (1 << (shift - 1))) >> shift, ADC_BITS)
+            shift = FINE_FRAC + self.base_frac - self.out_frac
+            x_new = sat((self.dc_reg * fine + (1 << (shift - 1))) >> shift, ADC_BITS + self.out_frac)
             self.dc_acc = np.where(hold, self.dc_acc, sat(self.dc_acc + x_dc[:, 0] + x_dc[:, 1], self.dc_bits))
             rx_dc = x_dc / (1 << self.x_frac)
         if run.any():

@@ -29,7 +29,7 @@ class CancellerUnit:
     saturation, and its coefficients are kept as used values.
     """
 
-    def __init__(self, batch, cancellers, taps, exact=False, widths=None):
+    def __init__(self, batch, cancellers, taps, exact=False, widths=None, err_extra=0):
         self.batch = batch
         self.cancellers = cancellers
         self.taps = taps
@@ -39,7 +39,9 @@ class CancellerUnit:
             widths = tap_widths(EC_WIDTHS if taps > 40 else NEXT_WIDTHS, taps)
         self.widths = np.asarray(widths, dtype=np.int64)
         self.below = STATE_BITS - self.widths
-        self.fraction = self.widths - 2
+        # Error bits below the canc_err LSB, 0 in the specified format
+        self.err_extra = err_extra
+        self.fraction = self.widths - 2 + err_extra
         dtype = np.float64 if exact else np.int64
         self.coef = np.zeros((batch, cancellers, taps), dtype=dtype)
         self.sums = [np.zeros((batch, 2), dtype=dtype) for _ in range(2)]
@@ -81,7 +83,7 @@ class CancellerUnit:
         aligned = lines[:, :, self.aligned_of_group[group]]
         mu = per_row(mu, self.batch, np.int64)
         if self.exact:
-            adapted = state + (error * np.exp2(mu - STEP_SHIFT))[:, None, None] * aligned
+            adapted = state + (error * np.exp2(mu - STEP_SHIFT - self.err_extra))[:, None, None] * aligned
         else:
             # Round the magnitude against the shared dither, then apply the symbol's sign
             fraction = self.fraction[taps]

@@ -121,14 +121,20 @@ def dithered_step(error, mu, lfsr, exact):
 class Ffe:
     """alp_ffe per batch row; exact selects the double-precision twin."""
 
-    def __init__(self, batch, cursor=2, init=2048, exact=False, post=0):
+    def __init__(self, batch, cursor=2, init=2048, exact=False, post=0, x_frac=0, coef_extra=0):
         self.batch = batch
         self.exact = exact
         dtype = np.float64 if exact else np.int64
+
+        # Input fraction bits and coefficient bits below 2^-11, both 0 in the specified format
+        self.x_frac = x_frac
+        self.coef_extra = coef_extra
+        self.one = 2048 << coef_extra
+        self.shift = FFE_SHIFT + x_frac + coef_extra
         self.coef = np.zeros((batch, FFE_TAPS), dtype=dtype)
         self.cursor = cursor
-        self.init = init
-        self.post = post
+        self.init = init << coef_extra
+        self.post = post << coef_extra
         self.x_hist = np.zeros((batch, FFE_TAPS + 16), dtype=dtype)
         self.odd_sub = np.zeros(batch, dtype=dtype)
         self.pipe = [np.zeros((batch, 2), dtype=dtype) for _ in range(2)]
@@ -156,17 +162,18 @@ class Ffe:
         if self.exact:
             y = total / (1 << FFE_SHIFT)
         else:
-            y = sat(total >> FFE_SHIFT, Y_BITS)
+            y = sat(total >> self.shift, Y_BITS)
         self.pipe = [self.pipe[1], y]
 
         # Update one group from the error of this clock and the sign of the even sample of clock T - 6 - k // 2
         lanes = self.lanes_of_group[group]
-        q = dithered_step(eq_err[:, group & 1], mu, self.lfsr.value, self.exact)
+        error = eq_err[:, group & 1]
+        q = dithered_step(error if self.exact else error << self.coef_extra, mu, self.lfsr.value, self.exact)
         sign = np.where(hist[:, self.sign_of_group[group]] < 0, -1, 1)
         state = coef[:, lanes]
         adapted = state - sign * q[:, None]
         if not self.exact:
-            adapted = sat(adapted, FFE_C_BITS)
+            adapted = sat(adapted, FFE_C_BITS + self.coef_extra)
         adapt = per_row(adapt, self.batch, bool)
         clear = per_row(clear, self.batch, bool)
         if clear.any():
@@ -192,11 +199,15 @@ class Dfe:
     the odd symbol) of that clock and the other taps of clock t + 1.
     """
 
-    def __init__(self, batch, exact=False, extra=0):
+    def __init__(self, batch, exact=False, extra=0, cerr_extra=0):
         self.batch = batch
         self.exact = exact
         # Coefficient bits below the quarter slicer unit, 0 in the specified format
         self.extra = extra
+
+        # Canceller error bits below its LSB, unsaturated unless 0 as specified
+        self.cerr_extra = cerr_extra
+        self.cerr_bits = CERR_BITS if cerr_extra == 0 else 48
         self.coef_bits = DFE_C_BITS + extra
         dtype = np.float64 if exact else np.int64
         self.coef = np.zeros((batch, DFE_TAPS), dtype=dtype)
@@ -257,7 +268,7 @@ class Dfe:
         if self.exact:
             self.cerr_reg = (z_q - 512 * dec) * np.exp2(-shift.astype(np.float64))[:, None]
         else:
-            self.cerr_reg = sat((z_q - 512 * dec) >> shift[:, None], CERR_BITS)
+            self.cerr_reg = sat(((z_q - 512 * dec) << self.cerr_extra) >> shift[:, None], self.cerr_bits)
 
         # Subtract the estimates at 1/16 slicer unit and return to quarter units
         residual = y * 4 - ec_est - next_est

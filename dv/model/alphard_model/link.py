@@ -56,6 +56,11 @@ class Schedule:
     bulk_delay: int = 14
     dc_frac: int = 17
     x_frac: int = 2
+    # Format study: units in double precision (afe, canceller) and bits added below specified LSBs
+    exact_units: str = ""
+    ffe_x_frac: int = 0
+    ffe_c_extra: int = 0
+    cerr_extra: int = 0
 
 
 def gear_at(schedule, start_gear, elapsed):
@@ -172,7 +177,8 @@ class Link:
         self._receive(noise)
         self.slice = PairSlice(self.rows, exact, ec_widths, next_widths, self.s.ffe_cursor,
                                self.s.ffe_init, self.s.dc_frac, self.s.ffe_post, self.s.dfe_extra,
-                               self.s.x_frac)
+                               self.s.x_frac, tuple(self.s.exact_units.split(",")), self.s.ffe_x_frac,
+                               self.s.ffe_c_extra, self.s.cerr_extra)
 
     # Stimulus
 
@@ -342,8 +348,8 @@ class Link:
         self.clip_flag[rows] = False
         if compensate:
             fine = self.ctl.fine_gain[rows]
-            self.ctl.fine_gain[rows] = scale_fine(fine if self.exact else fine.astype(np.int64), new - code,
-                                                  self.exact)
+            exact = self.slice.exact_afe
+            self.ctl.fine_gain[rows] = scale_fine(fine if exact else fine.astype(np.int64), new - code, exact)
         self.pga[rows] = new
         self.events.append((self.clock_now, np.flatnonzero(rows).tolist(), "pga", new.tolist(),
                             self.ctl.fine_gain[rows].tolist()))
@@ -486,7 +492,7 @@ class Link:
         samples = np.arange(stop - 2 * clocks, stop)
         figures = np.full(self.rows, np.nan)
         for row in np.flatnonzero(self.end_of_row == end):
-            ffe = coef[row] / 2048.0
+            ffe = coef[row] / float(self.slice.ffe.one)
             x = self.near[row].astype(np.float64) * pga_gain(pga[row]) * fine[row] / FINE_ONE
             y_clean = sum(ffe[k] * x[samples - DFE_INPUT_LAG - k] for k in range(ffe.size))
             noise = self.y_log[row, samples] / 4 - y_clean

@@ -1,10 +1,10 @@
 """Pair slice model: alp_afe_ctl, alp_ffe, alp_ec, alp_next and alp_dfe of every row."""
 import numpy as np
 
-from .afe import BLW_GAIN, DC_FRAC, FINE_ONE, X_FRAC, AfeRx
+from .afe import ADC_BITS, BLW_GAIN, DC_FRAC, FINE_ONE, X_FRAC, AfeRx
 from .canceller import CancellerUnit
 from .equalizer import Dfe, Ffe
-from .fixed import lfsr17_step
+from .fixed import lfsr17_step, sat
 
 EC_TAPS = 96
 NEXT_TAPS = 40
@@ -33,14 +33,22 @@ class PairSlice:
     """The receive units of every row, stepped one clock per call."""
 
     def __init__(self, rows, exact=False, ec_widths=None, next_widths=None,
-                 ffe_cursor=2, ffe_init=2048, dc_frac=DC_FRAC, ffe_post=0, dfe_extra=0, x_frac=X_FRAC):
+                 ffe_cursor=2, ffe_init=2048, dc_frac=DC_FRAC, ffe_post=0, dfe_extra=0, x_frac=X_FRAC,
+                 exact_units=(), ffe_x_frac=0, ffe_c_extra=0, cerr_extra=0):
         self.rows = rows
         self.exact = exact
-        self.afe = AfeRx(rows, exact, dc_frac, x_frac)
-        self.ffe = Ffe(rows, ffe_cursor, ffe_init, exact, ffe_post)
-        self.dfe = Dfe(rows, exact, dfe_extra)
-        self.ec = CancellerUnit(rows, 1, EC_TAPS, exact, ec_widths)
-        self.next = CancellerUnit(rows, NEXT_PER_PAIR, NEXT_TAPS, exact, next_widths)
+
+        # Take single units to double precision inside the fixed-point slice for the format study
+        self.exact_afe = exact or "afe" in exact_units
+        self.exact_canc = exact or "canceller" in exact_units
+        self.ffe_x_frac = 0 if exact else ffe_x_frac
+        ffe_c_extra = 0 if exact else ffe_c_extra
+        cerr_extra = 0 if exact else cerr_extra
+        self.afe = AfeRx(rows, self.exact_afe, dc_frac, x_frac, out_frac=self.ffe_x_frac)
+        self.ffe = Ffe(rows, ffe_cursor, ffe_init, exact, ffe_post, self.ffe_x_frac, ffe_c_extra)
+        self.dfe = Dfe(rows, exact, dfe_extra, cerr_extra)
+        self.ec = CancellerUnit(rows, 1, EC_TAPS, self.exact_canc, ec_widths, cerr_extra)
+        self.next = CancellerUnit(rows, NEXT_PER_PAIR, NEXT_TAPS, self.exact_canc, next_widths, cerr_extra)
         self.dither = 1
         self.group = 0
 
@@ -53,8 +61,14 @@ class PairSlice:
         ec_est = self.ec.clock(own_line, cerr, ctl.ec_mu, self.group, self.dither, ctl.canc_adapt, ctl.canc_clear)
         next_est = self.next.clock(other_lines, cerr, ctl.next_mu, self.group, self.dither, ctl.canc_adapt,
                                    ctl.canc_clear)
-        fine = ctl.fine_gain if self.exact else ctl.fine_gain.astype(np.int64)
+        if self.exact_canc and not self.exact:
+            ec_est, next_est = np.floor(ec_est).astype(np.int64), np.floor(next_est).astype(np.int64)
+        fine = ctl.fine_gain if self.exact_afe else ctl.fine_gain.astype(np.int64)
         ffe_x, rx_dc = self.afe.clock(adc, ctl.dc_hold, fine, ctl.blw_run, ctl.blw_mu, dec, err, ctl.blw_gain)
+        if self.exact_afe and not self.exact:
+            # Round the double-precision AFE output into the FFE input format
+            scale = 1 << self.ffe_x_frac
+            ffe_x = sat(np.floor(ffe_x * scale + 0.5).astype(np.int64), ADC_BITS + self.ffe_x_frac)
         y = self.ffe.clock(ffe_x, err, ctl.ffe_mu, self.group, ctl.ffe_adapt, ctl.eq_clear)
         self.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, self.group,
                        ctl.dfe_adapt, ctl.eq_clear)
