@@ -174,6 +174,128 @@ With the proposed DFE coefficient and taper (the ``proposed formats`` rows),
 the fixed-point model comes within 2.3 to 4.3 dB of the twin on the pairs of
 ``long_100m`` that did not collapse, so the 1 dB target is still missed there.
 
+Precision per quantity
+~~~~~~~~~~~~~~~~~~~~~~
+
+To find which formats cost the slicer SNR, you can take single quantities of
+the format table to double precision inside the fixed-point model and run the
+link on ``long_100m`` again. The ``Schedule`` fields below select them, and
+every field at 0 or empty gives the specified formats bit for bit (a full
+fixed-point link run gives the same results with and without the fields).
+
+=========================  ==================================  ====================================================
+Quantity                   Setting                             Double precision
+=========================  ==================================  ====================================================
+ADC path, fine gain        ``exact_units=afe``                 DC estimate, DC-removed and corrected samples,
+                                                               baseline integrator, fine gain and its product;
+                                                               ``ffe_x`` is rounded half up to the ADC LSB as
+                                                               specified
+FFE input                  ``ffe_x_frac=10``                   ``ffe_x`` with 10 fraction bits, same range
+FFE coefficient            ``ffe_c_extra=12``                  LSB 2^-23, same range
+canceller                  ``exact_units=canceller``           EC and NEXT states and used values, without taper,
+                                                               rounding or saturation; the estimate is floored to
+                                                               1/16 slicer unit
+canceller error            ``cerr_extra=6``                    6 more fraction bits, unsaturated
+DFE coefficient            ``dfe_extra=12``                    LSB 2^-14 slicer unit, same range
+=========================  ==================================  ====================================================
+
+The DC estimate and the baseline integrator are the loop states of the ADC
+path, so the first row includes them. The FFE, DFE and canceller coefficient
+states are the coefficients of their rows. The soft value drives no loop in
+the model (the slicer error comes from *z*), so it cannot move the SNR and was
+not run. The FFE output, the residual, the DFE input, the slicer input and the
+canceller estimate have no switch and stay in their formats in every row.
+
+The runs use windows half as long as the schedule's (W1 and W4 32,768 clocks,
+W2 and W3 65,536 clocks) with the gear timers of the schedule. With them the
+fixed-point model reaches 30.9 to 32.9 dB and the twin 38.2 to 41.1 dB, within
+0.3 dB of the full-length figures above, so the shortening keeps the
+comparison. The first nine rows come from one command, about 15 minutes with
+two processes on a loaded machine (each run takes 1.5 to 4 minutes)::
+
+   python3 dv/model/study.py --quantities
+
+The other rows are single runs of the link with the same windows::
+
+   python3 dv/model/link.py long_100m --set t_w1=32768 t_w2=65536 t_w3=65536 t_w4=32768 SETTING
+
+In the table below, the gap is the largest shortfall against the twin over
+the eight pairs, and the gain is the mean gain over the eight pairs against
+the fixed-point row, both in dB.
+
+=========================================  ===================  ===================  =====  =========
+Double precision or format                 Master A to D (dB)   Slave A to D (dB)    Gap    Gain
+=========================================  ===================  ===================  =====  =========
+none (fixed point)                         32.2 30.9 32.9 32.8  31.4 31.7 31.9 32.3  8.7    0
+every quantity (twin)                      40.1 38.2 41.1 40.6  39.4 38.8 40.6 39.9  0      7.8
+ADC path, fine gain                        33.0 30.8 32.5 33.2  32.6 32.1 32.0 31.4  8.6    0.2
+FFE input                                  32.5 32.8 32.6 32.8  32.7 32.1 33.7 32.0  8.5    0.6
+FFE coefficient                            32.5 32.9 33.3 33.6  31.8 32.2 31.6 32.1  9.0    0.5
+canceller                                  32.9 31.5 33.8 33.2  32.4 32.6 32.4 31.5  8.4    0.5
+canceller error                            32.8 31.3 33.6 32.3  31.7 32.2 32.4 31.8  8.4    0.3
+DFE coefficient                            39.2 37.9 39.6 39.9  37.4 37.0 38.9 36.9  2.9    6.3
+all six rows above                         39.9 38.3 40.3 40.8  39.5 38.4 40.6 38.7  1.2    7.6
+DFE 16 bits                                38.9 37.4 38.8 39.5  36.9 36.4 38.5 36.9  3.0    5.9
+DFE 16, FFE input 12 bits                  39.1 37.7 39.4 39.5  38.2 37.6 39.5 38.8  1.7    6.7
+plus FFE coefficient 16, error 8 bits      39.2 37.6 39.7 40.0  38.5 37.7 39.8 38.2  1.6    6.8
+four bits more in each of these four       39.2 37.6 39.6 40.0  38.6 37.9 40.0 13.6  1.5    7.0
+=========================================  ===================  ===================  =====  =========
+
+The last four rows set ``dfe_extra=4``, then ``ffe_x_frac=2`` in addition,
+then also ``ffe_c_extra=2 cerr_extra=2``, and in the last row 4 in each of
+these four fields.
+
+Every run links with zero errors except the last, in which the slave's pair
+D collapsed during its decision-directed start in W1 (46,036 errors), as the
+twin did in the full-length run above. Its gap and gain leave that pair out.
+
+To see the spread between runs, the twin and the row with all six
+quantities in double precision were run again with ``--seed 2``. The twin
+gave 40.8 38.4 41.3 40.5 and 39.4 39.1 40.4 dB on the master's pairs and the
+slave's pairs A to C, within 0.7 dB of its seed-1 figures, and the other run
+gave 40.5 38.4 40.6 40.7 and 39.6 38.7 40.2 dB, at most 0.7 dB below the
+twin. In both runs the slave's pair D collapsed in W1 (54,411 and 48,874
+errors).
+
+The DFE coefficient is the one format that matters alone. In double precision
+it recovers 6.3 of the 7.8 dB, and with four more bits (16 bits, LSB 1/64
+slicer unit, same range) 5.9 dB. Each other quantity recovers 0.2 to 0.6 dB
+on average, which is about the spread between pairs of one run, and no
+single one brings any pair within 1 dB. Because the noise powers add, a small
+source only shows once the DFE coefficient noise is gone: with the DFE in 16
+bits, a 12-bit FFE input adds 0.8 dB on average and 1.3 to 1.9 dB on the
+slave's pairs.
+
+No format set that was run puts every pair within 1 dB of the twin. With all
+six quantities in double precision the worst pair (slave D) is 1.2 dB below
+the twin with seed 1, and master C is 0.8 dB below with seed 1 and 0.7 dB with
+seed 2, so that set is at the target within the spread between runs. The formats that have no switch
+account for part of that. The floor of *z* to the slicer unit adds about 1/3
+slicer unit squared to ``eq_err`` (the 50 dB limit in *Slicer SNR*), which at
+the twin's 41 dB costs about 0.5 dB by itself. The closest practical set, a
+16-bit DFE coefficient and a 12-bit FFE input, leaves the worst pair 1.7 dB
+below the twin.
+
+The area of these formats is estimated from the synthesized units of the
+README by scaling each unit with the width that grows. The estimate is an
+upper bound, because only part of each unit grows, and no unit was
+synthesized in the new formats.
+
+===========================  ======================  ===========================  =================
+Format                       Change                  Unit figure (four pairs)     Estimate
+===========================  ======================  ===========================  =================
+DFE coefficient              12 to 16 bits           alp_dfe 0.328 mm^2           at most 0.11 mm^2
+FFE input ``ffe_x``          10 to 12 bits           alp_ffe 0.658 mm^2           at most 0.13 mm^2
+FFE coefficient              14 to 16 bits           alp_ffe 0.658 mm^2           at most 0.09 mm^2
+canceller error              6 to 8 bits             alp_ec 1.034, alp_next       not estimated
+                                                     1.209 mm^2
+===========================  ======================  ===========================  =================
+
+The canceller error reaches only the update lanes of alp_ec and alp_next, for
+which the README gives no figure of their own. The 16-bit DFE coefficient
+and the 12-bit FFE input add up to about 0.24 mm^2 at most, on top of a build
+G area that already misses its budget.
+
 Echo cancellation
 ~~~~~~~~~~~~~~~~~
 

@@ -152,8 +152,16 @@ Targets
        the loss comes from the DFE coefficient LSB of 1/4 slicer unit and from
        the slave's fine gain re-quantizing the FFE input. The study proposes
        DFE coefficients of 14 bits at 1/16 slicer unit and a wider taper,
-       which reach 35.3 to 37.7 dB. The timing loop and the 200 ppm offset
-       are not modelled.
+       which reach 35.3 to 37.7 dB. With each quantity of the format table
+       in double precision in turn (*Number formats*, Precision per
+       quantity), the DFE coefficient alone recovers 6.3 of the 7.8 dB, all
+       six switched quantities together leave the worst pair 1.2 dB below
+       the twin, and a 16-bit DFE coefficient with a 12-bit FFE input leaves
+       1.7 dB. In these shortened runs the slave's pair D also collapsed
+       in W1 in two fixed-point runs with wider formats (seed 1 with four
+       more bits in four formats, seed 2 with all six quantities in double
+       precision), so the collapse is not particular to the twin. The timing
+       loop and the 200 ppm offset are not modelled.
    * - Link-up within 2^20 symbols, back to back on the three gigabit
        channels with zero symbol errors
      - met on two of three channels at the top level, missed on

@@ -24,6 +24,21 @@ GIGABIT = ("short_5m", "long_100m", "long_100m_refl")
 SEGMENT = 8
 MARGIN_DB = 1.0
 TARGET_DB = 45.0
+# Shortened windows of the quantity runs, with the gear timers of the full schedule
+SHORT = dict(t_w1=1 << 15, t_w2=1 << 16, t_w3=1 << 16, t_w4=1 << 15)
+# Each quantity of the format table in double precision alone, then all of them, on long_100m
+QUANTITIES = (
+    ("fixed point", False, {}),
+    ("twin", True, {}),
+    ("ADC path, fine gain", False, dict(exact_units="afe")),
+    ("FFE input", False, dict(ffe_x_frac=10)),
+    ("FFE coefficient", False, dict(ffe_c_extra=12)),
+    ("canceller", False, dict(exact_units="canceller")),
+    ("canceller error", False, dict(cerr_extra=6)),
+    ("DFE coefficient", False, dict(dfe_extra=12)),
+    ("all of these", False, dict(exact_units="afe,canceller", ffe_x_frac=10, ffe_c_extra=12, cerr_extra=6,
+                                 dfe_extra=12)),
+)
 
 
 def run(job):
@@ -32,6 +47,41 @@ def run(job):
     print(f"study: {label} link run on {', '.join(GIGABIT)}", flush=True)
     link = Link(cases, Schedule(dfe_extra=dfe_extra), exact=exact, ec_widths=ec_widths, next_widths=next_widths)
     return label, link.run()
+
+
+def run_quantity(job):
+    label, exact, settings = job
+    schedule = Schedule(**SHORT, **settings)
+    print(f"study: {label} link run on long_100m", flush=True)
+    started = time.time()
+    link = Link([Case(os.path.join(ROOT, "dv", "tests", "cases", "long_100m"))], schedule, exact=exact,
+                data_clocks=(1 << 15) + 2048, progress=0)
+    result = link.run()[0]
+    print(f"study: {label} done, {time.time() - started:.0f} s", flush=True)
+    return label, settings, result
+
+
+def quantities(choice, settings):
+    """Slicer SNR on long_100m with each quantity in double precision alone; False if any pair missed 1 dB."""
+    jobs = [job for job in QUANTITIES if not choice or job[0] in choice]
+    jobs += [(f"set {text}", False, dict(pair.split("=", 1) for pair in text.split())) for text in settings]
+    jobs = [(label, exact, {key: type(getattr(Schedule(), key))(value) for key, value in fields.items()})
+            for label, exact, fields in jobs]
+    with Pool(2) as pool:
+        done = pool.map(run_quantity, jobs)
+    twin = next((result["snr"] for label, _, result in done if label == "twin"), None)
+    fixed = next((result["snr"] for label, _, result in done if label == "fixed point"), None)
+    print("study: slicer SNR on long_100m (master A-D, slave A-D), errors, worst pair below the twin, "
+          "mean recovered over the fixed point")
+    for label, settings, result in done:
+        snr = np.asarray(result["snr"])
+        line = f"  {label:22s} " + " ".join(f"{value:5.1f}" for value in snr) + f"   errors {sum(result['errors'])}"
+        if twin is not None:
+            line += f"   below twin {np.max(np.asarray(twin) - snr):5.1f} dB"
+        if fixed is not None:
+            line += f"   recovered {np.mean(snr - np.asarray(fixed)):5.1f} dB"
+        print(line, flush=True)
+    return done
 
 
 def bits_for(value):
@@ -74,9 +124,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--results", nargs="*", help="JSON files of link.py runs to use instead of new runs")
     parser.add_argument("--no-taper-run", action="store_true", help="skip the fixed-point run with the taper")
+    parser.add_argument("--quantities", nargs="*", metavar="LABEL",
+                        help="run the quantity study on long_100m (the labels given, or all)")
+    parser.add_argument("--formats", nargs="*", default=[], metavar="SETTINGS",
+                        help="extra quantity runs, each a quoted list of schedule KEY=VALUE fields")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "model", "study.json"))
     args = parser.parse_args()
     start = time.time()
+
+    # Run the quantity study alone
+    if args.quantities is not None:
+        done = quantities(args.quantities, args.formats)
+        os.makedirs(os.path.dirname(args.out), exist_ok=True)
+        with open(args.out, "w") as handle:
+            json.dump([dict(label=label, settings=settings, result=result) for label, settings, result in done],
+                      handle, indent=1)
+        failures = [label for label, _, result in done if not result["linked"]]
+        print(f"study: {time.time() - start:.0f} s")
+        print("PASS" if not failures else f"FAIL: no link in {', '.join(failures)}")
+        return 1 if failures else 0
 
     # Run or load the twin and the fixed-point links
     runs = {}
