@@ -187,13 +187,13 @@ fixed-point link run gives the same results with and without the fields).
 Quantity                   Setting                             Double precision
 =========================  ==================================  ====================================================
 ADC path, fine gain        ``exact_units=afe``                 DC estimate, DC-removed and corrected samples,
-                                                               baseline integrator, fine gain and its product;
+                                                               baseline integrator, fine gain and its product.
                                                                ``ffe_x`` is rounded half up to the ADC LSB as
                                                                specified
 FFE input                  ``ffe_x_frac=10``                   ``ffe_x`` with 10 fraction bits, same range
 FFE coefficient            ``ffe_c_extra=12``                  LSB 2^-23, same range
 canceller                  ``exact_units=canceller``           EC and NEXT states and used values, without taper,
-                                                               rounding or saturation; the estimate is floored to
+                                                               rounding or saturation. The estimate is floored to
                                                                1/16 slicer unit
 canceller error            ``cerr_extra=6``                    6 more fraction bits, unsaturated
 DFE coefficient            ``dfe_extra=12``                    LSB 2^-14 slicer unit, same range
@@ -208,8 +208,8 @@ canceller estimate have no switch and stay in their formats in every row.
 
 The runs use windows half as long as the schedule's (W1 and W4 32,768 clocks,
 W2 and W3 65,536 clocks) with the gear timers of the schedule. With them the
-fixed-point model reaches 30.9 to 32.9 dB and the twin 38.2 to 41.1 dB, within
-0.3 dB of the full-length figures above, so the shortening keeps the
+fixed-point model reaches 30.9 to 32.9 dB and the twin 38.2 to 41.1 dB, ranges
+within 0.3 dB of the full-length ones above, so the shortening keeps the
 comparison. The first nine rows come from one command, about 15 minutes with
 two processes on a loaded machine (each run takes 1.5 to 4 minutes)::
 

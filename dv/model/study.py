@@ -62,7 +62,7 @@ def run_quantity(job):
 
 
 def quantities(choice, settings):
-    """Slicer SNR on long_100m with each quantity in double precision alone; False if any pair missed 1 dB."""
+    """Slicer SNR on long_100m with each chosen quantity in double precision alone, one link run each."""
     jobs = [job for job in QUANTITIES if not choice or job[0] in choice]
     jobs += [(f"set {text}", False, dict(pair.split("=", 1) for pair in text.split())) for text in settings]
     jobs = [(label, exact, {key: type(getattr(Schedule(), key))(value) for key, value in fields.items()})
