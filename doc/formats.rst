@@ -210,8 +210,8 @@ The runs use windows half as long as the schedule's (W1 and W4 32,768 clocks,
 W2 and W3 65,536 clocks) with the gear timers of the schedule. With them the
 fixed-point model reaches 30.9 to 32.9 dB and the twin 38.2 to 41.1 dB, ranges
 within 0.3 dB of the full-length ones above, so the shortening keeps the
-comparison. The first nine rows come from one command, about 15 minutes with
-two processes on a loaded machine (each run takes 1.5 to 4 minutes)::
+comparison. The first nine rows come from one command, which takes 7 minutes
+with two processes, and 15 minutes when the machine is loaded::
 
    python3 dv/model/study.py --quantities
 

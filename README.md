@@ -76,7 +76,7 @@ IHP SG13G2 typical library, before placement.
 | Worst setup slack of build G at 16 ns, slow corner, before placement | no negative slack | -8.10 ns, missed | `make synth` |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.4, 43.5, 54.0 and 51.8 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
-| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
+| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed. In shortened runs the DFE coefficient in double precision recovers 6.3 of 7.8 dB, and the six switched quantities together leave the worst pair 1.2 dB below the twin | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
