@@ -80,7 +80,7 @@ IHP SG13G2 typical library, before placement.
 | Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
-| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) |
+| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed. In shortened runs the DFE coefficient in double precision recovers 6.3 of 7.8 dB, and the six switched quantities together leave the worst pair 1.2 dB below the twin | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) |
 | Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) |
