@@ -30,9 +30,17 @@ SG13G2 with least standard-cell area as the design goal.
 - Four 12-tap 2-parallel FFEs built as fast FIRs with one compressor tree per
   subfilter, four 16-tap DFEs with the first tap unrolled, three-level
   training and five-level data slicers, and 8-bit soft values.
-- Master phase search and slave Mueller-Muller timing loop, AGC with a PGA set
-  once for summed echo and far-end power and a fine gain of at most 1, DC and
-  baseline-wander correction.
+- Master phase search and slave Mueller-Muller timing loop that holds its
+  frequency on lost energy, AGC with a PGA set once for summed echo and
+  far-end power and a fine gain of at most 1, DC offset removal, and
+  baseline-wander correction whose sign follows the FFE cursor, so it stays
+  negative feedback on a pair received inverted.
+- Per-pair acquisition for the slave's W1 and the master's W2: a lock step,
+  a reduced-constellation blind start, a decision-directed check of error power
+  and zero-decision share with retry, a detector mask of the pairs that passed,
+  and a held FFE cursor. It is built and unit-tested but off by default
+  (ACQ_CTRL.EN), because it does not yet link at 200 ppm (see the known
+  issues).
 - Zero-mean training frame with balanced marker and flags (ready, short
   retrain, end of training), deskew of up to 8 symbols, startup sequencer for
   master and slave with gears, retrain and held state.
@@ -92,9 +100,9 @@ IHP SG13G2 typical library, before placement.
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` |
 | Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) |
-| First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), two on a marker timeout in the ready state | `make test-long` (`top_b2b_*`) |
+| First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) |
 | Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A and an open at 100 m on pair C | within 2 symbols of the channel model's fault, right sign | 0.05 to 1.05 symbols late, every sign right; `long_100m` without a fault reads none as slave and a false fault as master, missed | `make test` (`tb_diag_*`) |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 33.6 28.1 31.9 30.5 / 32.0 31.9 33.2 32.9 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 34.0 28.1 32.0 31.0 / 31.8 32.4 33.0 32.8 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
