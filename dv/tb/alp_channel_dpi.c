@@ -39,6 +39,7 @@ static double noise_rms;
 static uint64_t noise_state[ENDS][PAIRS];
 static int probe_mode;
 static double probe_value;
+static int through_delay[PAIRS];
 
 // Fixed-seed noise
 static uint64_t next_random(uint64_t *state) {
@@ -135,6 +136,7 @@ static int read_response(const char *folder, const char *name, response_t *respo
 int alp_channel_open(const char *folder, int seed, double noise_scale) {
     memset(paths, 0, sizeof(paths));
     memset(history, 0, sizeof(history));
+    memset(through_delay, 0, sizeof(through_delay));
     probe_mode = PROBE_OFF;
     long noise_q16 = 0;
     if (read_meta(folder, "noise_rms_q16", &noise_q16) != 1) {
@@ -227,10 +229,14 @@ double alp_channel_sample(int end, int pair, long long grid) {
                 continue;
             }
             const dac_history_t *line = &history[src_end][src];
+            long long start = response->start;
+            if (src_end != end) {
+                start += (long long)through_delay[pair] * 128;
+            }
             long oldest = line->count > HISTORY ? line->count - HISTORY : 0;
             for (long i = line->count - 1; i >= oldest; i--) {
                 int slot = (int)(i % HISTORY);
-                long long index = grid - line->grid[slot] - response->start;
+                long long index = grid - line->grid[slot] - start;
                 if (index < 0) {
                     continue;
                 }
@@ -260,6 +266,23 @@ int alp_channel_best_phase(int end, int pair) {
         }
     }
     return best;
+}
+
+// Delay the through path of one pair, both directions, by whole symbols
+void alp_channel_delay(int pair, int symbols) {
+    through_delay[pair] = symbols;
+}
+
+// Grid position of the largest tap of a through path, delay included
+long long alp_channel_peak(int end, int pair) {
+    const response_t *response = &paths[1 - end][pair][end][pair];
+    int largest = 0;
+    for (int i = 1; i < response->length; i++) {
+        if (fabs(response->taps[i]) > fabs(response->taps[largest])) {
+            largest = i;
+        }
+    }
+    return (long long)response->start + largest + (long long)through_delay[pair] * 128;
 }
 
 #ifdef __cplusplus

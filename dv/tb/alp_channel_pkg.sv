@@ -45,6 +45,16 @@ package alp_channel_pkg;
     input int pair
   );
 
+  import "DPI-C" function void alp_channel_delay(
+    input int pair,
+    input int symbols
+  );
+
+  import "DPI-C" function longint alp_channel_peak(
+    input int end_index,
+    input int pair
+  );
+
   // Round a time in femtoseconds to the channel grid
   function automatic longint grid_of(input longint time_fs);
     return (time_fs + GRID_FS / 2) / GRID_FS;

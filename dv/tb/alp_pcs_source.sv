@@ -16,6 +16,7 @@ module alp_pcs_source #(
   bit enable;
   int stall_permille;
   int illegal_permille;
+  int max_level;
   longint transfers;
   longint illegal_sent;
   int unsigned state;
@@ -24,6 +25,7 @@ module alp_pcs_source #(
     enable = 1'b0;
     stall_permille = 0;
     illegal_permille = 0;
+    max_level = 2;
     transfers = 0;
     illegal_sent = 0;
     state = SEED;
@@ -53,7 +55,7 @@ module alp_pcs_source #(
     end
 
     for (int i = 0; i < SYMBOLS; i++) begin
-      value = int'(draw(5)) - 2;
+      value = int'(draw(2 * max_level + 1)) - max_level;
       if (illegal_permille > 0 && draw(1000) < illegal_permille) begin
         value = (draw(3) == 0) ? 3 : -3 - int'(draw(2));
       end

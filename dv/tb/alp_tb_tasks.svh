@@ -142,3 +142,28 @@ task automatic finish_test();
   end
   $finish;
 endtask
+
+// Delay each pair's through path by whole symbols, given as +pair_delay=A,B,C,D
+int pair_delay[`ALP_PAIRS] = '{0, 0, 0, 0};
+
+task automatic set_pair_delays();
+  string text;
+  if (!$value$plusargs("pair_delay=%s", text)) begin
+    return;
+  end
+  if ($sscanf(text, "%d,%d,%d,%d", pair_delay[0], pair_delay[1], pair_delay[2], pair_delay[3]) != 4) begin
+    $display("FAIL: +pair_delay=%s does not hold four values", text);
+    errors++;
+    return;
+  end
+  for (int p = 0; p < `ALP_PAIRS; p++) begin
+    if (pair_delay[p] < 0 || pair_delay[p] > 64) begin
+      $display("FAIL: +pair_delay=%s holds a delay outside 0 to 64 symbols", text);
+      errors++;
+      return;
+    end
+    alp_channel_delay(p, pair_delay[p]);
+  end
+  $display("%s: through paths of pairs A to D delayed by %0d, %0d, %0d and %0d symbols", test_name,
+           pair_delay[0], pair_delay[1], pair_delay[2], pair_delay[3]);
+endtask

@@ -12,9 +12,13 @@ case "$target" in
     sources="dv/tb/alp_channel_pkg.sv dv/tb/alp_afe_model.sv dv/tests/top/alp_afe_model_test.sv"
     c_sources="dv/tb/alp_channel_dpi.c"
     ;;
-  top | probe)
+  top | probe | probe_t)
     top=alp_tb_top
-    sources="$(sed -e '/^+/d' rtl/alp_build_g.f | tr '\n' ' ') dv/tb/alp_channel_pkg.sv dv/tb/alp_probe_pkg.sv"
+    build_list=rtl/alp_build_g.f
+    if [ "$target" = probe_t ]; then
+      build_list=rtl/alp_build_t.f
+    fi
+    sources="$(sed -e '/^+/d' "$build_list" | tr '\n' ' ') dv/tb/alp_channel_pkg.sv dv/tb/alp_probe_pkg.sv"
     sources="$sources $(ls dv/checkers/*.sv | tr '\n' ' ') $(ls dv/tb/alp_*.sv | grep -v '_pkg.sv' | tr '\n' ' ')"
     c_sources="dv/tb/alp_channel_dpi.c dv/tb/alp_probe_dpi.c"
     ;;
@@ -30,6 +34,8 @@ jobs="${TB_JOBS:-2}"
 defines=""
 if [ "$target" = probe ]; then
   defines="+define+ALP_PROBE"
+elif [ "$target" = probe_t ]; then
+  defines="+define+ALP_PROBE $(grep '^+define' rtl/alp_build_t.f | tr '\n' ' ')"
 fi
 threads=""
 if [ "$target" != afe ] && [ "${TB_THREADS:-1}" -gt 1 ]; then
