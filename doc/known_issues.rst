@@ -93,6 +93,40 @@ Failing tests
        partition at once but does not finish the unchanged slicer partition
        ``s_even`` of ``alp_dfe_core`` within the time limit, so the entry also
        runs past its CI share.
+   * - ``tb_loopback``, ``tb_loopback_t``
+     - With CTRL.LOOPBACK set and the sequencer forced into the link, the
+       receive output never becomes valid on either build. STATUS reads the
+       link and PAIR_STATUS shows energy on every pair but no good pattern
+       and every offset 0, so deskew is never started, and
+       ``m_pcs_rx_valid`` needs its done. The specification gives no path by
+       which a loopback link starts deskew or switches the slicers to five
+       levels, because both wait for the far end's training frames and
+       end-of-training frame, so near-end loopback of gigabit PCS data cannot
+       work as specified.
+   * - ``tb_loopback_100tx``
+     - On build T in 100BASE-TX mode, with loopback, CTRL.RX_PAIR on pair A
+       and an FFE cursor that brings the looped-back level 1 to the
+       three-level slicer's level 2, the receive output is valid from the
+       link entry and carries every symbol 13 clocks after its transfer, as
+       specified, but as -2, 0 and +2 where the PCS sent -1, 0 and +1. The
+       interface page gives the receive values in this mode as -1 to +1, and
+       *Equalizers* slices this mode at -2, 0 and +2, so the value mapping is
+       missing in the design or the specification.
+   * - ``top_irq_sources``
+     - Every interrupt source is raised, masked, kept by a write of 0 and
+       cleared by a write of 1 as specified, with ``irq`` in step. The run
+       still fails because the bound gain-hold checker fires when the test
+       changes AGC.PGA_MANUAL in idle after the cable diagnostic. The checker
+       holds the gain from the first canceller training until the next AGC
+       clear, while *Startup sequencer* ends ``gain_hold`` at the next entry
+       to the quiet state or to idle, so the checker is stricter than the
+       specification.
+   * - ``top_irq_sources_t``
+     - As ``top_irq_sources`` on build T, and in addition the sequencer
+       checker reports a clear of banks 0 to 15 shorter than four clocks when
+       CTRL.MODE_100TX is set three clocks after DIAG_CTRL.START, while the
+       cable diagnostic clears its banks. The scan is then refused with
+       DIAG_DONE as the interface page states.
 
 Targets
 -------
@@ -254,3 +288,20 @@ Weaknesses
 * The timing loop holds its frequency in the slave's W2 by state, not on
   energy detect, so a far end that goes silent in link reaches the loop only
   through the restart.
+* *Startup sequencer* ignores a cable diagnostic start in 100BASE-TX mode,
+  while the interface page refuses the request at once with DIAG_DONE. The
+  two agree only for a mode switch after the start, which is the case that
+  ``top_irq_sources_t`` runs.
+* The top-level MSE check (``top_diag_mse_energy``) compares the registers
+  with the probe's ``eq_err`` for a receiver held in the quiet state with a
+  cleared FFE, once with the far end silent (MSE 0) and once with it sending
+  raw training (MSE about 4,150). MSE windows in a link are not compared
+  with the testbench's own sum.
+* The pattern generators are checked on the DAC codes at every clock, and
+  raw training at the far end only through PAIR_STATUS.PATTERN_OK, because
+  the receive output carries no meaning outside the link. The fixed pattern
+  is not checked at the far end.
+* ``top_deskew_skew8`` and ``top_deskew_skew9`` run the full back-to-back
+  training on ``short_5m`` (about 450,000 and 415,000 clocks), since a skew
+  failure restarts training only in the ready state, which force mode does
+  not reach. They take 4 to 12 minutes each on a loaded machine.

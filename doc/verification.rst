@@ -33,6 +33,8 @@ File                                      Contents
 ``dv/tb/run.sh afe`` builds the AFE model test, and ``dv/tb/run.sh probe``
 the top-level testbench with the probe points, which every top-level test of
 ``make test`` uses (``dv/tb/run.sh top`` builds it without them).
+``dv/tb/run.sh probe_t`` builds the same testbench on build T, with both ends
+as ``alp_top`` with ``BUILD_T`` set.
 ``--build-only`` builds and stops. ``TB_JOBS`` sets the compile jobs and
 ``TB_THREADS`` builds a multithreaded testbench in a folder of its own. The script rebuilds only when a source or a flag changed,
 so every test of a CI run shares one binary. A run passes only when the
@@ -57,6 +59,8 @@ Plusarg              Meaning                                          Default
 ``+pga=``            manual PGA code of the echo test                 28
 ``+train_clocks=``   training time of the echo test                   131072
 ``+energy_thresh=``  ENERGY_THRESH of both ends in the link tests     register default
+``+pair_delay=``     extra delay of each pair's through path, both    0,0,0,0
+                     directions, in whole symbols (pairs A to D)
 ===================  ===============================================  ==============================
 
 The environment variable ``TB_BUILD_DIR`` moves the build folder, so that a
@@ -216,6 +220,86 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        on every pair.
      - requirements (targets), review finding 2
      - 1 min
+   * - ``tb_loopback``, ``tb_loopback_t``
+     - Near-end digital loopback (CTRL.LOOPBACK) in forced link, on build G
+       and on build T in gigabit mode. PCS symbols from the source with 10 %
+       stalls must return on the receive output of all four pairs, symbol
+       for symbol, 13 clocks after the transfer: two clocks to the DAC
+       codes, three of converter control, three of FFE, one for the FFE
+       cursor at tap 2, three of DFE and slicer and one of deskew. The test
+       also finds the latency that matches best. After 16,384 clocks of
+       settling it compares 2^16 symbols per pair and requires no error.
+     - requirements (alp_tx loopback), interface page
+     - under 1 min
+   * - ``tb_loopback_100tx``
+     - The same on build T in 100BASE-TX mode with CTRL.RX_PAIR on pair A
+       and PCS symbols of -1 to +1, compared on the pair A slice. Pairs B to
+       D must send no DAC code.
+     - interface page (100BASE-TX mode)
+     - under 1 min
+   * - ``tb_tx_patterns``, ``tb_tx_patterns_t``
+     - Fixed pattern (TX_CTRL.PATTERN_SEL 1, TX_PATTERN) with the default
+       taps, with illegal codes, saturating taps and a silenced pair, and
+       with random taps, then raw training (PATTERN_SEL 2) in both roles,
+       with the sequencer idle. Every DAC code of every pair from the first
+       code to the stop equals the shaping FIR of the transmitter page
+       applied to the pattern, which the test computes from the pattern's
+       definition (both PRBS recurrences from the all-ones seed, the
+       per-pair phases, the frame header with the flags clear). The first
+       code must come within 8 clocks of the register write and the last
+       within 6 clocks of the stop, with the FIR tail cut. ILLEGAL stays 0.
+     - requirements (pattern generators), transmitter page
+     - under 1 min
+   * - ``top_diag_mse_energy``
+     - The master held in the quiet state (FORCE window 0) with a manual PGA
+       code of 8 and held phase codes at the peak of each through path of
+       ``short_5m``, while the slave is silent and then sends raw training.
+       For one MSE window in each condition the test records ``eq_err`` of
+       every pair through the probe points, sums its squares over the same
+       2^15 clocks (searching the window alignment within 24 clocks), and
+       requires MSE_AB and MSE_CD within 0.25 dB of its own value, SNR equal
+       to the table of *Link diagnostics* for the register MSE and within
+       0.25 dB plus the table's own error of its measurement, and SNR_MARGIN
+       equal to SNR minus SNR_REQ, saturated, also at once after a change of
+       SNR_REQ. Energy detect must read 0 with the far end silent and 0xF
+       with it on, and set and release each pair within two energy windows
+       plus three clocks (and the polling time) of the first and last clock
+       at which the soft value of that pair shows the far end. The window
+       level is computed from the soft values. PATTERN_OK must read 0xF
+       while the far end sends raw training and 0 after it stops.
+     - requirements (diagnostics), diagnostics page
+     - 1 to 2 min
+   * - ``top_irq_sources``, ``top_irq_sources_t``
+     - Every interrupt source raised at the top level with IRQ_ENABLE clear:
+       COEF_DONE by a snapshot, COEF_ERROR by a preload outside idle,
+       LINK_UP by a forced link, RESTART by CTRL.RESTART in it (with
+       STATUS.REASON software), LINK_DOWN by clearing CTRL.LINK_EN, DIAG_DONE
+       by a cable diagnostic with a short T_W3 (on build T also by a scan
+       refused after a switch to 100BASE-TX mode), CLIP by the far end's raw
+       training at PGA code 31, and SATURATION by loopback through an FFE
+       preloaded at its largest taps and kept by a start from loaded state.
+       Each bit is then masked by IRQ_ENABLE, kept by a write of 0, and
+       cleared by a write of 1, with ``irq`` checked in the clock after each
+       change.
+     - interface page (interrupts)
+     - under 1 min
+   * - ``top_deskew_skew8``
+     - Back-to-back link on ``short_5m`` with the through paths of pairs A to
+       D delayed by 5, 0, 7 and 2 symbols, which the slave receives with a
+       skew of 8 symbols in the order B, D, A, C. The test computes each
+       end's offsets from the channel files and the sampling instants, and
+       checks PAIR_STATUS against them at both ends, then sends PCS data
+       both ways with 10 % stalls for at least 2^16 symbols with no symbol
+       error, so no symbol is lost, repeated or paired with the wrong pair.
+     - requirements (maximum skew with pairs out of order)
+     - 6 to 12 min
+   * - ``top_deskew_skew9``
+     - The same with pair C delayed by 8 symbols, a skew of 9 at the slave.
+       The first restart of either end must come from the ready state with
+       STATUS.REASON skew (7) and IRQ_STATUS.RESTART set, and there must be
+       no link.
+     - deskew page, sequencer page (restarts)
+     - 6 to 12 min
    * - ``top_b2b_short_5m``, ``top_b2b_long_100m``, ``top_b2b_long_100m_refl``
      - Master and slave at 0 ppm with every register at its default and a
        fixed slave phase reach link within 2^20 symbols, then PCS data both
@@ -287,6 +371,26 @@ Test                               Result     Figure or reason
                                               (target 45 dB)
 ``replay_echo_target``             pass       the master's run matches the model
 ``replay_b2b_long_100m``           pass       both ends of the linking run match the model
+``tb_tx_patterns``,                pass       every DAC code of three fixed patterns and
+``tb_tx_patterns_t``                          three raw training runs matches the FIR
+``tb_loopback``,                   fail       receive valid never rises in forced link
+``tb_loopback_t``
+``tb_loopback_100tx``              fail       latency 13 clocks as specified, values -2 to
+                                              +2 where -1 to +1 were sent
+``top_diag_mse_energy``            pass       register MSE equals the recorded sum
+                                              exactly, 4,118 to 4,190 with the far end
+                                              training and 0 with it silent, energy set
+                                              129 and released 402 to 404 clocks after
+                                              the signal
+``top_irq_sources``,               fail       every source raised, masked and cleared as
+``top_irq_sources_t``                         specified, bound checkers fire (see the
+                                              known-issues page)
+``top_deskew_skew8``               pass       offsets 3 8 0 6 (slave) and 2 7 0 5
+                                              (master) as computed, link at 798,468
+                                              symbols, no symbol error over 69,000
+                                              symbols each way
+``top_deskew_skew9``               pass       the slave restarts from the ready state
+                                              with reason 7 at clock 414,485
 ``top_b2b_long_100m``              pass       link at 798,468 symbols, no symbol error
 ``top_b2b_short_5m``               pass       link at 798,468 symbols, no symbol error
 ``top_b2b_long_100m_refl``         fail       the slave restarts at the end of its W3

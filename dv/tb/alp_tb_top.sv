@@ -125,7 +125,7 @@ module alp_tb_top;
   // Ends, converters and PCS models
   for (genvar e = 0; e < ENDS; e++) begin : g_end
     alp_top #(
-        .BUILD_T(0)
+        .BUILD_T(`ALP_BUILD_T_DEFAULT)
     ) u_top (
         .clk            (clk[e]),
         .core_rst_n     (core_rst_n[e]),
@@ -269,6 +269,11 @@ module alp_tb_top;
   `include "tb_echo.svh"
   `include "tb_b2b.svh"
   `include "tb_replay.svh"
+  `include "tb_loopback.svh"
+  `include "tb_patterns.svh"
+  `include "tb_diag.svh"
+  `include "tb_irq.svh"
+  `include "tb_deskew.svh"
 
   // Select and run one test
   initial begin
@@ -309,6 +314,7 @@ module alp_tb_top;
       $display("FAIL: %s cannot open channel %s", test_name, channel_folder);
       $finish;
     end
+    set_pair_delays();
 
     // Stop the slave's clock where a test needs one end only
     if (test_name.substr(0, 2) == "tb_") begin
@@ -329,6 +335,13 @@ module alp_tb_top;
       "top_b2b_slave_last": test_b2b_ready_order(SLAVE);
       "top_b2b_short_reset": test_b2b_link(1'b1);
       "replay_frozen": test_frozen();
+      "tb_loopback", "tb_loopback_t": test_loopback(1'b0);
+      "tb_loopback_100tx": test_loopback(1'b1);
+      "tb_tx_patterns", "tb_tx_patterns_t": test_tx_patterns();
+      "top_diag_mse_energy": test_diag_mse_energy();
+      "top_irq_sources", "top_irq_sources_t": test_irq_sources();
+      "top_deskew_skew8": test_deskew_link(8);
+      "top_deskew_skew9": test_deskew_link(9);
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
