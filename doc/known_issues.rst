@@ -304,4 +304,5 @@ Weaknesses
 * ``top_deskew_skew8`` and ``top_deskew_skew9`` run the full back-to-back
   training on ``short_5m`` (about 450,000 and 415,000 clocks), since a skew
   failure restarts training only in the ready state, which force mode does
-  not reach. They take 4 to 12 minutes each on a loaded machine.
+  not reach. They took 218 and 206 s with two tests at a time on this
+  machine and 696 and 264 s when it was loaded by other builds.

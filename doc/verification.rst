@@ -230,13 +230,13 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        also finds the latency that matches best. After 16,384 clocks of
        settling it compares 2^16 symbols per pair and requires no error.
      - requirements (alp_tx loopback), interface page
-     - under 1 min
+     - 3 s
    * - ``tb_loopback_100tx``
      - The same on build T in 100BASE-TX mode with CTRL.RX_PAIR on pair A
        and PCS symbols of -1 to +1, compared on the pair A slice. Pairs B to
        D must send no DAC code.
      - interface page (100BASE-TX mode)
-     - under 1 min
+     - 16 s
    * - ``tb_tx_patterns``, ``tb_tx_patterns_t``
      - Fixed pattern (TX_CTRL.PATTERN_SEL 1, TX_PATTERN) with the default
        taps, with illegal codes, saturating taps and a silenced pair, and
@@ -249,7 +249,7 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        code must come within 8 clocks of the register write and the last
        within 6 clocks of the stop, with the FIR tail cut. ILLEGAL stays 0.
      - requirements (pattern generators), transmitter page
-     - under 1 min
+     - 2 s
    * - ``top_diag_mse_energy``
      - The master held in the quiet state (FORCE window 0) with a manual PGA
        code of 8 and held phase codes at the peak of each through path of
@@ -268,7 +268,7 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        level is computed from the soft values. PATTERN_OK must read 0xF
        while the far end sends raw training and 0 after it stops.
      - requirements (diagnostics), diagnostics page
-     - 1 to 2 min
+     - 1 to 3 min
    * - ``top_irq_sources``, ``top_irq_sources_t``
      - Every interrupt source raised at the top level with IRQ_ENABLE clear:
        COEF_DONE by a snapshot, COEF_ERROR by a preload outside idle,
@@ -282,7 +282,7 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        cleared by a write of 1, with ``irq`` checked in the clock after each
        change.
      - interface page (interrupts)
-     - under 1 min
+     - 5 s
    * - ``top_deskew_skew8``
      - Back-to-back link on ``short_5m`` with the through paths of pairs A to
        D delayed by 5, 0, 7 and 2 symbols, which the slave receives with a
@@ -292,14 +292,14 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        both ways with 10 % stalls for at least 2^16 symbols with no symbol
        error, so no symbol is lost, repeated or paired with the wrong pair.
      - requirements (maximum skew with pairs out of order)
-     - 6 to 12 min
+     - 4 to 12 min
    * - ``top_deskew_skew9``
      - The same with pair C delayed by 8 symbols, a skew of 9 at the slave.
        The first restart of either end must come from the ready state with
        STATUS.REASON skew (7) and IRQ_STATUS.RESTART set, and there must be
        no link.
      - deskew page, sequencer page (restarts)
-     - 6 to 12 min
+     - 3.5 to 4.5 min
    * - ``top_b2b_short_5m``, ``top_b2b_long_100m``, ``top_b2b_long_100m_refl``
      - Master and slave at 0 ppm with every register at its default and a
        fixed slave phase reach link within 2^20 symbols, then PCS data both
