@@ -117,7 +117,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | that build and the nine short top-level tests, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | probe testbench of build T with one compile job (load 15 to 17) | 968 s | `TB_JOBS=1 bash dv/tb/run.sh probe_t --build-only` |
-| the 20 top-level tests of `dv/tests/tb.tests` and the two frozen replays on both probe builds, already built, two at a time (14 passed, 6 known failures) | 475 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ top_ replay_frozen` |
+| the 18 top-level tests of `dv/tests/tb.tests` and the two frozen replays on both probe builds, already built, two at a time (14 passed, 6 known failures) | 475 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ top_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
 | `top_b2b_long_100m`, link and 34,000 clocks of data, 450,332 clocks | 354 to 419 s at load 6 to 10 | its line of `dv/tests/tb.tests` |
 | `top_b2b_short_5m`, the same length | 533 s at load 10 | its line of `dv/tests/long.list` |
