@@ -63,6 +63,7 @@ BUILD_FOLDERS = {
     "dv/tests/unit/eq/run.sh": lambda args: [f"build/eq/{args[0]}"],
     "dv/formal/dfe/run.sh": lambda args: ["build/eq/formal_dfe"],
     "dv/tests/unit/seq/run.sh": lambda args: ["build/seqdiag/seq"],
+    "dv/tests/unit/acq/run.sh": lambda args: [f"build/acq/{args[0] if args else 'seq_acq'}"],
     "dv/tests/unit/diag/run.sh": lambda args: ["build/seqdiag/diag"],
     "dv/tests/regs/run.sh": lambda args: [f"build/regs/tb_{args[0]}"],
     "dv/tests/unit/tx/gen_prbs_masks.py": lambda args: [] if "--check" in args else ["rtl/alp_tx_prbs_masks.vh"],
