@@ -176,10 +176,9 @@ Not built yet
 -------------
 
 * ``make coverage``, ``make pnr``, ``make gls`` and ``make xreset`` stop
-  with a message that they are not built. ``make formal`` runs the three
-  proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
-  also run in ``make test``. Bounded sequencer progress and snapshot
-  consistency are not proved yet.
+  with a message that they are not built. ``make formal`` runs the five
+  proofs (DFE equivalence, deskew FIFO, timing code step, snapshot
+  consistency, sequencer progress), which also run in ``make test``.
 * Cable fault location: the second pass with the 48-symbol extension is left
   to software, no test locates a fault on the open and short channels, and
   the scan does not yet compare magnitudes across the tapered segments or run
@@ -193,6 +192,17 @@ Not built yet
 Weaknesses
 ----------
 
+* The snapshot proof covers the echo and NEXT canceller banks only, at 32 and
+  24 taps with 13-bit states. Snapshots of the FFE and DFE banks, which are
+  captured in one clock, are checked by simulation alone. The proof models the
+  latch bank and its clock gate at clock level, so the latch hold timing is
+  left to static timing.
+* With FORCE.FORCE_EN set and FORCE.WINDOW 0, 6 or 7, which the interface page
+  does not define, the sequencer stays in the quiet state with no timeout. The
+  progress proof exempts every window that FORCE holds.
+* The sequencer progress proof holds the role, mode and timer registers at
+  their values after reset. A timer written in mid-window is checked by the
+  simulation checker alone.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a

@@ -267,6 +267,127 @@ Checker             Cover point
 forward wraps 127 to 0, backward wraps 0 to 127, steered clocks and clipped
 samples.
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*/run.sh``. Each script runs SymbiYosys
+and fails unless it reports a pass, so a missing tool, an elaboration error, a
+time-out or an undecided proof fails as well. The proofs also run in
+``make test``. They read the RTL itself at a reduced size: a harness sets the
+sizes in the shared header before any RTL file is read (``read_slang
+--single-unit``, so that the header's include guard keeps them), and the RTL
+modules take them from there as they take the full sizes.
+
+========================  ===================================================  ============================  ==========
+Proof                     Property                                             Size and method               Time
+========================  ===================================================  ============================  ==========
+``eq_dfe_formal``         unrolled DFE equals the serial DFE                   see *Equalizers*              not rerun
+``deskew_formal_fifo``    deskew FIFO loses, duplicates and reorders nothing   see *Deskew*                  not rerun
+``timing_formal_step``    code A moves at most one step per clock              see *Timing recovery*         not rerun
+``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        3 to 4 min
+``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                2 to 3 min
+========================  ===================================================  ============================  ==========
+
+The times are wall-clock times of ``bash dv/formal/<name>/run.sh`` on this
+machine while other builds ran. The first three proofs were not rerun for this
+table, and their unit pages give their depths.
+
+Snapshot consistency
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/snapshot`` connects alp_coef_ctl, alp_regs_shadow and the echo and
+NEXT cancellers of pair A (alp_ec, alp_next with their alp_canc_core,
+alp_canc_lane, alp_canc_step and alp_coef_bank) as alp_top connects them, with
+capture buses combined by OR. The echo canceller has 32 taps, each NEXT
+canceller 24, the states are 13 bits wide and the shadow buffer holds 40 words
+in 10 lanes. Every input is free in every clock: line symbols, errors, step
+exponents, adapt, clear per canceller, ``canc_off``, both resets, software
+commands on any filter, diagnostic requests, 100BASE-TX gating, ``seq_idle``
+and shadow writes. Commands and shadow writes are passed only while
+alp_coef_ctl is free, as alp_regs does. The proof starts in both resets with
+every bank, lane register and shadow word unknown.
+
+The bank is read through the synthesis branch of alp_coef_bank and
+alp_clock_gate, with clock-level models of the two library cells in
+``dv/formal/snapshot/alp_formal_cells.v``: the gate is open for the whole clock
+after its enable, and the latch follows its data while the gate is open. This
+is what every flop sees at a clock edge, because a group takes its write
+registers in the high phase of that clock.
+
+The checker ``dv/checkers/alp_snapshot_check.sv`` holds the property. It finds
+the clock *t0* + 4 after the four snapshot clocks of a filter, takes the
+vector that the filter uses in that clock, and requires that the shadow buffer
+holds exactly that vector, with zero words beyond the filter's taps, in the
+next clock when the operation ends without error. An update issued in a slot
+before *t0* + 4 is therefore wholly in the snapshot, including the one that the
+bank takes in clock *t0* + 4, and an update issued in or after *t0* + 4 is
+wholly out, as *Datapath timing and coefficient transfer*, Snapshot, states.
+The proof does not cover the FFE and DFE banks, which are captured in one
+clock.
+
+Sequencer progress
+~~~~~~~~~~~~~~~~~~
+
+``dv/formal/seq`` proves three properties of alp_seq (alp_seq_fsm,
+alp_seq_timer, alp_seq_link and alp_seq_out) from reset, with every input free
+in every clock. The timer unit is 2 clocks instead of 16 and the guard 1 unit
+instead of 64. Every timer register holds a value from 0 to 2 units, and the
+quiet time one from 0 to 7 units, so that a quiet state cut short to the bank
+clear shows. The role, the mode and the timers keep the values they have after
+reset. The properties are written over the window entries and the timer table
+of *Startup sequencer*, Timers, not over the steps inside a window, so that
+they hold whatever a window does between its entry and its timeout.
+
+* Every waiting window ends within its timer bound. A window is entered when
+  the window state machine raises ``window_enter``. The waiting windows are
+  quiet, listen, W1 to W4, ready, the diagnostic, and the link until its
+  training-frame check arms (gigabit mode). The bound of a window is its limit
+  from the timer table times the timer unit: ``cfg_t_quiet``, ``cfg_t_w1``, W1
+  with the guard for the slave, ``cfg_t_w2sub`` plus ``cfg_t_w2`` plus three
+  guards (master) or one (slave), ``cfg_t_w3`` with the guard for the slave,
+  ``cfg_t_w4``, ``cfg_t_ready``, and ``cfg_t_w3`` plus ``cfg_t_ready`` plus one
+  clock for the diagnostic. The quiet state and the diagnostic take at least the
+  9 clocks of the bank clear. A window that FORCE holds is exempt.
+* W1 is entered only from a quiet state that lasted at least its quiet time,
+  16(*n* - 1) + 1 clocks for *n* units at full size, or from the listening
+  state that followed one.
+* After every restart, and after the link enable, W1 is reached within the
+  bound of the quiet state plus one clock, while the link stays enabled, FORCE
+  stays off, the role, mode and quiet time stay put and every used pair has
+  energy.
+
+The checker ``dv/checkers/alp_seq_progress_check.sv`` holds these properties.
+In simulation the bound of a window is the largest one that its timer
+registers gave while it lasted, because the window ends by the limit in force
+when its count reaches it.
+
+Both checkers state each property twice from the same terms: as concurrent
+SVA (an implication of one clock, no sequence operators) for Verilator, and,
+with ``ALP_FORMAL`` defined, as an immediate assertion of one expression for
+the proof. In simulation alp_seq_progress_check is bound to every alp_seq and
+runs in the sequencer unit tests and every top-level test, and
+alp_snapshot_check is bound to alp_top and checks every echo and NEXT canceller
+in the register tests and every top-level test.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/formal/fault.sh`` copies the RTL, the checkers and one proof into
+``build/formal/``, replaces one line of the copy and runs the proof. It passes
+only when SymbiYosys reports a failed assertion with a trace. The product
+carries no switch for these faults.
+
+===========================  ======================  ===============================================  ===========================
+Test                         File                    Change                                           Result
+===========================  ======================  ===============================================  ===========================
+``formal_snapshot_fault``    ``alp_canc_core.v``     the bank no longer takes adapted updates, so a   proof fails
+                                                     snapshot holds updates the filter never used
+``formal_seq_fault_timer``   ``alp_seq_timer.v``     a window expires one timer unit late (``>``      proof fails
+                                                     for ``>=``)
+``formal_seq_fault_quiet``   ``alp_seq_timer.v``     the quiet limit is 0, so the quiet state ends    proof fails
+                                                     with the bank clear
+===========================  ======================  ===============================================  ===========================
+
 Results
 -------
 

@@ -295,6 +295,10 @@ in the direction of its update and by at most one LSB more than its whole
 part (so no state wraps), that no group gate opens under ``canc_off``, that an
 unselected unit drives zero on the capture bus, that at most one NEXT
 canceller is selected, and that the estimate is zero after ``canc_off``.
+``formal_snapshot`` proves, for one echo and three NEXT cancellers at reduced
+size together with alp_coef_ctl and the shadow buffer, that a completed
+snapshot holds the bank as the filter used it in clock *t0* + 4 (*Verification*,
+Formal proofs).
 
 =====================  ==========================================================
 Test                   What it runs

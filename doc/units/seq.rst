@@ -673,6 +673,12 @@ limit above (the quiet time plus one unit, the diagnostic ``cfg_t_w3`` +
 ``cfg_t_ready`` + 1), and the link only until its training-frame check has
 armed. Force mode is exempt.
 
+The bound checker ``dv/checkers/alp_seq_progress_check.sv`` states the progress
+rules over window entries: every waiting window ends within its timer bound, W1
+follows a full quiet time, and a restart reaches W1 through the quiet state.
+``formal_seq_progress`` proves the same rules for every input sequence at a
+reduced timer unit, as *Verification*, Formal proofs, describes.
+
 The review case of the training pattern (different PRBS polynomials for master
 and slave) belongs to alp_tx and is tested there. This testbench checks the
 sequencer's side of it, that no canceller acquires while the far end transmits

@@ -23,7 +23,7 @@ fi
 mapfile -t listed < <(grep -v '^+' "$flist")
 include_dir="$(grep '^+incdir+' "$flist" | head -1 | cut -d+ -f3)"
 sources=("$out/gen/regs_header_seq.svh" dv/tests/regs/tb_regs.sv dv/checkers/alp_coef_ctl_check.sv
-         dv/checkers/alp_apb_check.sv dv/checkers/alp_regs_check.sv "$flist" "${listed[@]}"
+         dv/checkers/alp_apb_check.sv dv/checkers/alp_regs_check.sv dv/checkers/alp_snapshot_check.sv "$flist" "${listed[@]}"
          "${include_dir:-rtl}"/*.vh)
 binary="$out/obj/Vtb_regs"
 stale=0
@@ -44,6 +44,7 @@ if [ "$stale" -ne 0 ]; then
         --x-initial unique --x-assign unique -O1 --build-jobs 2 -CFLAGS -O0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
         -Irtl -I"$out/gen" -f "$flist" \
         dv/checkers/alp_apb_check.sv dv/checkers/alp_regs_check.sv dv/checkers/alp_coef_ctl_check.sv \
+        dv/checkers/alp_snapshot_check.sv \
         dv/tests/regs/tb_regs.sv \
         --top-module tb_regs --Mdir "$out/obj" -o Vtb_regs > "$out/build.log" 2>&1 \
         || { tail -30 "$out/build.log"; echo "regs: build failed"; echo "FAIL"; exit 1; }

@@ -1,0 +1,24 @@
+# Sequencer progress: every waiting window ends within its timer bound, W1 is entered only after a
+# full quiet time, and a restart reaches W1 through the quiet state. Timer unit of 2 clocks, guard of
+# 1 unit, timers up to 2 units and the quiet time up to 7. Unbounded proof by PDR from reset.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --single-unit -D ALP_FORMAL -I . alp_seq_formal.sv alp_seq_out.v alp_seq_timer.v alp_seq_link.v alp_seq_fsm.v alp_seq.v alp_seq_progress_check.sv --top alp_seq_formal
+prep -top alp_seq_formal
+
+[files]
+alp_seq_formal.sv
+../../../rtl/alp_defines.vh
+../../../rtl/alp_seq_states.vh
+../../../rtl/alp_seq_out.v
+../../../rtl/alp_seq_timer.v
+../../../rtl/alp_seq_link.v
+../../../rtl/alp_seq_fsm.v
+../../../rtl/alp_seq.v
+../../../dv/checkers/alp_seq_progress_check.sv

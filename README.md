@@ -55,7 +55,7 @@ SG13G2 kit in `$PDK_ROOT`) and Python 3 with the packages in
 | `make test-long` | the back-to-back link runs and their replays, past the CI time aim |
 | `make synth` | Yosys synthesis of both builds with area per unit against the budget, then slow-corner timing of build G |
 | `make synth-units` | synthesis of alp_ec, alp_next and alp_ffe alone |
-| `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO and the timing code step |
+| `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO, the timing code step, coefficient snapshot consistency and bounded sequencer progress |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab` and
