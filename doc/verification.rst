@@ -284,12 +284,12 @@ Proof                     Property                                             S
 ``eq_dfe_formal``         unrolled DFE equals the serial DFE                   see *Equalizers*              not rerun
 ``deskew_formal_fifo``    deskew FIFO loses, duplicates and reorders nothing   see *Deskew*                  not rerun
 ``timing_formal_step``    code A moves at most one step per clock              see *Timing recovery*         not rerun
-``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        3 to 4 min
-``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                2 to 3 min
+``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        127, 199 s
+``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                135 s
 ========================  ===================================================  ============================  ==========
 
 The times are wall-clock times of ``bash dv/formal/<name>/run.sh`` on this
-machine while other builds ran. The first three proofs were not rerun for this
+machine while other builds ran, one per run. The first three proofs were not rerun for this
 table, and their unit pages give their depths.
 
 Snapshot consistency
@@ -377,16 +377,20 @@ Planted faults
 only when SymbiYosys reports a failed assertion with a trace. The product
 carries no switch for these faults.
 
-===========================  ======================  ===============================================  ===========================
+===========================  ======================  ===============================================  ============================
 Test                         File                    Change                                           Result
-===========================  ======================  ===============================================  ===========================
-``formal_snapshot_fault``    ``alp_canc_core.v``     the bank no longer takes adapted updates, so a   proof fails
+===========================  ======================  ===============================================  ============================
+``formal_snapshot_fault``    ``alp_canc_core.v``     the bank no longer takes adapted updates, so a   fails at step 7, 38 s
                                                      snapshot holds updates the filter never used
-``formal_seq_fault_timer``   ``alp_seq_timer.v``     a window expires one timer unit late (``>``      proof fails
-                                                     for ``>=``)
-``formal_seq_fault_quiet``   ``alp_seq_timer.v``     the quiet limit is 0, so the quiet state ends    proof fails
-                                                     with the bank clear
-===========================  ======================  ===============================================  ===========================
+``formal_seq_fault_timer``   ``alp_seq_timer.v``     a window expires one timer unit late (``>``      window bound fails at step
+                                                     for ``>=``)                                      13, 13 s
+``formal_seq_fault_quiet``   ``alp_seq_timer.v``     the quiet limit is 0, so the quiet state ends    W1 after quiet fails at
+                                                     with the bank clear                              step 12, 14 s
+===========================  ======================  ===============================================  ============================
+
+The late-timer fault also stops the simulation checker: ``seq_link`` run on a
+copy with that fault fails as the slave's quiet state waits 2,049 clocks
+against its bound of 2,048.
 
 Results
 -------
