@@ -392,10 +392,10 @@ The late-timer fault also stops the simulation checker: ``seq_link`` run on a
 copy with that fault fails as the slave's quiet state waits 2,049 clocks
 against its bound of 2,048. In the same way, ``regs_snapshot_preload`` run on a
 copy in which alp_ec registers its capture group one slot ahead
-(``grp_phase + 2'd1``) fails in alp_snapshot_check at its first echo canceller
-snapshot. The back-to-back run of ``replay_b2b_long_100m``, with a snapshot of
-one bank per end every 4,096 clocks through training and link, passes with
-both checkers bound.
+(``grp_phase + 2'd1``) fails in alp_snapshot_check. The simulation that
+``replay_b2b_long_100m`` replays (``top_b2b_long_100m``, seed 9, a snapshot of
+one bank per end every 4,096 clocks through training and link) links and
+passes with both checkers bound. The model replay of that run was not rerun.
 
 Results
 -------
