@@ -284,13 +284,14 @@ Proof                     Property                                             S
 ``eq_dfe_formal``         unrolled DFE equals the serial DFE                   see *Equalizers*              not rerun
 ``deskew_formal_fifo``    deskew FIFO loses, duplicates and reorders nothing   see *Deskew*                  not rerun
 ``timing_formal_step``    code A moves at most one step per clock              see *Timing recovery*         not rerun
-``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        127, 199 s
-``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                135 s
+``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        116 to 199 s
+``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                114 to 135 s
 ========================  ===================================================  ============================  ==========
 
-The times are wall-clock times of ``bash dv/formal/<name>/run.sh`` on this
-machine while other builds ran, one per run. The first three proofs were not rerun for this
-table, and their unit pages give their depths.
+The times are the range of wall-clock times over the runs of ``bash
+dv/formal/<name>/run.sh`` and ``make test`` on this machine while other builds ran. The first
+three proofs were not rerun for this table, and their unit pages give their
+depths.
 
 Snapshot consistency
 ~~~~~~~~~~~~~~~~~~~~
@@ -329,8 +330,8 @@ Sequencer progress
 ~~~~~~~~~~~~~~~~~~
 
 ``dv/formal/seq`` proves three properties of alp_seq (alp_seq_fsm,
-alp_seq_timer, alp_seq_link and alp_seq_out) from reset, with every input free
-in every clock. The timer unit is 2 clocks instead of 16 and the guard 1 unit
+alp_seq_timer, alp_seq_link and alp_seq_out) from reset, with every other input
+free in every clock. The timer unit is 2 clocks instead of 16 and the guard 1 unit
 instead of 64. Every timer register holds a value from 0 to 2 units, and the
 quiet time one from 0 to 7 units, so that a quiet state cut short to the bank
 clear shows. The role, the mode and the timers keep the values they have after
@@ -346,8 +347,9 @@ they hold whatever a window does between its entry and its timeout.
   with the guard for the slave, ``cfg_t_w2sub`` plus ``cfg_t_w2`` plus three
   guards (master) or one (slave), ``cfg_t_w3`` with the guard for the slave,
   ``cfg_t_w4``, ``cfg_t_ready``, and ``cfg_t_w3`` plus ``cfg_t_ready`` plus one
-  clock for the diagnostic. The quiet state and the diagnostic take at least the
-  9 clocks of the bank clear. A window that FORCE holds is exempt.
+  clock for the diagnostic. The bound of the quiet state and of the diagnostic
+  is at least 9 clocks, the length of the bank clear. A window that FORCE
+  holds is exempt.
 * W1 is entered only from a quiet state that lasted at least its quiet time,
   16(*n* - 1) + 1 clocks for *n* units at full size, or from the listening
   state that followed one.
@@ -362,7 +364,7 @@ registers gave while it lasted, because the window ends by the limit in force
 when its count reaches it.
 
 Both checkers state each property twice from the same terms: as concurrent
-SVA (an implication of one clock, no sequence operators) for Verilator, and,
+SVA (a same-clock implication, no sequence operators) for Verilator, and,
 with ``ALP_FORMAL`` defined, as an immediate assertion of one expression for
 the proof. In simulation alp_seq_progress_check is bound to every alp_seq and
 runs in the sequencer unit tests and every top-level test, and
