@@ -288,10 +288,11 @@ Proof                     Property                                             S
 ``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                114 to 135 s
 ========================  ===================================================  ============================  ==========
 
-The times are the range of wall-clock times over the runs of ``bash
-dv/formal/<name>/run.sh`` and ``make test`` on this machine while other builds ran. The first
-three proofs were not rerun for this table, and their unit pages give their
-depths.
+The times are the range of wall-clock times over runs of ``bash
+dv/formal/<name>/run.sh`` and of ``python3 dv/scripts/run_tests.py --jobs 1
+formal_snapshot formal_seq_progress`` on this machine while other builds ran.
+The first three proofs were not rerun for this table, and their unit pages
+give their depths.
 
 Snapshot consistency
 ~~~~~~~~~~~~~~~~~~~~
