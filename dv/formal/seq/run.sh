@@ -6,7 +6,7 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 work="${FORMAL_BUILD_DIR:-$root/build/formal}/seq"
 
 mkdir -p "$(dirname "$work")"
-for tool in sby yosys yices-smt2; do
+for tool in sby yosys yosys-abc; do
     if ! command -v "$tool" > /dev/null 2>&1; then
         echo "seq formal: $tool not found"
         echo "seq formal: FAIL"
