@@ -285,7 +285,7 @@ Proof                     Property                                             S
 ``deskew_formal_fifo``    deskew FIFO loses, duplicates and reorders nothing   see *Deskew*                  not rerun
 ``timing_formal_step``    code A moves at most one step per clock              see *Timing recovery*         not rerun
 ``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        116 to 199 s
-``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                114 to 186 s
+``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                114 to 247 s
 ========================  ===================================================  ============================  ==========
 
 The times are the range of wall-clock times over runs of ``bash

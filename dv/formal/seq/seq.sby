@@ -9,16 +9,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang --single-unit -D ALP_FORMAL -I . alp_seq_formal.sv alp_seq_out.v alp_seq_timer.v alp_seq_link.v alp_seq_fsm.v alp_seq.v alp_seq_progress_check.sv --top alp_seq_formal
+read_slang --single-unit -D ALP_FORMAL -I rtl alp_seq_formal.sv rtl/alp_seq*.v alp_seq_progress_check.sv --top alp_seq_formal
 prep -top alp_seq_formal
 
+# Read every part of the sequencer, whatever parts it has
 [files]
 alp_seq_formal.sv
-../../../rtl/alp_defines.vh
-../../../rtl/alp_seq_states.vh
-../../../rtl/alp_seq_out.v
-../../../rtl/alp_seq_timer.v
-../../../rtl/alp_seq_link.v
-../../../rtl/alp_seq_fsm.v
-../../../rtl/alp_seq.v
+rtl ../../../rtl
 ../../../dv/checkers/alp_seq_progress_check.sv
