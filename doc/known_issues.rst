@@ -202,7 +202,8 @@ Weaknesses
   progress proof exempts every window that FORCE holds.
 * The sequencer progress proof holds the role, mode and timer registers at
   their values after reset. A timer written in mid-window is checked by the
-  simulation checker alone.
+  simulation checker alone, because the proof with the timers free in every
+  clock did not end within its ten minutes.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a

@@ -362,7 +362,9 @@ they hold whatever a window does between its entry and its timeout.
 The checker ``dv/checkers/alp_seq_progress_check.sv`` holds these properties.
 In simulation the bound of a window is the largest one that its timer
 registers gave while it lasted, because the window ends by the limit in force
-when its count reaches it.
+when its count reaches it. The diagnostic adds the largest ``cfg_t_w3`` and the
+largest ``cfg_t_ready`` of its window, because its two steps end separately,
+and the restart rule takes the quiet time that it holds.
 
 Both checkers state each property twice from the same terms: as concurrent
 SVA (a same-clock implication, no sequence operators) for Verilator, and,

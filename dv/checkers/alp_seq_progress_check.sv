@@ -47,12 +47,33 @@ module alp_seq_progress_check (
     wire [CW-1:0] timer_bound;
     wire [CW-1:0] window_bound;
     wire [CW-1:0] quiet_bound;
+    reg  [`ALP_TIMER_W-1:0] quiet_reg;
     wire [CW-1:0] quiet_least;
     wire          waiting;
 
     assign master     = cfg_role_master && !cfg_mode_100tx;
     assign used_pairs = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b1111;
     assign energy_all = &(energy_det | ~used_pairs);
+
+    // Take the largest training and snapshot times of a diagnostic window, because its two steps
+    // end by the values in force at their own ends
+    reg  [`ALP_TIMER_W-1:0] w3_reg;
+    reg  [`ALP_TIMER_W-1:0] ready_reg;
+    wire [`ALP_TIMER_W-1:0] w3_most;
+    wire [`ALP_TIMER_W-1:0] ready_most;
+
+    assign w3_most    = w3_reg > cfg_t_w3 ? w3_reg : cfg_t_w3;
+    assign ready_most = ready_reg > cfg_t_ready ? ready_reg : cfg_t_ready;
+
+    always @(posedge clk) begin
+        if (!rst_n || window_enter) begin
+            w3_reg    <= {`ALP_TIMER_W{1'b0}};
+            ready_reg <= {`ALP_TIMER_W{1'b0}};
+        end else begin
+            w3_reg    <= w3_most;
+            ready_reg <= ready_most;
+        end
+    end
 
     // Window limit in timer units, with the guard where the window carries one
     always @(*) begin
@@ -63,7 +84,7 @@ module alp_seq_progress_check (
             ST_W2:     limit = cfg_t_w2sub + cfg_t_w2 + (master ? 3 * GUARD : GUARD);
             ST_W3:     limit = master ? cfg_t_w3 : cfg_t_w3 + GUARD;
             ST_W4:     limit = cfg_t_w4;
-            ST_DIAG:   limit = cfg_t_w3 + cfg_t_ready;
+            ST_DIAG:   limit = w3_most + ready_most;
             default:   limit = cfg_t_ready;
         endcase
     end
@@ -73,7 +94,8 @@ module alp_seq_progress_check (
     assign timer_bound  = limit * UNIT + (state == ST_DIAG ? 1 : 0);
     assign window_bound = (state == ST_QUIET || state == ST_DIAG) && timer_bound < CLEAR_CLOCKS ?
                           CLEAR_CLOCKS : timer_bound;
-    assign quiet_bound  = cfg_t_quiet * UNIT < CLEAR_CLOCKS ? CLEAR_CLOCKS : cfg_t_quiet * UNIT;
+    // The quiet bound of a restart uses the quiet time of the last clock, which the restart rule holds
+    assign quiet_bound  = quiet_reg * UNIT < CLEAR_CLOCKS ? CLEAR_CLOCKS : quiet_reg * UNIT;
     assign quiet_least  = cfg_t_quiet == 0 ? 0 : (cfg_t_quiet - 1) * UNIT;
 
     // Windows that wait on a timer. The link waits only until its training-frame check arms.
@@ -91,7 +113,6 @@ module alp_seq_progress_check (
     reg                     reached_reg;
     reg                     master_reg;
     reg                     mode_reg;
-    reg  [`ALP_TIMER_W-1:0] quiet_reg;
     wire                    restart;
 
     assign restart = window_enter && state_next == ST_QUIET;
