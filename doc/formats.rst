@@ -25,10 +25,11 @@ PAM-5 symbol                3      one level                 none               
 DC estimate ``dc_acc``      29     2^-19 ADC LSB             ``>>> 17`` when subtracted      29 bits
 DC-removed sample           13     1/4 ADC LSB               exact                           none needed
 EC coefficient state        16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
-EC coefficient used         W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
+EC coefficient read         W_s+1  1/32 slicer unit          state ``>>> (15 - W_s)``        from the state
 NEXT coefficient state      16     2^(W_s - 20) slicer unit  dithered, sign and magnitude    16 bits
 NEXT coefficient used       W_s    1/16 slicer unit          state ``>>> (16 - W_s)``        from the state
-canceller estimate          16     1/16 slicer unit          exact sum                       16 bits, once
+canceller estimate          16     1/16 slicer unit          EC sum rounded half up, NEXT    16 bits, once
+                                                             exact
 baseline integrator         24     2^-15 ADC LSB             floor when subtracted           24 bits
 baseline-corrected *b*      13     1/4 ADC LSB               ``>>> 3``, then ``>>> 1``       13 bits
 fine gain                   8      unsigned, 1.0 is 128      table ratio per PGA step        at most 1.0
@@ -300,7 +301,8 @@ Run                                             Pairs A to D (dB)
 ==============================================  ==============================
 fixed point, earlier taper                      16.1 16.2 16.0 16.1
 fixed point, present taper                      46.6 43.6 53.3 51.6
-``tb_echo_target``, present taper               46.4 43.5 54.0 51.8
+fixed point, present taper and fine bit         46.8 43.7 55.0 52.3
+``tb_echo_target``, present taper and fine bit  46.7 43.6 55.2 52.6
 twin                                            47.2 44.0 61.2 54.6
 span limit                                      47.5 44.7 none 55.7
 fixed point, bulk delay 15                      48.4 44.6 53.8 51.5
@@ -313,6 +315,10 @@ fixed point, NEXT three positions later         48.4 45.3 53.5 52.8
 twin, NEXT three positions later                49.7 45.8 60.6 57.6
 span limit, NEXT three positions later          50.7 46.7 none 61.0
 ==============================================  ==============================
+
+The fine bit is the state bit below the used LSB that the echo filter also
+reads (*Echo and NEXT cancellers*, Number formats). The rows with a bulk
+delay of 15 or later NEXT taps were run without it.
 
 With the earlier taper the echo through the cleared FFE, 2,540 in 1/16
 slicer unit at the hybrid tap, passes the 12-bit range of segment 0, and

@@ -17,24 +17,16 @@ Failing tests
    * - Test
      - Reason
    * - ``tb_echo_target``
-     - With the present taper the master's cancellers reach 46.4, 43.5, 54.0
-       and 51.8 dB on pairs A to D of the 100 m-class channel after 2^18
+     - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
+       and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
        symbols in forced W3, taken at the subtraction point with the noise
        through the held FFE removed, so pair B misses the 45 dB target. The
        model run of the same conditions (``check_echo.py --forced``) gives
-       46.6, 43.6, 53.3 and 51.6 dB in fixed point and 47.2, 44.0, 61.2 and
+       46.8, 43.7, 55.0 and 52.3 dB in fixed point and 47.2, 44.0, 61.2 and
        54.6 dB in the twin. With exact taps over the spans, the NEXT
        responses beyond tap 40 limit pair B to 44.7 dB and pair A to 47.5 dB,
        so the NEXT span at bulk delay 14 limits pair B, not the formats or
        the steps (*Number formats*, Echo target run).
-   * - ``canc_ec_echo``
-     - With the present taper the closed loop on the synthetic echo reaches
-       44.58 dB with the registered seed 4, against 45.11 dB with the earlier
-       taper and the 45 dB target. The test is limited by the coefficient
-       LSB of 1/16 slicer unit. Segment 0 now keeps three state bits below its
-       used LSB instead of four, so the dithered states of its taps wander
-       further. Seeds 1 and 2 give 44.17 and 44.58 dB (44.33 and 44.89 dB
-       with the earlier taper).
    * - ``model_echo_target``
      - On ``long_100m`` the master's cancellers reach 40.5, 42.4, 45.0 and
        46.6 dB in fixed point with the present taper (40.6, 42.4, 42.4 and
@@ -79,12 +71,22 @@ Failing tests
        exercised.
    * - ``top_b2b_short_reset_master``, ``top_b2b_echo_rmax`` (long list, not
        in CI)
-     - Both ends train through W4 to the ready state, and the master then
-       restarts on a deskew marker timeout (reason 8), after the four-clock
-       reset of the master in link (the first link had no symbol error) and on
-       the channel with the echo at the r_max limit. Neither run was traced,
-       so the clipping and saturation checks of the r_max case and the
-       retrain after a reset of the master are not shown.
+     - Both ends train through W4 to the ready state with one or two master
+       pairs that never acquired in the equalizer start of the master's W2.
+       After the four-clock reset of the master in link (seed 14, the first
+       link had no symbol error), master pairs B and C collapse to all-zero
+       decisions in the second attempt's W2. On ``long_100m_rmax`` (seed 16)
+       master pair C collapses to all-zero decisions in W2. The master then
+       restarts from the ready state on lost energy (reason 1), because the
+       slicer input of a collapsed pair is below the energy threshold (about 4
+       slicer units rms in W4 in the probe log of the seed-16 run), and the slave
+       follows on lost energy, so both retrain in step and fail again. Without
+       the energy rule of the ready state, the master restarted on the deskew
+       marker timeout (reason 8), which found no frame on those pairs, and the
+       slave waited out its ready timeout. The sequencer has no per-pair check
+       or retry of the master's W2 start. The clipping and saturation checks of
+       the r_max case and the retrain after a reset of the master are
+       therefore not shown.
    * - ``mutants_eq``
      - eqy does not prove the equivalent rows m42 and m43 of *Mutants*, both
        of which widen a sign extension that the assignment cuts back. Yosys
@@ -105,46 +107,58 @@ Targets
      - Status
      - Figure and reason
    * - Build G area at most 3.5 mm^2
-     - missed, second attempt
-     - ``make synth`` gives 3.781 mm^2 for build G (4.636 before the
-       receiver revision). Against the budget per unit: alp_ec 0.972 of
-       1.05, alp_next 1.129 of 1.10, alp_ffe 0.658 of 0.60, alp_dfe 0.328 of
-       0.20, alp_afe_ctl 0.167 of 0.08, and the control and register units
-       0.528 of 0.42 mm^2. These figures predate the wider canceller taper
-       and the 17-bit DC loop. Synthesis of the units alone
-       (``make synth-units`` and the Yosys script on alp_afe_ctl) gives four
-       alp_ec 1.034, four alp_next 1.209 and four alp_afe_ctl 0.174 mm^2,
-       about 0.15 mm^2 more in all. Build G was not synthesized again. The
-       levers that remain are a taper of the FFE
+     - missed, third attempt
+     - ``make synth`` gives 3.989 mm^2 for build G (3.929 before the fine
+       bit of the echo filter, 4.636 before the receiver revision). Against
+       the budget per unit: alp_ec 1.092 of 1.05, alp_next 1.211 of 1.10,
+       alp_ffe 0.658 of 0.60, alp_dfe 0.328 of 0.20, alp_afe_ctl 0.175 of
+       0.08, and the control and register units 0.526 of 0.42 mm^2. The fine
+       bit costs 0.058 mm^2. Levers tried that keep the behaviour gained
+       nothing: a carry-save form of the canceller trees with one tree per
+       canceller (272,817 against 272,959 um^2 for alp_ec alone, because ABC
+       already maps the adder trees to about one full adder per input bit),
+       area-oriented ABC mapping (``map -a``, 1 % larger) and a delay target
+       for ABC. A delay line of latches needs two latches per position
+       (54.4 um^2 against 49.0 um^2 for a flip-flop), so it does not pay
+       either. The levers that remain change formats: a taper of the FFE
        taps far from the cursor (about 0.019 mm^2 per pair), a taper of DFE
        taps 4 to 15 like the canceller rows, one AGC measurement and log
-       block shared by the four pairs in place of one per alp_afe_ctl (about
-       0.016 mm^2 per pair), merged DC and baseline integrators, and in
-       alp_tx the 1,344 line flip-flops as latches. The first three change
-       formats that the specification fixes today.
+       block shared by the four pairs (about 0.016 mm^2 per pair), merged DC
+       and baseline integrators, and the fine bit on the five tail segments
+       of the echo filter only (about 0.03 mm^2). Configuration registers as
+       latches behind one write register would save about 0.02 mm^2 without
+       a change of behaviour.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - missed, second attempt
-     - ``make synth`` (OpenROAD with high-fanout buffering) reports -8.10 ns.
-       The path starts at the group phase register of alp_coef_ctl, whose
-       two bits reach 1,008 and 456 lane and bank loads that the buffering
-       step leaves alone, and ends in the DFE, NEXT and echo lane registers.
-       The fix is a registered copy of the next group phase in every filter.
-       The first attempt removed a -59.8 ns path through the shadow buffer
-       by registering the preload words. The configuration path through the
-       sequencer's gear multiplexer into the DFE has 0.78 ns of slack.
+     - met, with a small margin
+     - ``make synth`` reports +0.462 ns over the flop data pins, with 0.3625
+       ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
+       path runs from a configuration register of alp_regs through the
+       sequencer's gear multiplexer into the error scaling and a lane
+       saturation flag of alp_dfe, and alp_ffe follows with 1.764 ns. The
+       group slot no longer drives every lane and bank from one register:
+       alp_coef_ctl sends the next slot and every canceller core, alp_ec,
+       alp_next and pair slice registers its own copy. The same script on
+       the branch before that change gave +0.788 ns, so the -8.10 ns of the
+       earlier run, whose buffering step left the slot net alone, did not
+       recur with this OpenROAD build. Why it differed was not traced. Wire
+       delay is not included before
+       placement, so the DFE path may fail after it. The lever is a register
+       on the step exponents behind the gear multiplexer, which delays a
+       gear change by one clock and so changes the specification and the
+       model.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers
        reach 37.8 to 46.6 dB in fixed point and 38.4 to 54.0 dB in the twin
        at the end of each end's canceller window (*Number formats*,
        Fixed-point study), with the earlier canceller taper. At the top
-       level ``tb_echo_target`` gives 46.4, 43.5, 54.0 and 51.8 dB on pairs A
-       to D with the present taper. Pair B is limited by the NEXT responses
+       level ``tb_echo_target`` gives 46.7, 43.6, 55.2 and 52.6 dB on pairs A
+       to D with the present taper and the fine bit of the echo filter. Pair B is limited by the NEXT responses
        beyond the 40-tap span, to 44.7 dB with exact taps. A bulk delay of 15
        raises that limit to 46.0 dB and the model's fixed-point figure to
-       44.6 dB. ``canc_ec_echo`` reaches 44.6 dB on its synthetic
-       echo, limited by the 1/16 slicer-unit coefficient LSB.
+       44.6 dB. ``canc_ec_echo`` reaches 49.1 dB on its synthetic echo
+       with the fine bit of the echo filter (44.6 dB without it).
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
      - missed in the model at 0 ppm
      - On the 100 m-class channel the fixed-point model in the specified
@@ -167,7 +181,11 @@ Targets
        of its W3, which the seed-13 run traces to one slave pair that failed
        to acquire in W1 (rows above), and two (seed 15 on ``long_100m`` and
        seed 16 on the r_max channel) because the ends restart on a deskew
-       marker timeout in the ready state, which was not traced. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
+       marker timeout in the ready state. Both trace to pairs that never
+       acquired: in the seed-15 run master pair B does not converge in its W2
+       start (``eq_err`` power stays near 5,500 squared slicer units) and
+       slave pair C collapses to all-zero decisions in W1, and in the seed-16
+       run master pair C collapses in W2. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
        are a per-pair acquisition check in W1 with a retry of that pair's
        equalizer (eq_err or the fraction of zero decisions), and a phase
        search of pair A before the slave's equalizers start.
@@ -217,12 +235,23 @@ Weaknesses
   notices the collapsed pair only at the end of W3, through energy detect.
   The start also depends on the sampling phase: far from the best phase most
   pairs collapse, in the RTL and in the model alike.
-* The baseline-wander loop of *Converter control* adds the error of zero
-  decisions with a fixed sign, so it is negative feedback only while the FFE
-  has a positive gain at DC. On a pair whose decision-directed start locks onto
-  the inverted solution, the loop runs away toward the limit of ``blw_acc``.
-  The model's link on ``long_100m`` had no inverted pair, so this has not been
-  seen in a run.
+* The baseline-wander loop of *Converter control* takes its sign from the
+  FFE's cursor tap, as a stand-in for the sign of the FFE's gain at DC, which
+  the loop needs. The two agree only while the other taps do not outweigh the
+  cursor at DC. At the end of the twin's link on ``short_5m``
+  (``model_link_short_twin``) the gain at DC is 22 to 68 % of the cursor, and
+  at the end of the fixed-point links on ``long_100m_inv``
+  (``model_link_inverted``, ``model_link_inverted_cursor``) 12 to 26 %, so the
+  margin is smaller on the long cable.
+* alp_deskew's frame checker and the PCS take each pair's decisions with their
+  sign. A pair received inverted whose start keeps the positive cursor preset
+  (as every pair of the model link on ``long_100m_inv`` does) delivers
+  inverted decisions, so no frame is found on it and the ready state ends with
+  ``ALP_RSN_MARKER``. The model's deskew takes the polarity from its
+  correlation and inverts such a pair. No top-level run uses an inverted pair.
+  In ``replay_b2b_negative_cursor`` every FFE starts at a negative cursor, so
+  every slave pair decides inverted, and the slave restarts on its W1 timeout
+  because it finds no frame.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the

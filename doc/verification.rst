@@ -418,7 +418,7 @@ Test                               Result     Figure or reason
 ``replay_frozen``                  pass       every frozen filter output equals the integer
                                               convolution on full-scale inputs
 ``replay_frozen_model``            pass       every unit output and captured bank matches
-``tb_echo_target``                 fail       46.4, 43.5, 54.0 and 51.8 dB on pairs A to D
+``tb_echo_target``                 fail       46.7, 43.6, 55.2 and 52.6 dB on pairs A to D
                                               (target 45 dB)
 ``replay_echo_target``             pass       the master's run matches the model
 ``replay_b2b_long_100m``           pass       both ends of the linking run match the model
@@ -429,7 +429,12 @@ Test                               Result     Figure or reason
 ``top_b2b_slave_last``                        the handshake order is not reached
 ``top_b2b_short_reset``            fail       seed 13: one slave pair does not acquire in W1,
                                               and the slave restarts at the end of its W3
-``top_b2b_echo_rmax``              fail       no link within the budget
+``top_b2b_short_reset_master``     fail       seed 14: after the reset of the master, two
+                                              master pairs collapse in its W2 start, and both
+                                              ends restart from the ready state on lost energy
+``top_b2b_echo_rmax``              fail       master pair C collapses in its W2 start, and
+                                              both ends restart from the ready state on lost
+                                              energy
 ``top_b2b_long_100m_any_phase``    fail       three slave pairs collapse in W1 at a sampling
                                               phase far from the best one
 =================================  =========  ==================================================

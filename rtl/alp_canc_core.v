@@ -9,6 +9,8 @@ module alp_canc_core #(
     // Used bits per segment, 8 bits per segment with segment 0 lowest
     parameter         SEG_WIDTHS = {12{8'd10}},
     parameter integer CHUNK_SEGS = 12,
+    // State bits below the used LSB that the filter reads as well, 0 or 1
+    parameter integer FINE       = 0,
     parameter integer STATE_W    = 16,
     parameter integer STEP_W     = 21,
     parameter integer STEP_SHIFT = 14,
@@ -20,7 +22,7 @@ module alp_canc_core #(
     input  wire [             high_offset(SEGS)-1:0] high_two,
     input  wire [                          SEGS-1:0] round_one,
     input  wire [                          SEGS-1:0] round_two,
-    input  wire [                  `ALP_GROUP_W-1:0] grp_phase,
+    input  wire [                  `ALP_GROUP_W-1:0] grp_next,
     input  wire                                      adapt,
     input  wire                                      clear,
     input  wire                                      preload,
@@ -42,6 +44,7 @@ module alp_canc_core #(
     localparam integer CORR_W = COUNT_W + 2;
     localparam integer CHUNK_LEVELS_W = $clog2(CHUNK_TAPS);
     localparam [7:0] CORR_W8 = CORR_W[7:0];
+    localparam [7:0] FINE_W8 = FINE[7:0];
     localparam [7:0] CHUNK_LEVELS = CHUNK_LEVELS_W[7:0];
 
     // Line position of the symbol aligned with the error in lane 0 of groups 0 and 1: the
@@ -87,7 +90,7 @@ module alp_canc_core #(
         begin
             row_widths = {(8 * CHUNK_TAPS) {1'b0}};
             for (j = 0; j < CHUNK_TAPS; j = j + 1) begin
-                row_widths[8*j+:8] = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1;
+                row_widths[8*j+:8] = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 + FINE_W8;
             end
         end
     endfunction
@@ -99,7 +102,7 @@ module alp_canc_core #(
         begin
             row_offset = 0;
             for (j = 0; j < tap; j = j + 1) begin
-                row_offset = row_offset + tap_w(j) + 1;
+                row_offset = row_offset + tap_w(j) + 1 + FINE;
             end
         end
     endfunction
@@ -132,8 +135,8 @@ module alp_canc_core #(
         begin
             chunk_w8 = 8'd0;
             for (j = 0; j < CHUNK_TAPS; j = j + 1) begin
-                if (SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 > chunk_w8) begin
-                    chunk_w8 = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1;
+                if (SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 + FINE_W8 > chunk_w8) begin
+                    chunk_w8 = SEG_WIDTHS[8*((chunk*CHUNK_TAPS+j)/SEG_TAPS)+:8] + 8'd1 + FINE_W8;
                 end
             end
             chunk_w8 = chunk_w8 + CHUNK_LEVELS;
@@ -154,6 +157,7 @@ module alp_canc_core #(
 
     localparam integer ROWS_W = row_offset(TAPS);
     localparam integer PARTS_W = part_offset(CHUNKS) + CORR_W;
+    localparam [CORR_W-1:0] ROUND = FINE[CORR_W-1:0];
 
     wire [       TAPS*STATE_W-1:0] coef;
     wire [          POSITIONS-1:0] sym_one;
@@ -169,7 +173,9 @@ module alp_canc_core #(
     wire                           bank_write;
     wire [SELECTS*`ALP_GROUPS-1:0] read_select;
     wire [            SELECTS-1:0] preload_on;
+    wire [       `ALP_GROUP_W-1:0] grp_phase;
 
+    reg  [       `ALP_GROUP_W-1:0] grp_phase_reg;
 
     genvar k;
     genvar l;
@@ -187,6 +193,13 @@ module alp_canc_core #(
             assign sym_neg[k] = sym[2];
         end
     endgenerate
+
+    // Keep a copy of the update slot for this core's lanes and bank
+    always @(posedge clk) begin
+        grp_phase_reg <= grp_next;
+    end
+
+    assign grp_phase = grp_phase_reg;
 
     // Coefficient bank
     assign bank_write = !bank_hold && (preload || clear || adapt);
@@ -260,7 +273,7 @@ module alp_canc_core #(
     // even output and k for the odd
     generate
         for (k = 0; k < TAPS; k = k + 1) begin : g_row
-            localparam integer USE_W = tap_w(k);
+            localparam integer USE_W = tap_w(k) + FINE;
             localparam integer ROW_W = USE_W + 1;
             localparam integer ROW_AT = row_offset(k);
 
@@ -328,9 +341,10 @@ module alp_canc_core #(
         .sum  (neg_sum)
     );
 
-    // Collect the +1 of every inverted row into one correction per output
-    assign part_even[PARTS_W-1-:CORR_W] = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[TAPS]};
-    assign part_odd[PARTS_W-1-:CORR_W]  = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[0]};
+    // Collect the +1 of every inverted row into one correction per output, with half an output LSB
+    // when the sum carries a fine bit, so that dropping it rounds to nearest
+    assign part_even[PARTS_W-1-:CORR_W] = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[TAPS]} + ROUND;
+    assign part_odd[PARTS_W-1-:CORR_W]  = {1'b0, neg_sum} + {{(CORR_W - 1) {1'b0}}, sym_neg[0]} + ROUND;
 
     // Add the chunks and the correction
     alp_sum_tree #(

@@ -32,6 +32,8 @@ Port                   Dir    Meaning
 ``agc_meas_far``       in     measure the far-end level while high
 ``agc_set``            in     one-clock pulse: choose and apply a PGA code
 ``blw_run``            in     let the baseline-wander integrator adapt
+``ffe_negative``       in     the FFE cursor tap is negative (``cursor_sign``
+                              of alp_ffe), so the loop negates its error
 ``dc_hold``            in     hold the DC estimate
 ``gain_hold``          in     freeze the PGA code and the fine gain
 ``held_load``          in     load ``held_pga`` and ``held_fine``
@@ -118,11 +120,16 @@ ADC LSB:
 and *b* is registered. In every clock with ``blw_run`` high, using the
 decisions on ``dec_sym`` and the errors on ``eq_err`` in that clock,
 
-``blw_acc = sat_24(blw_acc + (((e_even + e_odd) << G) >>> blw_mu))``
+``blw_acc = sat_24(blw_acc + ((s * (e_even + e_odd) << G) >>> blw_mu))``
 
 where an error counts only if its decision is zero and is taken as zero
 otherwise. The error of a zero decision carries the baseline offset alone,
-while the other levels add the gain error of the equalizer. *G* is 8, or 10 in
+while the other levels add the gain error of the equalizer. The sign *s* is -1
+while ``ffe_negative`` is high in that clock and +1 otherwise. A baseline
+offset reaches the slicer through the FFE's gain at DC, so without *s* the loop
+would be positive feedback on a pair whose FFE has a negative cursor, which
+happens when the start locks onto the inverted solution, whether the pair is
+received inverted or not. The negated sum needs 14 bits. *G* is 8, or 10 in
 build T with ``cfg_mode_100tx`` high, because MLT-3 carries more
 low-frequency energy and needs a faster loop. With ``blw_run`` low the
 integrator holds. A change of ``blw_acc`` at the end of clock *c* reaches
@@ -348,21 +355,24 @@ with the canceller subtraction and the     0.0721 mm^2      0.288 mm^2
 fine-gain tracking loop
 with the 13-bit DC estimate and integer    0.0419 mm^2      0.168 mm^2
 DC subtraction
-this page                                  0.0436 mm^2      0.174 mm^2
+before ``ffe_negative``                    0.0436 mm^2      0.174 mm^2
+this page                                  0.0439 mm^2      0.176 mm^2
 budget                                     0.020 mm^2       0.080 mm^2
 =========================================  ===============  ================
 
 The command is ``ALP_TOP=alp_afe_ctl ALP_FLIST=rtl/alp_build_g.f
 ALP_LIBERTY=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 yosys -q -c syn/synth.tcl``, read with ``syn/area_report.py``. Of one instance,
-195 flip-flops take 9,550 um^2 and the level measurement, logs and step logic
-(``alp_afe_agc``) 11,400 um^2. The two fine-gain multipliers, the DC and
+196 flip-flops take 9,600 um^2 and the level measurement, logs and step logic
+(``alp_afe_agc``) 11,300 um^2. The two fine-gain multipliers, the DC and
 baseline-wander loops and the sample subtractions take the rest.
 
 At the slow corner before placement (OpenSTA with ``syn/sta_unit.tcl`` on the
 netlist of the command above), the longest path into ``ffe_x`` takes 9.2 ns
-and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit, 10.9
-ns, runs from ``dec_sym`` into the baseline-wander integrator.
+and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit runs
+from ``dec_sym`` through the baseline-wander integrator and its clamp into the
+``sat_event`` register. It took 10.9 ns before ``ffe_negative`` put a 14-bit
+negation on it, and takes 11.7 ns (4.1 ns of slack) with it.
 
 Verification
 ------------
@@ -381,8 +391,9 @@ Test                   Pass criterion
 =====================  ==========================================================================
 afe_datapath_g         ``rx_dc``, ``ffe_x``, ``clip_inc``, ``sat_event``, the PGA code and the
                        fine gain equal a reference written from this page in every one of
-                       200,000 clocks of random traffic with loopback, baseline wander, DC hold,
-                       gain hold, clears and held loads; an impulse shows the latency of 3 clocks
+                       200,000 clocks of random traffic with loopback, baseline wander of both
+                       signs of ``ffe_negative``, DC hold, gain hold, clears and held loads; an
+                       impulse shows the latency of 3 clocks
                        from ``adc_sample`` to ``ffe_x``; after a step of the DC offset to 37.5
                        LSB under zero-mean noise, ``dc_acc`` lies within 0.5 LSB plus 2 % of the
                        step of an exponential with a time constant of 65,536 clocks at clock
@@ -412,6 +423,14 @@ afe_agc_fine_step      a step after a far-end measurement keeps ``cfg_fine_init`
                        own-echo measurements of +4 and -4 codes leave the RMS of ``ffe_x``
                        within 1 % of its value before them; a large step down stops the fine
                        gain at 1.0 with a ``sat_event`` pulse
+afe_blw_polarity       the loop closed through a one-tap FFE of gain +3 and -3 slicer units per
+                       LSB, six clocks of FFE and DFE latency and a quarter of nonzero decisions
+                       (whose errors it must ignore) removes a 20 LSB offset at the ADC: the
+                       mean ``ffe_x`` over the last 10,000 of 40,000 clocks is within 0.5 LSB
+                       of zero and the estimate within 0.5 LSB of 20, with ``ffe_negative``
+                       following the sign of the gain; with the gain at -3 and
+                       ``ffe_negative`` low the estimate runs to its limit, which shows that
+                       the test sees the sign
 afe_agc_fine_track     with ``gain_hold`` high, measurements, clipping, ``agc_clear`` and five
                        ``agc_set`` pulses leave the code and the fine gain unchanged and
                        ``agc_settled`` high; a step running when the hold rises is abandoned;
