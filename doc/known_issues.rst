@@ -211,7 +211,7 @@ Weaknesses
 ----------
 
 * The snapshot proof covers the echo and NEXT canceller banks only, at 32 and
-  24 taps with 13-bit states. Snapshots of the FFE and DFE banks, which are
+  24 taps with 14-bit states. Snapshots of the FFE and DFE banks, which are
   captured in one clock, are checked by simulation alone. The proof models the
   latch bank and its clock gate at clock level, so the latch hold timing is
   left to static timing.

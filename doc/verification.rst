@@ -284,7 +284,7 @@ Proof                     Property                                             S
 ``eq_dfe_formal``         unrolled DFE equals the serial DFE                   see *Equalizers*              not rerun
 ``deskew_formal_fifo``    deskew FIFO loses, duplicates and reorders nothing   see *Deskew*                  not rerun
 ``timing_formal_step``    code A moves at most one step per clock              see *Timing recovery*         not rerun
-``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        116 to 199 s
+``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        72 to 199 s
 ``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                114 to 247 s
 ========================  ===================================================  ============================  ==========
 
@@ -301,7 +301,7 @@ Snapshot consistency
 NEXT cancellers of pair A (alp_ec, alp_next with their alp_canc_core,
 alp_canc_lane, alp_canc_step and alp_coef_bank) as alp_top connects them, with
 capture buses combined by OR. The echo canceller has 32 taps, each NEXT
-canceller 24, the states are 13 bits wide and the shadow buffer holds 40 words
+canceller 24, the states are 14 bits wide and the shadow buffer holds 40 words
 in 10 lanes. Every input is free in every clock: line symbols, errors, step
 exponents, adapt, clear per canceller, ``canc_off``, both resets, software
 commands on any filter, diagnostic requests, 100BASE-TX gating, ``seq_idle``

@@ -15,7 +15,7 @@
 `undef ALP_XFER_LANES
 `define ALP_XFER_LANES 10
 `undef ALP_COEF_W
-`define ALP_COEF_W 13
+`define ALP_COEF_W 14
 
 module alp_snapshot_formal (
     input wire                          clk,
@@ -56,7 +56,7 @@ module alp_snapshot_formal (
     wire                     op_error;
     wire                     op_aborted;
     wire                     diag_done;
-    wire [`ALP_GROUP_W-1:0]  grp_phase;
+    wire [`ALP_GROUP_W-1:0]  grp_next;
     wire [`ALP_FILTERS-1:0]  op_sel;
     wire                     op_snapshot;
     wire                     op_preload;
@@ -97,7 +97,7 @@ module alp_snapshot_formal (
         .op_error       (op_error),
         .op_aborted     (op_aborted),
         .diag_done      (diag_done),
-        .grp_phase      (grp_phase),
+        .grp_next       (grp_next),
         .op_sel         (op_sel),
         .op_snapshot    (op_snapshot),
         .op_preload     (op_preload),
@@ -143,7 +143,7 @@ module alp_snapshot_formal (
         .adapt      (ec_adapt),
         .canc_off   (canc_off),
         .clear      (ec_clear),
-        .grp_phase  (grp_phase),
+        .grp_next   (grp_next),
         .op_sel     (op_sel[`ALP_FILT_EC]),
         .op_snapshot(op_snapshot),
         .op_preload (op_preload),
@@ -164,7 +164,7 @@ module alp_snapshot_formal (
         .adapt      (next_adapt),
         .canc_off   (canc_off),
         .clear      (next_clear),
-        .grp_phase  (grp_phase),
+        .grp_next   (grp_next),
         .op_sel     (op_sel[`ALP_FILT_NEXT+:3]),
         .op_snapshot(op_snapshot),
         .op_preload (op_preload),

@@ -1,7 +1,7 @@
 # Snapshot consistency: a snapshot of an echo or NEXT canceller that ends without error holds, in the
 # clock of its completion, the bank as the filter used it in the clock after the four snapshot clocks,
 # and zero beyond the filter's taps. One 32-tap echo canceller and three 24-tap NEXT cancellers with
-# 13-bit states and a 40-word shadow buffer, adapting, cleared, held and preloaded at random, with
+# 14-bit states and a 40-word shadow buffer, adapting, cleared, held and preloaded at random, with
 # either reset and gating at any clock. Unbounded proof by 8-induction.
 
 [options]
