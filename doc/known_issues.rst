@@ -221,7 +221,8 @@ Weaknesses
 * The sequencer progress proof holds the role, mode and timer registers at
   their values after reset. A timer written in mid-window is checked by the
   simulation checker alone, because the proof with the timers free in every
-  clock did not end within its ten minutes.
+  clock did not end within ten minutes. The PDR run time of the proof varies
+  from 114 to 368 s between runs, against its 20-minute limit.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a

@@ -292,7 +292,9 @@ The times are the range of wall-clock times over runs of ``bash
 dv/formal/<name>/run.sh`` and of ``python3 dv/scripts/run_tests.py --jobs 1
 formal_snapshot formal_seq_progress`` on this machine while other builds ran.
 The first three proofs were not rerun for this table, and their unit pages
-give their depths.
+give their depths. The PDR run time of the sequencer proof varies from run to
+run, and a run on a sequencer with a further acquisition step took 368 s, so
+its script allows 20 minutes.
 
 Snapshot consistency
 ~~~~~~~~~~~~~~~~~~~~

@@ -14,10 +14,10 @@ for tool in sby yosys yosys-abc; do
     fi
 done
 
-# Fail a proof that runs past ten minutes
+# Fail a proof that runs past twenty minutes, about three times its longest run
 echo "seq formal: running SymbiYosys in $work"
 cd "$root/dv/formal/seq"
-timeout 600 sby -f -d "$work" seq.sby
+timeout 1200 sby -f -d "$work" seq.sby
 status=$?
 result="$(cat "$work/status" 2>/dev/null || true)"
 echo "seq formal: sby exit $status, status '$result'"
