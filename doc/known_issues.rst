@@ -266,10 +266,9 @@ Not built yet
 -------------
 
 * ``make pnr``, ``make gls`` and ``make xreset`` stop with a message that
-  they are not built. ``make formal`` runs the three
-  proofs that exist (DFE equivalence, deskew FIFO, timing code step), which
-  also run in ``make test``. Bounded sequencer progress and snapshot
-  consistency are not proved yet.
+  they are not built. ``make formal`` runs the five proofs (DFE equivalence,
+  deskew FIFO, timing code step, snapshot consistency, sequencer progress),
+  which also run in ``make test``.
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
 * Of the back-to-back runs that the design review names for the slave
@@ -318,6 +317,19 @@ Weaknesses
   closer than about 5 m merges with the hybrid echo, whose taps the default
   start position of 8 skips.
 
+* The snapshot proof covers the echo and NEXT canceller banks only, at 32 and
+  24 taps with 14-bit states. Snapshots of the FFE and DFE banks, which are
+  captured in one clock, are checked by simulation alone. The proof models the
+  latch bank and its clock gate at clock level, so the latch hold timing is
+  left to static timing.
+* With FORCE.FORCE_EN set and FORCE.WINDOW 0, 6 or 7, which the interface page
+  does not define, the sequencer stays in the quiet state with no timeout. The
+  progress proof exempts every window that FORCE holds.
+* The sequencer progress proof holds the role, mode and timer registers at
+  their values after reset. A timer written in mid-window is checked by the
+  simulation checker alone, because the proof with the timers free in every
+  clock did not end within ten minutes. The PDR run time of the proof varies
+  from 114 to 368 s between runs, against its 20-minute limit.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a
