@@ -102,6 +102,13 @@ IHP SG13G2 typical library, before placement.
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) |
 | Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A and an open at 100 m on pair C | within 2 symbols of the channel model's fault, right sign | 0.05 to 1.05 symbols late, every sign right; `long_100m` without a fault reads none as slave and a false fault as master, missed | `make test` (`tb_diag_*`) |
+| Deskew at the top level, pairs delayed 3, 8, 0 and 6 symbols (out of order) | absorbed, link with no symbol error | offsets as computed, link at 798,468 symbols with 0 errors | `make test` (`top_deskew_skew8`) |
+| Skew of 9 symbols | training restarts with its status reason | restart with reason 7 (skew), no link | `make test` (`top_deskew_skew9`) |
+| MSE window, SNR and margin against the testbench's own sum of `eq_err` squares, energy detect on a silent and an active far end | within a quarter dB | MSE equal to the testbench's sum, SNR and margin as specified, energy detect within its windows; compared with the receiver held in the quiet state only | `make test` (`top_diag_mse_energy`) |
+| Fixed and training patterns on the DAC codes through the shaping FIR, both builds | every code | every code matches | `make test` (`tb_tx_patterns`, `tb_tx_patterns_t`) |
+| Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | no valid output in gigabit mode, values doubled in 100BASE-TX mode, missed | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) |
+| Every interrupt source raised, masked and cleared, both builds | as specified | as specified, but bound checkers fire (gain hold after a diagnostic, a short bank clear on a mode change), so both runs fail | `make test` (`top_irq_sources`, `top_irq_sources_t`) |
+| Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved; the snapshot and sequencer proofs fail on their planted faults (`formal_*_fault` in `make test`) | `make formal` |
 | Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 34.0 28.1 32.0 31.0 / 31.8 32.4 33.0 32.8 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
@@ -109,7 +116,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 126 registered tests and reports the failures listed in
+`make test` runs 164 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
