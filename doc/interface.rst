@@ -222,8 +222,10 @@ loss, with link enable cleared and with ``core_rst_n``.
 IRQ_STATUS.LINK_UP and IRQ_STATUS.LINK_DOWN.
 
 In 100BASE-TX mode (build T) the symbols and soft values of the receive pair
-selected by CTRL.RX_PAIR leave in the pair A slice of the buses, with values -1
-to +1, and the other slices carry no meaning.
+selected by CTRL.RX_PAIR leave in the pair A slice of the buses, and the other
+slices carry no meaning. The symbols take the values -1 to +1, which are the
+three-level decisions -2, 0 and +2 of *Equalizers* halved, and the soft values
+keep the slicer scale.
 
 APB
 ~~~

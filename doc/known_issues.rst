@@ -132,15 +132,6 @@ Failing tests
        levels, because both wait for the far end's training frames and
        end-of-training frame, so near-end loopback of gigabit PCS data cannot
        work as specified.
-   * - ``tb_loopback_100tx``
-     - On build T in 100BASE-TX mode, with loopback, CTRL.RX_PAIR on pair A
-       and an FFE cursor that brings the looped-back level 1 to the
-       three-level slicer's level 2, the receive output is valid from the
-       link entry and carries every symbol 13 clocks after its transfer, as
-       specified, but as -2, 0 and +2 where the PCS sent -1, 0 and +1. The
-       interface page gives the receive values in this mode as -1 to +1, and
-       *Equalizers* slices this mode at -2, 0 and +2, so the value mapping is
-       missing in the design or the specification.
    * - ``top_irq_sources``
      - Every interrupt source is raised, masked, kept by a write of 0 and
        cleared by a write of 1 as specified, with ``irq`` in step. The run

@@ -568,8 +568,8 @@ Test                               Result     Figure or reason
 ``tb_tx_patterns_t``                          three raw training runs matches the FIR
 ``tb_loopback``,                   fail       receive valid never rises in forced link
 ``tb_loopback_t``
-``tb_loopback_100tx``              fail       latency 13 clocks as specified, values -2 to
-                                              +2 where -1 to +1 were sent
+``tb_loopback_100tx``              pass       latency 13 clocks, 65,538 symbols compared
+                                              after settling without error
 ``top_diag_mse_energy``            pass       register MSE equals the recorded sum
                                               exactly, 4,118 to 4,190 with the far end
                                               training and 0 with it silent, energy set

@@ -284,9 +284,10 @@ module alp_deskew #(
                 assign pass_odd = {XW{1'b0}};
             end
 
+            // Halve the three-level decisions to the -1 to +1 of 100BASE-TX
             always @(posedge clk) begin
                 if (mode_100tx) begin
-                    out_sym_reg[p*2*SW+:2*SW] <= {pass_odd[SW-1:0], pass_even[SW-1:0]};
+                    out_sym_reg[p*2*SW+:2*SW] <= {pass_odd[SW-1], pass_odd[SW-1:1], pass_even[SW-1], pass_even[SW-1:1]};
                     out_soft_reg[p*2*FW+:2*FW] <= {pass_odd[XW-1:SW], pass_even[XW-1:SW]};
                 end else begin
                     out_sym_reg[p*2*SW+:2*SW] <= {read_odd[SW-1:0], read_even[SW-1:0]};

@@ -153,7 +153,9 @@ order. ``m_pcs_rx_valid`` is ``rx_enable`` and ``done``, and it is low while
 
 In build T with ``cfg_mode_100tx`` set, the decisions and soft values of pair
 ``cfg_rx_pair`` leave in the pair A slot with one clock of latency and the
-other slots are zero. ``m_pcs_rx_valid`` then follows ``rx_enable`` alone. A
+other slots are zero. Each decision is shifted right by one bit, so the
+three-level decisions -2, 0 and +2 leave as -1, 0 and +1, the symbol values of
+100BASE-TX. The soft values are passed unchanged. ``m_pcs_rx_valid`` then follows ``rx_enable`` alone. A
 ``start`` in this mode raises ``done`` four clocks later with every offset 0
 and no search. The frame checker keeps running but sees no markers.
 

@@ -629,6 +629,11 @@ module tb_alp_deskew;
         end
     endtask
 
+    // Decision of the 100BASE-TX output, -2, 0 and +2 halved to -1 to +1
+    function automatic [SW-1:0] half_symbol(input [SW-1:0] symbol);
+        half_symbol = {symbol[SW-1], symbol[SW-1:1]};
+    endfunction
+
     // 100BASE-TX pass-through of one pair
     task automatic scenario_mode100();
         integer round;
@@ -655,7 +660,7 @@ module tb_alp_deskew;
                     step();
                     for (s = 0; s < 2; s = s + 1) begin
                         n = 2 * (clock_index - 1) + s - delay[cfg_rx_pair];
-                        if (m_pcs_rx_symbol[s*SW+:SW] !== tx_sym[cfg_rx_pair][n%DEPTH] ||
+                        if (m_pcs_rx_symbol[s*SW+:SW] !== half_symbol(tx_sym[cfg_rx_pair][n%DEPTH]) ||
                             m_pcs_rx_soft[s*FW+:FW] !== tx_soft[cfg_rx_pair][n%DEPTH]) begin
                             fail($sformatf("100BASE-TX slot %0d differs from pair %0d", s, cfg_rx_pair));
                         end
