@@ -378,6 +378,17 @@ TX_SHAPE    31:0    TAPS           RW     0x00001848 four signed 8-bit taps, tap
 *Transmitter* gives the pattern generator, the shaping FIR with its
 shift, and the line positions with the bulk delay. PATTERN_SEL 3 acts as 0.
 
+CTRL.LOOPBACK feeds every pair's own DAC codes to its receive path in place of
+the ADC samples (see *Converter control*). It is meant for a link forced with
+FORCE (window 5), in which the PCS symbols return on the receive output with a
+fixed latency of 13 clocks from their transfer when FFE_INIT brings the looped
+level to the slicer scale and the cursor is at FFE tap 2. In a gigabit
+loopback link the deskew offsets are held at 0, the receive output is valid
+from the link entry without a deskew search, and the slicers use five levels
+from the clock after the link entry. In 100BASE-TX mode the receive pair passes
+as in any 100BASE-TX link, on the three-level slicer. Training with LOOPBACK set
+is not supported, because the far end's training frames never arrive.
+
 Sequencer timers and thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

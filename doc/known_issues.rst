@@ -122,16 +122,6 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``tb_loopback``, ``tb_loopback_t``
-     - With CTRL.LOOPBACK set and the sequencer forced into the link, the
-       receive output never becomes valid on either build. STATUS reads the
-       link and PAIR_STATUS shows energy on every pair but no good pattern
-       and every offset 0, so deskew is never started, and
-       ``m_pcs_rx_valid`` needs its done. The specification gives no path by
-       which a loopback link starts deskew or switches the slicers to five
-       levels, because both wait for the far end's training frames and
-       end-of-training frame, so near-end loopback of gigabit PCS data cannot
-       work as specified.
    * - ``top_irq_sources``
      - Every interrupt source is raised, masked, kept by a write of 0 and
        cleared by a write of 1 as specified, with ``irq`` in step. The run

@@ -566,8 +566,9 @@ Test                               Result     Figure or reason
 ``replay_b2b_long_100m``           pass       both ends of the linking run match the model
 ``tb_tx_patterns``,                pass       every DAC code of three fixed patterns and
 ``tb_tx_patterns_t``                          three raw training runs matches the FIR
-``tb_loopback``,                   fail       receive valid never rises in forced link
-``tb_loopback_t``
+``tb_loopback``,                   pass       valid one clock after the forced link entry,
+``tb_loopback_t``                             best latency 13 clocks, 262,152 symbols
+                                              compared after settling without error
 ``tb_loopback_100tx``              pass       latency 13 clocks, 65,538 symbols compared
                                               after settling without error
 ``top_diag_mse_energy``            pass       register MSE equals the recorded sum

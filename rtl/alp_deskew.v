@@ -13,6 +13,7 @@ module alp_deskew #(
     input  wire                                          rx_enable,
     input  wire                                          cfg_mode_100tx,
     input  wire [1:0]                                    cfg_rx_pair,
+    input  wire                                          cfg_loopback,
     output wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]            m_pcs_rx_symbol,
     output wire [`ALP_PAIRS*2*`ALP_SOFT_W-1:0]           m_pcs_rx_soft,
     output wire                                          m_pcs_rx_valid,
@@ -72,6 +73,7 @@ module alp_deskew #(
     reg  [NP*OLD_SYMS*XW-1:0]  history_reg;
     wire [NP*HIST_SYMS*XW-1:0] history_all;
     reg  [NP*OFS_W-1:0]        offset_reg;
+    wire [2*NP-1:0]            frame_five_level;
 
     // Frame checker per pair
     genvar p;
@@ -105,7 +107,7 @@ module alp_deskew #(
                 .frame_flags(flags),
                 .position   (position[p*POS_W+:POS_W]),
                 .pattern_ok (pattern_ok_all[p]),
-                .five_level (rx_five_level[2*p+:2])
+                .five_level (frame_five_level[2*p+:2])
             );
 
             // Take the far flags from pair A alone
@@ -233,9 +235,9 @@ module alp_deskew #(
         end
     end
 
-    // Set the offsets from the latest pair
+    // Set the offsets from the latest pair, or hold them at zero in loopback
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n || cfg_loopback) begin
             offset_reg <= {(NP * OFS_W) {1'b0}};
         end else if (state_reg == ST_MEASURE && !start && !skew_fail) begin
             offset_reg[0+:OFS_W] <= lag_max[OFS_W-1:0] - lag[0][OFS_W-1:0];
@@ -297,6 +299,19 @@ module alp_deskew #(
         end
     endgenerate
 
+    // Slice at five levels from the entry to a gigabit loopback link until the next start
+    reg loop_five_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || start) begin
+            loop_five_reg <= 1'b0;
+        end else if (cfg_loopback && rx_enable && !mode_100tx) begin
+            loop_five_reg <= 1'b1;
+        end
+    end
+
+    assign rx_five_level = frame_five_level | {(2 * NP) {loop_five_reg}};
+
     assign m_pcs_rx_symbol = out_sym_reg;
     assign m_pcs_rx_soft = out_soft_reg;
     // Drop the results in the clock of start, so a sequencer that starts and waits in one
@@ -304,7 +319,7 @@ module alp_deskew #(
     assign done = (state_reg == ST_DONE) && !start;
     assign fail_skew = fail_skew_reg && !start;
     assign fail_timeout = fail_timeout_reg && !start;
-    assign m_pcs_rx_valid = rst_n && rx_enable && (done || mode_100tx);
+    assign m_pcs_rx_valid = rst_n && rx_enable && (done || mode_100tx || cfg_loopback);
     assign offset = offset_reg;
     assign pattern_ok = pattern_ok_all;
     assign marker_seen = marker_seen_reg;

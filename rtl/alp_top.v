@@ -399,6 +399,7 @@ module alp_top #(
         .rx_enable        (rx_enable),
         .cfg_mode_100tx   (cfg_mode_100tx),
         .cfg_rx_pair      (cfg_rx_pair),
+        .cfg_loopback     (cfg_loopback),
         .m_pcs_rx_symbol  (m_pcs_rx_symbol),
         .m_pcs_rx_soft    (m_pcs_rx_soft),
         .m_pcs_rx_valid   (m_pcs_rx_valid),

@@ -19,9 +19,10 @@ Port                   Dir    Use
 ``rx_enable``          in     the sequencer lets data through to the PCS
 ``cfg_mode_100tx``     in     100BASE-TX receive (build T only)
 ``cfg_rx_pair``        in     the 100BASE-TX receive pair
+``cfg_loopback``       in     near-end loopback, offsets held at 0
 ``m_pcs_rx_symbol``    out    aligned decisions
 ``m_pcs_rx_soft``      out    aligned soft values
-``m_pcs_rx_valid``     out    ``rx_enable`` and ``done``
+``m_pcs_rx_valid``     out    ``rx_enable`` and ``done`` (or the mode bits)
 ``done``               out    offsets are set, held until ``start``
 ``fail_skew``          out    skew over 8 symbols, held until ``start``
 ``fail_timeout``       out    no valid frame on some pair in time, held likewise
@@ -158,6 +159,18 @@ three-level decisions -2, 0 and +2 leave as -1, 0 and +1, the symbol values of
 100BASE-TX. The soft values are passed unchanged. ``m_pcs_rx_valid`` then follows ``rx_enable`` alone. A
 ``start`` in this mode raises ``done`` four clocks later with every offset 0
 and no search. The frame checker keeps running but sees no markers.
+
+Loopback
+--------
+
+With ``cfg_loopback`` set, the decisions come from the own transmitter and no
+training frame arrives, so no search can end. The offsets are then held at 0,
+which gives the one clock of latency of an offset of 0 on every pair, and
+``m_pcs_rx_valid`` follows ``rx_enable`` alone. Outside 100BASE-TX mode the
+first clock of ``rx_enable`` with ``cfg_loopback`` set raises every
+``rx_five_level`` bit from the next clock on, and the bits stay set until
+``start`` or the core reset clears them, as after an end-of-training frame.
+``done`` keeps its meaning and rises only after a search.
 
 Verification
 ------------

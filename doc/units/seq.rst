@@ -669,6 +669,12 @@ ends.
 A master forced into W3 transmits training and trains its cancellers with a far
 end that is absent or silent, which is how the echo target is measured.
 
+A forced link pulses no deskew start and waits for no end-of-training frame.
+With ``cfg_loopback`` set, alp_deskew lets the receive output through at
+offsets of 0 and switches the slicers to five levels from the link entry (see
+*Deskew*, Loopback), so a forced link with loopback returns the PCS symbols
+without any training.
+
 Cable diagnostic
 ----------------
 

@@ -9,6 +9,7 @@ module alp_deskew_check (
     input wire [`ALP_PAIRS*2*`ALP_SOFT_W-1:0]  dec_soft,
     input wire                                 rx_enable,
     input wire                                 mode_100tx,
+    input wire                                 cfg_loopback,
     input wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]   m_pcs_rx_symbol,
     input wire [`ALP_PAIRS*2*`ALP_SOFT_W-1:0]  m_pcs_rx_soft,
     input wire                                 m_pcs_rx_valid,
@@ -100,7 +101,7 @@ module alp_deskew_check (
     endgenerate
 
     // Results and events are consistent
-    assert property (@(posedge clk) m_pcs_rx_valid |-> rst_n && rx_enable && (done || mode_100tx))
+    assert property (@(posedge clk) m_pcs_rx_valid |-> rst_n && rx_enable && (done || mode_100tx || cfg_loopback))
     else $error("alp_deskew_check: m_pcs_rx_valid without rx_enable and done");
 
     assert property (@(posedge clk) disable iff (!rst_n) !(done && (fail_skew || fail_timeout)) && !(fail_skew && fail_timeout))
@@ -141,6 +142,7 @@ bind alp_deskew alp_deskew_check u_deskew_check (
     .dec_soft       (dec_soft),
     .rx_enable      (rx_enable),
     .mode_100tx     (mode_100tx),
+    .cfg_loopback   (cfg_loopback),
     .m_pcs_rx_symbol(m_pcs_rx_symbol),
     .m_pcs_rx_soft  (m_pcs_rx_soft),
     .m_pcs_rx_valid (m_pcs_rx_valid),

@@ -44,6 +44,7 @@ module alp_deskew_formal (
         .rx_enable      (rx_enable),
         .cfg_mode_100tx (1'b0),
         .cfg_rx_pair    (2'd0),
+        .cfg_loopback   (1'b0),
         .m_pcs_rx_symbol(m_pcs_rx_symbol),
         .m_pcs_rx_soft  (m_pcs_rx_soft),
         .m_pcs_rx_valid (m_pcs_rx_valid),

@@ -58,6 +58,7 @@ module tb_alp_deskew;
         .rx_enable      (rx_enable),
         .cfg_mode_100tx (cfg_mode_100tx),
         .cfg_rx_pair    (cfg_rx_pair),
+        .cfg_loopback   (1'b0),
         .m_pcs_rx_symbol(m_pcs_rx_symbol),
         .m_pcs_rx_soft  (m_pcs_rx_soft),
         .m_pcs_rx_valid (m_pcs_rx_valid),

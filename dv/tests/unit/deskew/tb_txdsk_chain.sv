@@ -80,6 +80,7 @@ module tb_txdsk_chain;
         .rx_enable      (1'b1),
         .cfg_mode_100tx (1'b0),
         .cfg_rx_pair    (2'd0),
+        .cfg_loopback   (1'b0),
         .m_pcs_rx_symbol(rx_symbol),
         .m_pcs_rx_soft  (rx_soft),
         .m_pcs_rx_valid (rx_valid),
