@@ -123,20 +123,17 @@ Failing tests
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
    * - ``top_irq_sources``
-     - Every interrupt source is raised, masked, kept by a write of 0 and
-       cleared by a write of 1 as specified, with ``irq`` in step. The run
-       still fails because the bound gain-hold checker fires when the test
-       changes AGC.PGA_MANUAL in idle after the cable diagnostic. The checker
-       holds the gain from the first canceller training until the next AGC
-       clear, while *Startup sequencer* ends ``gain_hold`` at the next entry
-       to the quiet state or to idle, so the checker is stricter than the
-       specification.
+     - Every interrupt source except CLIP is raised, masked, kept by a
+       write of 0 and cleared by a write of 1 as specified, with ``irq`` in
+       step, and no bound checker fires. After the cable diagnostic, run with
+       DIAG_CTRL.PGA 0, the test sets AGC.PGA_MANUAL to 31 in idle, but the
+       PGA codes stay 0, so no sample clips and CLIP is never raised.
+       *Startup sequencer* holds the diagnostic's PGA code from its start
+       until the next entry to the quiet state, which the design follows, so
+       the test expects the manual code earlier than the specification gives
+       it.
    * - ``top_irq_sources_t``
-     - As ``top_irq_sources`` on build T, and in addition the sequencer
-       checker reports a clear of banks 0 to 15 shorter than four clocks when
-       CTRL.MODE_100TX is set three clocks after DIAG_CTRL.START, while the
-       cable diagnostic clears its banks. The scan is then refused with
-       DIAG_DONE as the interface page states.
+     - As ``top_irq_sources`` on build T.
 
 Targets
 -------

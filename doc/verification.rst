@@ -576,8 +576,9 @@ Test                               Result     Figure or reason
                                               training and 0 with it silent, energy set
                                               129 and released 402 to 404 clocks after
                                               the signal
-``top_irq_sources``,               fail       every source raised, masked and cleared as
-``top_irq_sources_t``                         specified, bound checkers fire (see the
+``top_irq_sources``,               fail       every source but CLIP as specified, no
+``top_irq_sources_t``                         checker fires, CLIP not raised because the
+                                              diagnostic's PGA code holds in idle (see the
                                               known-issues page)
 ``top_deskew_skew8``               pass       offsets 3 8 0 6 (slave) and 2 7 0 5
                                               (master) as computed, link at 798,468

@@ -188,7 +188,7 @@ module alp_seq_out (
     wire [NF-1:0] clear_mask;
     wire          clearing;
 
-    assign clear_all    = cfg_mode_100tx ? {{(NF - `ALP_FILT_FFE) {1'b1}}, {`ALP_FILT_FFE{1'b0}}} : {NF{1'b1}};
+    assign clear_all    = (cfg_mode_100tx && state != ST_DIAG) ? {{(NF - `ALP_FILT_FFE) {1'b1}}, {`ALP_FILT_FFE{1'b0}}} : {NF{1'b1}};
     assign clear_mask   = held_attempt ? (clear_all & ~bank_valid) : clear_all;
     assign clearing     = (state == ST_QUIET) || (state == ST_DIAG && step == STEP_WAIT);
     assign coef_clear   = (clearing && clear_count < CLEAR_CLKS) ? clear_mask : {NF{1'b0}};

@@ -482,8 +482,10 @@ The quiet state holds ``coef_clear`` for 8 clocks on every bank that must be
 cleared and then pulses ``bank_cleared`` for one clock on the same banks. In a
 full training every bank is cleared. In a held attempt only the banks whose
 ``bank_valid`` bit is low are cleared, so a bank that was never written or that
-an aborted preload left behind is never used. In 100BASE-TX mode the canceller
-banks are not cleared, because their clocks are gated.
+an aborted preload left behind is never used. In 100BASE-TX mode the quiet
+state does not clear the canceller banks, because their clocks are gated. The
+clears of the cable diagnostic take every bank whatever the mode, so setting
+``cfg_mode_100tx`` during such a clear never cuts it short.
 
 Ready handshake
 ---------------
