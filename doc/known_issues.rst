@@ -122,40 +122,18 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``tb_loopback``, ``tb_loopback_t``
-     - With CTRL.LOOPBACK set and the sequencer forced into the link, the
-       receive output never becomes valid on either build. STATUS reads the
-       link and PAIR_STATUS shows energy on every pair but no good pattern
-       and every offset 0, so deskew is never started, and
-       ``m_pcs_rx_valid`` needs its done. The specification gives no path by
-       which a loopback link starts deskew or switches the slicers to five
-       levels, because both wait for the far end's training frames and
-       end-of-training frame, so near-end loopback of gigabit PCS data cannot
-       work as specified.
-   * - ``tb_loopback_100tx``
-     - On build T in 100BASE-TX mode, with loopback, CTRL.RX_PAIR on pair A
-       and an FFE cursor that brings the looped-back level 1 to the
-       three-level slicer's level 2, the receive output is valid from the
-       link entry and carries every symbol 13 clocks after its transfer, as
-       specified, but as -2, 0 and +2 where the PCS sent -1, 0 and +1. The
-       interface page gives the receive values in this mode as -1 to +1, and
-       *Equalizers* slices this mode at -2, 0 and +2, so the value mapping is
-       missing in the design or the specification.
    * - ``top_irq_sources``
-     - Every interrupt source is raised, masked, kept by a write of 0 and
-       cleared by a write of 1 as specified, with ``irq`` in step. The run
-       still fails because the bound gain-hold checker fires when the test
-       changes AGC.PGA_MANUAL in idle after the cable diagnostic. The checker
-       holds the gain from the first canceller training until the next AGC
-       clear, while *Startup sequencer* ends ``gain_hold`` at the next entry
-       to the quiet state or to idle, so the checker is stricter than the
-       specification.
+     - Every interrupt source except CLIP is raised, masked, kept by a
+       write of 0 and cleared by a write of 1 as specified, with ``irq`` in
+       step, and no bound checker fires. After the cable diagnostic, run with
+       DIAG_CTRL.PGA 0, the test sets AGC.PGA_MANUAL to 31 in idle, but the
+       PGA codes stay 0, so no sample clips and CLIP is never raised.
+       *Startup sequencer* holds the diagnostic's PGA code from its start
+       until the next entry to the quiet state, which the design follows, so
+       the test expects the manual code earlier than the specification gives
+       it.
    * - ``top_irq_sources_t``
-     - As ``top_irq_sources`` on build T, and in addition the sequencer
-       checker reports a clear of banks 0 to 15 shorter than four clocks when
-       CTRL.MODE_100TX is set three clocks after DIAG_CTRL.START, while the
-       cable diagnostic clears its banks. The scan is then refused with
-       DIAG_DONE as the interface page states.
+     - As ``top_irq_sources`` on build T.
 
 Targets
 -------

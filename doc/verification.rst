@@ -566,17 +566,19 @@ Test                               Result     Figure or reason
 ``replay_b2b_long_100m``           pass       both ends of the linking run match the model
 ``tb_tx_patterns``,                pass       every DAC code of three fixed patterns and
 ``tb_tx_patterns_t``                          three raw training runs matches the FIR
-``tb_loopback``,                   fail       receive valid never rises in forced link
-``tb_loopback_t``
-``tb_loopback_100tx``              fail       latency 13 clocks as specified, values -2 to
-                                              +2 where -1 to +1 were sent
+``tb_loopback``,                   pass       valid one clock after the forced link entry,
+``tb_loopback_t``                             best latency 13 clocks, 262,152 symbols
+                                              compared after settling without error
+``tb_loopback_100tx``              pass       latency 13 clocks, 65,538 symbols compared
+                                              after settling without error
 ``top_diag_mse_energy``            pass       register MSE equals the recorded sum
                                               exactly, 4,118 to 4,190 with the far end
                                               training and 0 with it silent, energy set
                                               129 and released 402 to 404 clocks after
                                               the signal
-``top_irq_sources``,               fail       every source raised, masked and cleared as
-``top_irq_sources_t``                         specified, bound checkers fire (see the
+``top_irq_sources``,               fail       every source but CLIP as specified, no
+``top_irq_sources_t``                         checker fires, CLIP not raised because the
+                                              diagnostic's PGA code holds in idle (see the
                                               known-issues page)
 ``top_deskew_skew8``               pass       offsets 3 8 0 6 (slave) and 2 7 0 5
                                               (master) as computed, link at 798,468
