@@ -84,13 +84,14 @@ module alp_seq_progress_check (
             ST_W2:     limit = cfg_t_w2sub + cfg_t_w2 + (master ? 3 * GUARD : GUARD);
             ST_W3:     limit = master ? cfg_t_w3 : cfg_t_w3 + GUARD;
             ST_W4:     limit = cfg_t_w4;
-            ST_DIAG:   limit = w3_most + ready_most;
+            ST_DIAG:   limit = w3_most + ready_most + `ALP_SEQ_DIAG_FILL;
             default:   limit = cfg_t_ready;
         endcase
     end
 
-    // Bound in clocks. The quiet state and the diagnostic also wait for the bank clear, and the
-    // diagnostic takes one clock between its training and its snapshot step.
+    // Bound in clocks. The quiet state and the diagnostic also wait for the bank clear, the diagnostic
+    // waits for its lines to refill before each pass, and it takes one clock between its training and
+    // its snapshot step.
     assign timer_bound  = limit * UNIT + (state == ST_DIAG ? 1 : 0);
     assign window_bound = (state == ST_QUIET || state == ST_DIAG) && timer_bound < CLEAR_CLOCKS ?
                           CLEAR_CLOCKS : timer_bound;

@@ -71,6 +71,9 @@ BUILD_FOLDERS = {
     "dv/tests/unit/deskew/run_deskew.sh": lambda args: [f"build/txdsk/deskew_{args[1]}"],
     "dv/tests/unit/deskew/run_chain.sh": lambda args: ["build/txdsk/chain"],
     "dv/formal/deskew/run.sh": lambda args: ["build/txdsk/formal_deskew"],
+    "dv/formal/seq/run.sh": lambda args: ["build/formal/seq"],
+    "dv/formal/snapshot/run.sh": lambda args: ["build/formal/snapshot"],
+    "dv/formal/fault.sh": lambda args: [f"build/formal/fault_{args[1]}"],
     # Each mutant runs in a copy of its own under a lock, so the groups run in parallel
     MUTANT_SCRIPT: lambda args: [],
     "dv/mutants/tests/run_seq.sh": lambda args: ["build/mutants/tests/seq"],
