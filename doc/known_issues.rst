@@ -425,3 +425,18 @@ Weaknesses
   failure restarts training only in the ready state, which force mode does
   not reach. They took 218 and 206 s with two tests at a time on this
   machine and 696 and 264 s when it was loaded by other builds.
+* In 100BASE-TX mode the cable diagnostic's clear now reports the clock-gated
+  canceller banks as cleared, so their valid bits can be set although their
+  contents were not written.
+* The deskew checker checks alignment only after a deskew search has ended,
+  so the loopback output is checked by the top-level loopback tests alone.
+  Setting CTRL.LOOPBACK after a search has ended sets the offsets to 0, which
+  the checker's rule that offsets hold while done would report. No test
+  covers that order.
+* The sequencer progress proof was first written without the line refill wait
+  of the cable diagnostic and failed on the merged design. Its bound now
+  includes the wait of 7 timer units per pass, and it passes (422 s at a load
+  of about 10).
+* The slave's acquisition (ACQ_CTRL.EN) is off by default, because it does not
+  link at 200 ppm yet. With it off, the slave still starts with the
+  decision-directed W1 start that collapses on some pairs and phases.
