@@ -425,6 +425,15 @@ Weaknesses
   best one on ``long_100m``, and a decision-directed start there collapses in
   the twin. The twin searches code A with the loop frequency held and adds the
   best code to the loop's code, which alp_timing cannot do yet.
+* The slave's lock step can lock falsely on ``long_100m``. In the twin at
+  +200 ppm two of four initial phases lock on pair A's preset about 48 grid
+  steps from the best phase with the loop frequency 35 to 66 ppm off, and
+  the held frequency then slides pair A's phase out of its decision-directed
+  start. Keeping the loop on pair A while it trains, with the cursor preset
+  at 1.4 times ``ffe_init``, lets pair A pass from all four phases, but pairs
+  B and C still fail at the codes of their energy search, so the W1 sweep on
+  the 100 m cases still fails (see *Start on the 100 m cases* in the model
+  guide).
 * The master's cursor preset is not scaled by its far-end to summed power
   ratio. A scaling would also need room: with the default preset of 2.25 and
   FFE coefficients of at most 4.0, a ratio above about 3.2 (5 dB) saturates

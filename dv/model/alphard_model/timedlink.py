@@ -55,6 +55,11 @@ class Acquisition:
     post: bool = True
     passed_gear: int = 2
     hold_until_all: bool = True
+    preset_gain: float = 1.0
+    code_offset: int = 0
+    retry_offsets: tuple = ()
+    track_a: bool = False
+    blind: bool = True
 
 
 class TimedLink(Link):
@@ -115,7 +120,7 @@ class TimedLink(Link):
 
     def _start_pairs(self, clock, rows):
         """Clear the equalizers of the chosen rows and start them blind."""
-        self.stage[rows] = BLIND
+        self.stage[rows] = BLIND if self.acq.blind else DECIDED
         self.stage_start[rows] = clock
         self.clear_until[rows] = clock + CLEAR_CLOCKS
         self._restart_window(rows)
@@ -176,7 +181,7 @@ class TimedLink(Link):
                 self._enter(i, SEARCH_A, clock)
             elif step == SEARCH_A and self.search.done[i] and elapsed > 2:
                 # Move the loop's code to the best pair A code, then train pair A at it
-                self.loop.code[i] = (self.loop.code[i] + self.search.codes[i, 0]) % CODES
+                self.loop.code[i] = (self.loop.code[i] + self.search.codes[i, 0] + a.code_offset) % CODES
                 self.search.codes[i, 0] = 0
                 self._enter(i, PAIR_A, clock)
                 self._start_pairs(clock, r[:1])
@@ -188,6 +193,7 @@ class TimedLink(Link):
                 else:
                     self._retry_a(i, clock)
             elif step == SEARCH and self.search.done[i] and elapsed > 2:
+                self.search.codes[i, 1:] = (self.search.codes[i, 1:] + a.code_offset) % CODES
                 self._enter(i, OTHERS, clock)
                 self._start_pairs(clock, r[1:])
             elif step == OTHERS:
@@ -201,6 +207,9 @@ class TimedLink(Link):
                         elif self.starts[r[k]] > a.retries_other:
                             self._enter(i, FAILED, clock)
                         else:
+                            if a.retry_offsets:
+                                step_code = self._offset_step(self.starts[r[k]])
+                                self.search.codes[i, k] = (self.search.codes[i, k] + step_code) % CODES
                             self._start_pairs(clock, r[k:k + 1])
                 if self.step[i] == OTHERS and all(self.stage[r[k]] == PASSED for k in range(PAIRS)):
                     # Check pair A again before the loop narrows, a failure restarts every pair
@@ -225,7 +234,19 @@ class TimedLink(Link):
         if self.starts[rows[0]] > self.acq.retries_a:
             self._enter(i, FAILED, clock)
             return
+        if self.acq.retry_offsets and self.step[i] == PAIR_A:
+            # Try pair A again at the next code offset from its searched code, without a new lock and search
+            self.loop.code[i] = (self.loop.code[i] + self._offset_step(self.starts[rows[0]])) % CODES
+            self._enter(i, PAIR_A, clock)
+            self._start_pairs(clock, rows[:1])
+            return
         self._lock(i, clock)
+
+    def _offset_step(self, starts):
+        """Code step from the offset of the previous start to the next one."""
+        offsets = (0,) + tuple(self.acq.retry_offsets)
+        last = offsets[min(starts - 1, len(offsets) - 1)]
+        return offsets[min(starts, len(offsets) - 1)] - last
 
     def _enter(self, i, step, clock):
         self.step[i] = step
@@ -339,6 +360,7 @@ class TimedLink(Link):
         self.win_zero = np.zeros(n)
         self.win_count = np.zeros(n)
         self.cursor_preset = np.full(n, float(self.s.ffe_init))
+        self.cursor_preset[self.end_of_row == SLAVE] = np.rint(self.s.ffe_init * self.acq.preset_gain)
         self.cursor_held = np.zeros(n, dtype=bool)
         self.tilt_ref = np.zeros((self.n, PAIRS))
         self.tilt_set = np.zeros((self.n, PAIRS), dtype=bool)
@@ -370,8 +392,13 @@ class TimedLink(Link):
             # Hold the frequency during the pair A search, its training and after W1
             hold = np.isin(self.step, (SEARCH_A, PAIR_A, FROZEN) + ((SEARCH, OTHERS) if a.hold_until_all else ()))
             include[self.step == LOCK, 0] = True
+            if a.track_a:
+                # Keep the loop on pair A while it trains, so a lock step's frequency error cannot slide its phase
+                hold &= self.step != PAIR_A
+                include[self.step == PAIR_A, 0] = True
             narrow = np.where(clock - self.step_start < a.narrow // 2, a.loop_gears[2], a.loop_gears[3])
-            gear = np.select([self.step == LOCK, np.isin(self.step, (SEARCH, OTHERS)), self.step == NARROW],
+            gear = np.select([np.isin(self.step, (LOCK, PAIR_A)), np.isin(self.step, (SEARCH, OTHERS)),
+                              self.step == NARROW],
                              [a.loop_gears[0], a.loop_gears[1], narrow], a.loop_gears[3])
         elif clock < t.s_w2_end:
             run[:] = True
