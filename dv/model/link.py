@@ -127,7 +127,8 @@ def timed(args):
         key, value = pair.split("=", 1)
         current = getattr(acquisition, key)
         if isinstance(current, tuple):
-            value = tuple(type(current[0])(item) for item in value.split(","))
+            kind = type(current[0]) if current else int
+            value = tuple(kind(item) for item in value.split(","))
         elif isinstance(current, bool):
             value = value in ("1", "true", "True")
         else:
