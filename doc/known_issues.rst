@@ -431,9 +431,10 @@ Weaknesses
   the held frequency then slides pair A's phase out of its decision-directed
   start. Keeping the loop on pair A while it trains, with the cursor preset
   at 1.4 times ``ffe_init``, lets pair A pass from all four phases, but pairs
-  B and C still fail at the codes of their energy search, so the W1 sweep on
-  the 100 m cases still fails (see *Start on the 100 m cases* in the model
-  guide).
+  B and C still fail at the codes of their energy search. Retrying them at
+  offsets of -12, +12, -24 and +24 codes passes W1 on ``long_100m`` at
+  +200 ppm from 4 of 8 phases only, so the W1 sweep on the 100 m cases still
+  fails (see *Start on the 100 m cases* in the model guide).
 * The master's cursor preset is not scaled by its far-end to summed power
   ratio. A scaling would also need room: with the default preset of 2.25 and
   FFE coefficients of at most 4.0, a ratio above about 3.2 (5 dB) saturates
