@@ -445,8 +445,10 @@ Weaknesses
   covers that order.
 * The sequencer progress proof was first written without the line refill wait
   of the cable diagnostic and failed on the merged design. Its bound now
-  includes the wait of 7 timer units per pass, and it passes (422 s at a load
-  of about 10).
+  includes the wait. With the full wait of 7 timer units the PDR run took
+  from 7 to over 20 minutes, so the proof shortens the wait to one unit, as it
+  shortens the timer unit and the guard, and the full wait is checked by the
+  simulation checker alone.
 * The slave's acquisition (ACQ_CTRL.EN) is off by default, because it does not
   link at 200 ppm yet. With it off, the slave still starts with the
   decision-directed W1 start that collapses on some pairs and phases.

@@ -490,7 +490,8 @@ they hold whatever a window does between its entry and its timeout.
   with the guard for the slave, ``cfg_t_w2sub`` plus ``cfg_t_w2`` plus three
   guards (master) or one (slave), ``cfg_t_w3`` with the guard for the slave,
   ``cfg_t_w4``, ``cfg_t_ready``, and ``cfg_t_w3`` plus ``cfg_t_ready`` plus the
-  line refill wait of each pass (7 units) plus one clock for the diagnostic. The bound of the quiet state and of the diagnostic
+  line refill wait of each pass (7 units, 1 unit in the proof) plus one clock
+  for the diagnostic. The bound of the quiet state and of the diagnostic
   is at least 9 clocks, the length of the bank clear. A window that FORCE
   holds is exempt.
 * W1 is entered only from a quiet state that lasted at least its quiet time,

@@ -1,13 +1,16 @@
 // Sequencer progress harness
 
-// Shorten the timer unit to two clocks and the guard to one unit. The RTL reads both from the
-// shared headers, which their include guards then keep from being read again.
+// Shorten the timer unit to two clocks, and the guard and the diagnostic's line refill wait to one
+// unit. The RTL reads them from the shared headers, which their include guards then keep from being
+// read again. A refill wait of 7 units made the PDR run vary from 7 to over 20 minutes.
 `include "alp_defines.vh"
 `include "alp_seq_states.vh"
 `undef ALP_TIMER_UNIT_LOG2
 `define ALP_TIMER_UNIT_LOG2 1
 `undef ALP_SEQ_GUARD
 `define ALP_SEQ_GUARD 16'd1
+`undef ALP_SEQ_DIAG_FILL
+`define ALP_SEQ_DIAG_FILL 16'd1
 
 module alp_seq_formal #(
     parameter integer TIMER_MAX = 2,

@@ -1,6 +1,7 @@
 # Sequencer progress: every waiting window ends within its timer bound, W1 is entered only after a
-# full quiet time, and a restart reaches W1 through the quiet state. Timer unit of 2 clocks, guard of
-# 1 unit, timers up to 2 units and the quiet time up to 7. Unbounded proof by PDR from reset.
+# full quiet time, and a restart reaches W1 through the quiet state. Timer unit of 2 clocks, guard and
+# diagnostic refill wait of 1 unit, timers up to 2 units and the quiet time up to 7. Unbounded proof by
+# PDR from reset.
 
 [options]
 mode prove
