@@ -144,7 +144,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 
 | Run | Time | Command |
 | --- | --- | --- |
-| `make test`, in `.ci/run` on a clean clone while other runs loaded the machine (load 6 to 14) | 1,147 s for 164 tests (155 passed, 8 known failures, and the sequencer proof failed on the diagnostic's refill wait, which its bound now includes), with the probe build and `replay_b2b_long_100m` the longest part; the whole `.ci/run` took about 20 minutes | `.ci/run` |
+| `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,491 s for 164 tests (158 passed, 5 known failures), with the probe build, `replay_b2b_long_100m` (669 s) and the sequencer proof the longest parts. In that run the proof, still with the diagnostic's full refill wait, reached its 20-minute limit and failed; with the shortened wait it took 297 s alone | `.ci/run` |
 | every test of `dv/tests/*.tests` but the six mutant entries, on a clean clone, two at a time with one compile job for the probe testbench | 1,412 s (118 passed, 2 known failures), with the probe build 345 s and `replay_b2b_long_100m` 789 s | `TB_JOBS=1 python3 dv/scripts/run_tests.py --jobs 2 --list` with those lines |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | that build and the nine short top-level tests, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
