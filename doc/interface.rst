@@ -436,7 +436,10 @@ trained FFE about 130, and a silent far end in link leaves the residual echo,
 NEXT and noise, so the defaults of 16 and 12 lie between with margin.
 AGC.TARGET is the square of the mean magnitude of the ADC samples that
 *Converter control* aims at, and the default of 0x2000 leaves PAM-5 data
-1.2 dB below ADC clipping on the 100 m-class channel. FFE_INIT uses the FFE
+1.2 dB below ADC clipping on the 100 m-class channel. While
+AGC.PGA_MANUAL_EN is set, every pair's PGA code is AGC.PGA_MANUAL from the
+clock after the write, in idle and in training alike. The one exception is a
+running cable diagnostic, which uses its own code (see `Cable diagnostics`_). FFE_INIT uses the FFE
 coefficient format of *Equalizers*, in which 2048 is unity, so the default is
 2.25. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
 which is left out when CURSOR is the last tap.
@@ -799,8 +802,10 @@ START asks the sequencer for its cable diagnostic mode on DIAG_CTRL.PAIR.
 the second with the 48-symbol extension of the pair's line. The diagnostic
 starts with an AGC clear, so the fine gain starts at FINE_INIT, or at 1.0 with
 CTRL.ROLE_MASTER set. From its start the sequencer sets the PGA code of every
-pair to DIAG_CTRL.PGA as it was then, whatever AGC.PGA_MANUAL_EN holds, and it
-keeps that code until the next training attempt begins. It drives the
+pair to DIAG_CTRL.PGA as it was then, whatever AGC.PGA_MANUAL_EN holds. After
+the return to idle it keeps that code until the next training attempt begins,
+unless AGC.PGA_MANUAL_EN is set, in which case AGC.PGA_MANUAL is in force at
+once. It drives the
 extension itself while the diagnostic runs, whatever TX_CTRL.DIAG_EXT_EN and
 TX_CTRL.DIAG_EXT_PAIR hold. After each
 pass the coefficient operation control takes a snapshot of that pair's echo
@@ -857,9 +862,11 @@ Requests that meet
      - The counter holds that clock's increment.
    * - DIAG_CTRL.PGA or AGC.PGA_MANUAL written during or after a cable
        diagnostic
-     - The PGA code stays at the diagnostic's code, taken at its start, until
-       the next training attempt begins. A new diagnostic takes the new
-       DIAG_CTRL.PGA at its start.
+     - While the diagnostic runs, the PGA code stays at the diagnostic's code,
+       taken at its start. In idle after it, the code is AGC.PGA_MANUAL from
+       the clock after the write while AGC.PGA_MANUAL_EN is set, and the
+       diagnostic's code otherwise, until the next training attempt begins. A
+       new diagnostic takes the new DIAG_CTRL.PGA at its start.
    * - TX_CTRL.DIAG_EXT_EN or DIAG_EXT_PAIR written during a cable diagnostic
      - Takes effect when the diagnostic returns to idle.
    * - Command and diagnostic request in one clock

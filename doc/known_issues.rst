@@ -122,18 +122,6 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``top_irq_sources``
-     - Every interrupt source except CLIP is raised, masked, kept by a
-       write of 0 and cleared by a write of 1 as specified, with ``irq`` in
-       step, and no bound checker fires. After the cable diagnostic, run with
-       DIAG_CTRL.PGA 0, the test sets AGC.PGA_MANUAL to 31 in idle, but the
-       PGA codes stay 0, so no sample clips and CLIP is never raised.
-       *Startup sequencer* holds the diagnostic's PGA code from its start
-       until the next entry to the quiet state, which the design follows, so
-       the test expects the manual code earlier than the specification gives
-       it.
-   * - ``top_irq_sources_t``
-     - As ``top_irq_sources`` on build T.
 
 Targets
 -------

@@ -294,6 +294,9 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        refused after a switch to 100BASE-TX mode), CLIP by the far end's raw
        training at PGA code 31, and SATURATION by loopback through an FFE
        preloaded at its largest taps and kept by a start from loaded state.
+       The PGA code 31 is set by AGC.PGA_MANUAL in idle after the diagnostic.
+       Every pair must show the diagnostic's code 0 before the write and 31
+       at the AFE port in the clock after it.
        Each bit is then masked by IRQ_ENABLE, kept by a write of 0, and
        cleared by a write of 1, with ``irq`` checked in the clock after each
        change.
@@ -577,10 +580,10 @@ Test                               Result     Figure or reason
                                               training and 0 with it silent, energy set
                                               129 and released 402 to 404 clocks after
                                               the signal
-``top_irq_sources``,               fail       every source but CLIP as specified, no
-``top_irq_sources_t``                         checker fires, CLIP not raised because the
-                                              diagnostic's PGA code holds in idle (see the
-                                              known-issues page)
+``top_irq_sources``,               pass       every source raised, masked and cleared as
+``top_irq_sources_t``                         specified, manual PGA code 31 in the clock
+                                              after its write in idle, 12,006 and 12,004
+                                              clipped samples
 ``top_deskew_skew8``               pass       offsets 3 8 0 6 (slave) and 2 7 0 5
                                               (master) as computed, link at 798,468
                                               symbols, no symbol error over 69,000

@@ -437,9 +437,10 @@ module alp_seq (
     // Status
     assign diag_busy = (state_reg == `ALP_SEQ_DIAG);
 
-    // Cable diagnostic at its own PGA code, and the second pass on the extended line of its pair
+    // Cable diagnostic at its own PGA code, and the second pass on the extended line of its pair.
+    // Back in idle, a manual code set by software replaces the diagnostic's code at once.
     assign pga_manual_en = cfg_pga_manual_en || diag_gain;
-    assign pga_manual    = diag_gain ? diag_pga : cfg_pga_manual;
+    assign pga_manual    = (diag_gain && (diag_busy || !cfg_pga_manual_en)) ? diag_pga : cfg_pga_manual;
     assign tx_ext_en     = diag_busy ? diag_ext : cfg_diag_ext_en;
     assign tx_ext_pair   = diag_busy ? cfg_diag_pair : cfg_diag_ext_pair;
     assign rx_enable = (state_reg == `ALP_SEQ_LINK);

@@ -289,9 +289,13 @@ the fine gain to ``held_fine`` at the end of its clock whatever
 ``gain_hold`` is, aborts a step in progress and runs the settle time. After a
 load, every step scales the fine gain.
 
-While ``cfg_pga_manual_en`` is high, ``pga_code`` is ``cfg_pga_manual`` and a
-pulse on ``agc_set`` only runs the settle time. The internal code and the fine
-gain do not change. A new ``agc_set`` during a step restarts it from the wait
+While ``cfg_pga_manual_en`` is high, ``pga_code`` is ``cfg_pga_manual`` in
+the same clock and a pulse on ``agc_set`` only runs the settle time. The
+internal code and the fine gain do not change. At the top level alp_seq drives
+both ports. It passes AGC.PGA_MANUAL_EN and AGC.PGA_MANUAL through, except
+that a cable diagnostic forces its own code while it runs and keeps it in
+idle afterwards unless AGC.PGA_MANUAL_EN is set (*Startup sequencer*, Cable
+diagnostic). A new ``agc_set`` during a step restarts it from the wait
 clock. After reset the code is 16, the fine gain is 1.0 and the settle time
 runs once before ``agc_settled`` rises.
 

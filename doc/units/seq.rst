@@ -705,7 +705,8 @@ The start of the diagnostic pulses ``agc_clear``, so the fine gain starts at
      - Otherwise
    * - ``pga_manual_en``, ``pga_manual``
      - high, ``cfg_diag_pga`` as it was at the start, from the start until
-       the next entry to the quiet state
+       the next entry to the quiet state, except in idle while
+       ``cfg_pga_manual_en`` is high
      - ``cfg_pga_manual_en``, ``cfg_pga_manual``
    * - ``tx_ext_en``, ``tx_ext_pair``
      - ``diag_ext``, ``cfg_diag_pair``, until the return to idle
@@ -718,7 +719,9 @@ The PGA code stays at the diagnostic's code after the return to idle, because
 the gain must not move under a trained canceller until the next attempt
 clears or loads the AGC (see *Converter control*). That attempt's
 ``agc_clear`` or ``held_load`` and the return of the PGA code come in the same
-clock.
+clock. A manual code is the one exception: in idle, ``cfg_pga_manual_en``
+high gives ``pga_manual`` = ``cfg_pga_manual`` in the same clock, because you
+set it to choose the gain yourself, and no canceller adapts in idle.
 
 ``diag_ext`` is high in the second pass, from the clock after the first
 ``diag_done`` to the return to idle, and alp_diag takes it as ``scan_pass``.

@@ -59,6 +59,15 @@ task automatic check_irq_bit(input int index, input string name);
   reg_write(MASTER, REG_IRQ_ENABLE, 32'h0);
 endtask
 
+// Check the PGA code of every master pair at the AFE port
+task automatic check_pga_codes(input int expected, input string step);
+  for (int p = 0; p < `ALP_PAIRS; p++) begin
+    check(int'(afe_pga_code[MASTER][p*`ALP_PGA_W+:`ALP_PGA_W]) == expected,
+          $sformatf("%s: pair %0d PGA code %0d, expected %0d", step, p,
+                    afe_pga_code[MASTER][p*`ALP_PGA_W+:`ALP_PGA_W], expected));
+  end
+endtask
+
 // Wait for STATUS.STATE of the master, or fail
 task automatic expect_state(input int state, input longint timeout, input string step);
   bit reached;
@@ -151,15 +160,16 @@ task automatic test_irq_sources();
     reg_write(MASTER, REG_T_W3, 32'h2000);
   end
 
-  // CLIP from the far end's raw training at the largest PGA code
+  // CLIP from the far end's raw training at the largest PGA code, set by hand in idle after the
+  // diagnostic, which holds its own code 0 until then
+  check_pga_codes(0, "idle after the diagnostic");
   reg_write(MASTER, REG_AGC, 32'h011F2000);
+  wait_clocks(MASTER, 1);
+  check_pga_codes(31, "clock after the manual code 31 was set in idle");
   reg_write(SLAVE, REG_TX_SHAPE, 32'h7F7F7F7F);
   reg_write(SLAVE, REG_TX_CTRL, 32'h00000E02);
   wait_clocks(MASTER, 2048);
-  for (int p = 0; p < `ALP_PAIRS; p++) begin
-    check(int'(afe_pga_code[MASTER][p*`ALP_PGA_W+:`ALP_PGA_W]) == 31,
-          $sformatf("pair %0d PGA code %0d with the manual code 31", p, afe_pga_code[MASTER][p*`ALP_PGA_W+:`ALP_PGA_W]));
-  end
+  check_pga_codes(31, "far end training with the manual code 31");
   reg_write(SLAVE, REG_TX_CTRL, 32'h00000E00);
   wait_clocks(MASTER, 1024);
   sum = 0;
