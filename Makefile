@@ -10,14 +10,22 @@ BUILDS     := g t
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
-PYTHON     ?= python3
 OPENROAD   ?= openroad
 
-.PHONY: all lint test test-long elab synth synth-units coverage formal mutants pnr gls xreset help clean
+# Python environment in the build folder, first on the path of every recipe, because the
+# system Python is externally managed and refuses pip installs
+VENV       := $(CURDIR)/$(BUILD_DIR)/venv
+PYTHON     := $(VENV)/bin/python3
+BASE_PATH  := $(PATH)
+export PATH := $(VENV)/bin:$(BASE_PATH)
+export VIRTUAL_ENV := $(VENV)
+
+.PHONY: all venv lint test test-long elab synth synth-units coverage formal mutants pnr gls xreset help clean
 
 all: lint elab test
 
 help:
+	@echo "venv   Python environment in $(BUILD_DIR)/venv with dv/requirements.txt"
 	@echo "lint   Verilator -Wall and slang on both builds"
 	@echo "elab   Yosys elaboration checks on both builds"
 	@echo "test   self-checking unit and top-level tests"
@@ -27,6 +35,20 @@ help:
 	@echo "coverage  line, branch and cover-point coverage of the RTL"
 	@echo "formal SymbiYosys proofs"
 	@echo "mutants  the mutant table, each mutant against its test"
+
+# Create the environment from the system Python, or recreate it when the requirements changed
+# or its interpreter no longer runs
+venv:
+	@set -e; \
+	if $(PYTHON) -c '' 2>/dev/null && cmp -s dv/requirements.txt $(VENV)/requirements.txt; then \
+	  echo "venv: $(VENV) is current"; \
+	else \
+	  echo "venv: creating $(VENV)"; \
+	  PATH="$(BASE_PATH)" python3 -m venv --clear $(VENV); \
+	  $(PYTHON) -m pip install --quiet --disable-pip-version-check --no-cache-dir -r dv/requirements.txt; \
+	  cp dv/requirements.txt $(VENV)/requirements.txt; \
+	  echo "venv: $$($(PYTHON) --version) with $$(tr '\n' ' ' < dv/requirements.txt)"; \
+	fi
 
 # Lint each shipped build; Verilator waivers and their reasons are in dv/lint/waivers.vlt.
 # slang fails on any warning except unused-but-set-net: nets named unused_* collect
@@ -45,16 +67,16 @@ elab:
 	    $(YOSYS) -q -c syn/elab.tcl; \
 	done
 
-test:
+test: venv
 	$(PYTHON) dv/scripts/run_tests.py $(TESTS)
 
 # Runs past the CI time aim; their times are in the README
-test-long:
+test-long: venv
 	$(PYTHON) dv/scripts/run_tests.py --long --log-dir build/logs-long $(TESTS)
 
 # Full builds with area per unit against the budget, then slow-corner timing of build G;
 # reports go to build/synth/
-synth:
+synth: venv
 	@mkdir -p $(BUILD_DIR)/synth
 	@set -e; for b in $(BUILDS); do \
 	  echo "synth: build $$b"; \
@@ -68,7 +90,7 @@ synth:
 	  $(OPENROAD) -no_init -exit syn/sta_top.tcl > $(BUILD_DIR)/synth/sta_top_g.log 2>&1
 	@$(PYTHON) syn/slack_report.py $(BUILD_DIR)/synth/sta_top_g.log
 
-synth-units:
+synth-units: venv
 	@mkdir -p $(BUILD_DIR)/synth
 	@set -e; for u in alp_ec alp_next alp_ffe; do \
 	  echo "synth: $$u"; \
@@ -78,7 +100,7 @@ synth-units:
 	done
 
 # Every mutant of dv/mutants/mutants.tsv that is not pending, each on a copy
-mutants:
+mutants: venv
 	$(PYTHON) dv/mutants/run.py
 
 # SymbiYosys proofs; each script fails on anything but a pass
@@ -88,7 +110,7 @@ formal:
 	done
 
 # Line, branch and cover-point coverage of the RTL over the unit and top-level tests
-coverage:
+coverage: venv
 	$(PYTHON) dv/scripts/coverage.py
 
 # Targets not built yet

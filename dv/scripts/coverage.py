@@ -155,6 +155,7 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--report-only", action="store_true", help="report the data of the last run")
     args = parser.parse_args()
+    run_tests.use_venv()
     work = os.path.abspath(args.work)
     data = os.path.join(work, "data")
 

@@ -10,6 +10,8 @@ order, and the rest run in parallel. The folders of each script are
 declared in BUILD_FOLDERS below. A top-level testbench is built once
 before its tests, which then run in parallel. Every test runs under
 process_tree.py, which kills all of its processes at its time limit.
+The runner and every test use the Python environment that make venv
+creates in build/venv.
 """
 import argparse
 import glob
@@ -24,6 +26,8 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import process_tree  # noqa: E402
 
+ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+VENV = os.path.join(ROOT, "build", "venv")
 TOP_SCRIPT = "dv/tb/run.sh"
 MUTANT_SCRIPT = "dv/mutants/run.py"
 
@@ -225,12 +229,30 @@ def priority(group):
     return 2
 
 
+def venv_python():
+    return os.path.join(VENV, "bin", "python3")
+
+
+def use_venv():
+    """Run this script under the environment's interpreter, or fail if make venv has not made it."""
+    if not os.access(venv_python(), os.X_OK):
+        print(f"no Python environment in {os.path.relpath(VENV, ROOT)}: run make venv first")
+        print("0 passed, 1 failed")
+        sys.exit(1)
+    if os.path.realpath(sys.prefix) != os.path.realpath(VENV):
+        os.execv(venv_python(), [venv_python(), os.path.abspath(sys.argv[0])] + sys.argv[1:])
+
+
 def test_environment():
-    """Environment of a test, without the variables that move the declared build folders."""
+    """Environment of a test with the venv first on its path, without the variables that move
+    the declared build folders."""
     env = dict(os.environ)
     for name in list(env):
         if name.endswith("BUILD_DIR") or name == "ALP_REGS_FLIST":
             del env[name]
+    env["PATH"] = os.path.join(VENV, "bin") + os.pathsep + env.get("PATH", "")
+    env["VIRTUAL_ENV"] = VENV
+    env.pop("PYTHONHOME", None)
     return env
 
 
@@ -313,8 +335,10 @@ def main():
                         help="tests run at the same time")
     parser.add_argument("--groups", action="store_true", help="print the groups and their paths, run nothing")
     args = parser.parse_args()
+    if not args.groups:
+        use_venv()
 
-    root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+    root = ROOT
     lists = [os.path.abspath(path) for path in args.list or []]
     os.chdir(root)
     suite = "long" if args.long else "tests"
@@ -365,7 +389,8 @@ def main():
     seconds_of = {}
     build_seconds = {}
     lock = threading.Lock()
-    print(f"running {len(tests)} tests in {len(groups) + len(alone)} groups, {args.jobs} at a time", flush=True)
+    print(f"running {len(tests)} tests in {len(groups) + len(alone)} groups, {args.jobs} at a time, "
+          f"with {os.path.relpath(sys.executable, root)}", flush=True)
     suite_start = time.time()
 
     def record_failure(test, reason):

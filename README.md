@@ -55,11 +55,20 @@ SG13G2 with least standard-cell area as the design goal.
 
 You need the tools of the rtl-flow machine image (Verilator 5, slang, Yosys
 with read_slang, SymbiYosys with Yices and Bitwuzla, eqy, OpenROAD, the IHP
-SG13G2 kit in `$PDK_ROOT`) and Python 3 with the packages in
-`dv/requirements.txt`.
+SG13G2 kit in `$PDK_ROOT`) and Python 3 with its venv module (Debian package
+`python3-venv`).
+
+The system Python refuses pip installs, so `make venv` creates a Python
+environment in `build/venv` with the packages of `dv/requirements.txt`. Every
+make target that runs Python depends on it, and make and the test runner put
+`build/venv/bin` first on the path, so the `python3` of every test command is
+that interpreter. Run `make venv` once before you call
+`dv/scripts/run_tests.py` yourself. The runner stops with a message when the
+environment is missing.
 
 | Command | What it does |
 | --- | --- |
+| `make venv` | the Python environment in `build/venv`, made again when `dv/requirements.txt` changes |
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys elaboration of both builds: no latch outside the coefficient banks, no loop, no undriven or multiply driven net |
 | `make test` | every registered unit and top-level test; this is the test command of CI |
@@ -70,8 +79,10 @@ SG13G2 kit in `$PDK_ROOT`) and Python 3 with the packages in
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
 | `make coverage` | line and branch coverage of the RTL and the checkers' cover points over the unit and top-level tests, about 21 minutes |
 
-`.ci/run` installs the Python packages and runs `make lint`, `make elab` and
-`make test`.
+`.ci/run` installs the Debian packages that it uses and finds missing
+(`python3-venv` among them), runs `make venv`, and then `make lint`,
+`make elab` and `make test`. It needs nothing in `$HOME` and passes with an
+empty one.
 
 ## Measured results
 
