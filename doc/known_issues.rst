@@ -363,8 +363,8 @@ Weaknesses
 * The test runner takes the build folders of each test script from its own
   table (``BUILD_FOLDERS`` in ``dv/scripts/run_tests.py``), which repeats
   what each script does. A script that moves its build folder without a change
-  to the table can race again, while a script missing from the table only
-  makes its tests run alone.
+  to the table can race again. A script missing from the table makes its
+  tests fail, and ``--groups`` names them.
 * ``make coverage`` measures Verilator line and branch points only.
   Continuous assignments carry no line point and no toggle or expression
   coverage is taken, so most of the datapath is measured only through its

@@ -186,6 +186,10 @@ def main():
         entries = []
         for index, (name, command) in enumerate(tests, 1):
             folders, targets, undeclared = run_tests.footprint(command)
+            if undeclared:
+                print(f"coverage: {name}: no build folder declared for {', '.join(undeclared)}")
+                print("coverage: FAIL")
+                return 1
             entries.append(dict(index=index, name=name, command=command, folders=folders | targets,
                                 targets=targets))
         groups = [[(test["name"], test["command"]) for test in group] for group in run_tests.make_groups(entries)]

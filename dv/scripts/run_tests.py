@@ -7,7 +7,8 @@ Known failures are listed in dv/tests/known_failures.txt as
 "name: reason"; they run and are reported, but do not fail the suite.
 Tests that write the same build folder run one after another, in listed
 order, and the rest run in parallel. The folders of each script are
-declared in BUILD_FOLDERS below. A top-level testbench is built once
+declared in BUILD_FOLDERS below, and a test with a step that has no
+declaration fails without running. A top-level testbench is built once
 before its tests, which then run in parallel. Every test runs under
 process_tree.py, which kills all of its processes at its time limit.
 The runner and every test use the Python environment that make venv
@@ -58,6 +59,7 @@ BUILD_FOLDERS = {
     "dv/model/selfcheck.py": lambda args: [],
     "dv/model/link.py": lambda args: option(args, "--out"),
     "dv/model/study.py": lambda args: option(args, "--out") or ["build/model/study.json"],
+    "dv/model/twin_snr.py": lambda args: option(args, "--out") or ["build/model/twin_snr.json"],
     "dv/model/check_echo.py": lambda args: [],
     "dv/channel/check_cases.py": lambda args: [],
     "dv/tests/unit/afe/run.sh": lambda args: [f"build/afetim/{args[1]}-"],
@@ -71,8 +73,8 @@ BUILD_FOLDERS = {
     "dv/tests/unit/diag/run.sh": lambda args: ["build/seqdiag/diag"],
     "dv/tests/regs/run.sh": lambda args: [f"build/regs/tb_{args[0]}"],
     "dv/tests/unit/tx/gen_prbs_masks.py": lambda args: [] if "--check" in args else ["rtl/alp_tx_prbs_masks.vh"],
-    "dv/tests/unit/tx/run_tx.sh": lambda args: [f"build/txdsk/tx_{args[1]}"],
-    "dv/tests/unit/deskew/run_deskew.sh": lambda args: [f"build/txdsk/deskew_{args[1]}"],
+    "dv/tests/unit/tx/run_tx.sh": lambda args: [f"build/txdsk/tx_{(args[1:] or ['g'])[0]}"],
+    "dv/tests/unit/deskew/run_deskew.sh": lambda args: [f"build/txdsk/deskew_{(args[1:] or ['g'])[0]}"],
     "dv/tests/unit/deskew/run_chain.sh": lambda args: ["build/txdsk/chain"],
     "dv/formal/deskew/run.sh": lambda args: ["build/txdsk/formal_deskew"],
     "dv/formal/seq/run.sh": lambda args: ["build/formal/seq"],
@@ -359,14 +361,15 @@ def main():
                 print("0 passed, 1 failed")
                 return 1
 
-    # Find what each test writes; a test with an undeclared step runs alone after the others
-    entries, alone = [], []
+    # Find what each test writes; a test with an undeclared step fails, since its folders are unknown
+    entries, undeclared_tests = [], []
     for index, (name, command) in enumerate(tests, 1):
         folders, targets, undeclared = footprint(command)
         entry = dict(index=index, name=name, command=command, folders=folders, targets=targets)
         if undeclared:
-            print(f"{name}: no build folder declared for {', '.join(undeclared)}, so it runs alone", flush=True)
-            alone.append(entry)
+            print(f"ERROR: {name}: no build folder declared for {', '.join(undeclared)}, so its "
+                  f"group is unknown (see BUILD_FOLDERS in dv/scripts/run_tests.py)", flush=True)
+            undeclared_tests.append(entry)
         else:
             entries.append(entry)
     groups = make_groups(entries)
@@ -376,8 +379,10 @@ def main():
             print(f"group of {len(group)}{' after build ' + ', '.join(targets) if targets else ''}:")
             for test in group:
                 print(f"    {test['name']}: {' '.join(sorted(test['folders'])) or '-'}")
-        for test in alone:
-            print(f"alone: {test['name']}")
+        if undeclared_tests:
+            print(f"{len(undeclared_tests)} tests with an undeclared step, listed above")
+            print(f"0 passed, {len(undeclared_tests)} failed")
+            return 1
         return 0
 
     # Keep every descendant of the runner, so that anything a wrapper leaves behind can be ended
@@ -389,7 +394,7 @@ def main():
     seconds_of = {}
     build_seconds = {}
     lock = threading.Lock()
-    print(f"running {len(tests)} tests in {len(groups) + len(alone)} groups, {args.jobs} at a time, "
+    print(f"running {len(entries)} tests in {len(groups)} groups, {args.jobs} at a time, "
           f"with {os.path.relpath(sys.executable, root)}", flush=True)
     suite_start = time.time()
 
@@ -398,6 +403,9 @@ def main():
             seconds_of[test["name"]] = (0.0, False)
             (known_failed if test["name"] in known else failed).append(test["name"])
             print(f"[{test['index']}/{len(tests)}] {test['name']}: FAIL ({reason})", flush=True)
+
+    for test in undeclared_tests:
+        record_failure(test, "undeclared build folder")
 
     def run_test(test):
         index, name, command = test["index"], test["name"], test["command"]
@@ -474,8 +482,6 @@ def main():
         else:
             scheduler.add(priority(group), lambda group=group: run_group(group))
     scheduler.run()
-    for test in alone:
-        run_test(test)
 
     # End whatever a killed wrapper may have left behind
     strays = process_tree.kill_tree(os.getpid())

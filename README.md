@@ -134,7 +134,8 @@ test on it in parallel. Tests that write the same build folder run one after
 another in listed order, and the others run in parallel. The folders that each
 test script writes are declared in `BUILD_FOLDERS` of `dv/scripts/run_tests.py`,
 and `--groups` prints the groups without running them. A test whose command
-names a script with no declaration runs alone after all others. One test or
+names a script with no declaration, or sets a variable, fails without
+running, and `--groups` names it and exits with an error. One test or
 group per core runs at a time, and `--jobs` changes that. Every test runs under
 `dv/scripts/process_tree.py`, which kills each process that the test started,
 including those in sessions of their own, at the test's time limit and when
