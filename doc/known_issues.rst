@@ -19,7 +19,7 @@ Failing tests
    * - ``tb_diag_no_fault_master``
      - With CTRL.ROLE_MASTER set, so with the master's training PRBS and a
        fine gain of 1, the cable diagnostic of ``long_100m``, which has no
-       fault, reads 16 (1/16 slicer unit) at line position 79 (tap 31 of the
+       fault, reads 15 (1/16 slicer unit) at line position 79 (tap 31 of the
        second pass), above the default threshold of 12, and reports a fault.
        As slave the same cable reads 10 at position 89 with every noise seed
        tried. The reading moves with the training pattern and not with the
@@ -268,7 +268,7 @@ Weaknesses
 * The second diagnostic pass trains with the hybrid echo outside its span.
   On ``long_100m`` without a fault the slave reads 10 (1/16 slicer unit) at
   line position 89, against 15 for the weakest saturated fault, and the
-  master reads 16 at position 79 (``tb_diag_no_fault_master`` above), so no
+  master reads 15 at position 79 (``tb_diag_no_fault_master`` above), so no
   single threshold separates every case (*Link diagnostics*, Threshold).
 * The top-level fault tests run on pair A, and on pair C for the open at
   100 m only. Pair C has the longest delay per metre, and its reflection of a
@@ -422,7 +422,8 @@ Weaknesses
   training on ``short_5m`` (about 450,000 and 415,000 clocks), since a skew
   failure restarts training only in the ready state, which force mode does
   not reach. They took 218 and 206 s with two tests at a time on this
-  machine and 696 and 264 s when it was loaded by other builds.
+  machine, 696 and 264 s when it was loaded by other builds, and 335 and
+  344 s one at a time at a load of 12 to 17.
 * In 100BASE-TX mode the cable diagnostic's clear now reports the clock-gated
   canceller banks as cleared, so their valid bits can be set although their
   contents were not written.

@@ -387,9 +387,10 @@ a product of two shifts of the training PRBS is again a shift of it, which
 would put part of the hybrid echo at other taps. A saturated fault in the
 narrowest segments reads 15 (open) or 16 (short). The default
 ``cfg_diag_thresh`` of 12 lies between the two. With CTRL.ROLE_MASTER set,
-the master's training PRBS and a fine gain of 1, the same cable reads 16 at
-position 79 (``tb_diag_no_fault_master``), which is above the threshold, so
-that case reports a false fault (see the known issues).
+the master's training PRBS and a fine gain of 1, the same cable reads 15 at
+position 79 (``tb_diag_no_fault_master``), which is above the threshold and
+as high as a saturated open, so that case reports a false fault (see the
+known issues).
 
 Verification
 ------------
@@ -464,7 +465,7 @@ trains, or when ``long_100m`` reports a fault. The results with
      - +0.80
    * - open 50 m, A
      - 65.70
-     - 66, open, 271
+     - 66, open, 270
      - +0.30
    * - short 50 m, A
      - 65.70
@@ -500,7 +501,7 @@ trains, or when ``long_100m`` reports a fault. The results with
      - +0.80
    * - ``long_100m``, A, master role
      - no fault
-     - fault at 79, open, 16, fails
+     - fault at 79, open, 15, fails
      -
 
 Each run takes about 40 s.

@@ -89,38 +89,52 @@ empty one.
 Each figure names the command that measured it. Area is Yosys with ABC on the
 IHP SG13G2 typical library, before placement.
 
-| Figure | Target | Measured | Command |
-| --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 3.989 mm^2 (3.929 before the fine bit of the echo filter); missed | `make synth` |
-| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.175 mm^2 | `make synth` |
-| Control and register units (budget 0.42) | | 0.526 mm^2 | `make synth` |
-| Build T standard-cell area | | 3.995 mm^2 | `make synth` |
-| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) |
-| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) |
-| The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) |
-| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed. In shortened runs the DFE coefficient in double precision recovers 6.3 of 7.8 dB, and the six switched quantities together leave the worst pair 1.2 dB below the twin | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) |
-| Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
-| Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) |
-| Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed (`long_100m` at +200 ppm with non-default acquisition fields: 4 of 8 phases, see the model guide) | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) |
-| Whole link of the timed twin on `short_5m` from the testbench's start phase, slave drift over its W2 | at most 1/16 symbol | +200 ppm: links with no symbol error, drift 0.10 symbol, missed, SNR 22.9 to 47.9 dB; -200 ppm: the slave fails W1 | `python3 dv/model/twin_snr.py --case short_5m --ppm 200` (and `--ppm -200`) |
-| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
-| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) |
-| The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
-| The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` |
-| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) |
-| The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) |
-| First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) |
-| Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A and an open at 100 m on pair C | within 2 symbols of the channel model's fault, right sign | 0.05 to 1.05 symbols late, every sign right; `long_100m` without a fault reads none as slave and a false fault as master, missed | `make test` (`tb_diag_*`) |
-| Deskew at the top level, pairs delayed 3, 8, 0 and 6 symbols (out of order) | absorbed, link with no symbol error | offsets as computed, link at 798,468 symbols with 0 errors | `make test` (`top_deskew_skew8`) |
-| Skew of 9 symbols | training restarts with its status reason | restart with reason 7 (skew), no link | `make test` (`top_deskew_skew9`) |
-| MSE window, SNR and margin against the testbench's own sum of `eq_err` squares, energy detect on a silent and an active far end | within a quarter dB | MSE equal to the testbench's sum, SNR and margin as specified, energy detect within its windows; compared with the receiver held in the quiet state only | `make test` (`top_diag_mse_energy`) |
-| Fixed and training patterns on the DAC codes through the shaping FIR, both builds | every code | every code matches | `make test` (`tb_tx_patterns`, `tb_tx_patterns_t`) |
-| Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | no valid output in gigabit mode, values doubled in 100BASE-TX mode, missed | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) |
-| Every interrupt source raised, masked and cleared, both builds | as specified | as specified, but bound checkers fire (gain hold after a diagnostic, a short bank clear on a mode change), so both runs fail | `make test` (`top_irq_sources`, `top_irq_sources_t`) |
-| Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved; the snapshot and sequencer proofs fail on their planted faults (`formal_*_fault` in `make test`) | `make formal` |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 34.0 28.1 32.0 31.0 / 31.8 32.4 33.0 32.8 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) |
+The Run column says where each figure comes from. The rows marked *rerun*
+were measured again with the command named, on the revision that lets a
+manual PGA code replace the cable diagnostic's code in idle, one or two tests
+at a time beside other builds. The same round ran 150 of the 164 tests of
+`make test`, and every one passed except the known failure
+`tb_diag_no_fault_master`. It left out `tb_echo_target`,
+`top_b2b_long_100m`, `top_b2b_long_100m_p200`, `replay_b2b_long_100m`, the
+four model links of `dv/tests/model.tests` and the six mutant groups. The
+rows marked *earlier, not rerun* give the last recorded run of the same
+command on an earlier revision. They were not rerun this time, either because
+the run does not fit in two cores beside that work (synthesis, coverage, the
+back-to-back links and their replays, the long model runs) or because the
+acquisition, timing, format and DFE work changes them.
+
+| Figure | Target | Measured | Command | Run |
+| --- | --- | --- | --- | --- |
+| Build G standard-cell area | at most 3.5 mm^2 | 3.989 mm^2 (3.929 before the fine bit of the echo filter); missed | `make synth` | earlier, not rerun |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | earlier, not rerun |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.175 mm^2 | `make synth` | earlier, not rerun |
+| Control and register units (budget 0.42) | | 0.526 mm^2 | `make synth` | earlier, not rerun |
+| Build T standard-cell area | | 3.995 mm^2 | `make synth` | earlier, not rerun |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) | earlier, not rerun |
+| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | earlier, not rerun |
+| The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
+| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed. In shortened runs the DFE coefficient in double precision recovers 6.3 of 7.8 dB, and the six switched quantities together leave the worst pair 1.2 dB below the twin | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | earlier, not rerun |
+| Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) | earlier, not rerun |
+| Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) | earlier, not rerun |
+| Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed (`long_100m` at +200 ppm with non-default acquisition fields: 4 of 8 phases, see the model guide) | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) | earlier, not rerun |
+| Whole link of the timed twin on `short_5m` from the testbench's start phase, slave drift over its W2 | at most 1/16 symbol | +200 ppm: links with no symbol error, drift 0.10 symbol, missed, SNR 22.9 to 47.9 dB; -200 ppm: the slave fails W1 | `python3 dv/model/twin_snr.py --case short_5m --ppm 200` (and `--ppm -200`) | earlier, not rerun |
+| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) | earlier, not rerun |
+| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) | earlier, not rerun |
+| The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) | earlier, not rerun |
+| The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` | earlier, not rerun |
+| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match | `make test` (`replay_b2b_long_100m`) | earlier, not rerun |
+| The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) | earlier, not rerun |
+| First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) | earlier, not rerun |
+| Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A, an open at 100 m on pair C, and the short at 100 m as master | within 2 symbols of the channel model's fault, right sign | 0.05 to 1.05 symbols late, every sign right. `long_100m` without a fault reads none as slave (largest 10 at position 89) and a false open as master (15 at position 79, threshold 12), missed | `make test` (`tb_diag_*`) | rerun |
+| Deskew at the top level, pairs delayed 5, 0, 7 and 2 symbols, 8 symbols of skew at the slave (out of order) | absorbed, link with no symbol error | offsets 3 8 0 6 at the slave and 2 7 0 5 at the master as computed, link at 798,468 symbols, 0 errors over 69,024 and 69,391 symbols | `make test` (`top_deskew_skew8`) | rerun |
+| Skew of 9 symbols | training restarts with its status reason | the slave restarts from the ready state with reason 7 (skew) at clock 414,485, no link | `make test` (`top_deskew_skew9`) | rerun |
+| MSE window, SNR and margin against the testbench's own sum of `eq_err` squares, energy detect on a silent and an active far end | within a quarter dB | MSE equal to the testbench's sum (4,118 to 4,190 with the far end training, 0 with it silent), SNR within 0.07 dB of the sum and margin as specified, energy set 129 and released 402 to 404 clocks after the signal. Compared with the receiver held in the quiet state only | `make test` (`top_diag_mse_energy`) | rerun |
+| Fixed and training patterns on the DAC codes through the shaping FIR, both builds | every code | every code of three fixed patterns and three raw training runs (8,216 codes each) matches, met | `make test` (`tb_tx_patterns`, `tb_tx_patterns_t`) | rerun |
+| Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | valid one clock after the forced link entry, latency 13 clocks as specified, 0 symbol errors after settling over 262,152 symbols in gigabit mode on both builds and 65,538 symbols in 100BASE-TX mode, met | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) | rerun |
+| Every interrupt source raised, masked and cleared, both builds | as specified | as specified on both builds, with no bound checker firing. CLIP comes from a manual PGA code of 31 set in idle after the cable diagnostic, in force in the clock after its write (12,006 and 12,004 clipped samples), met | `make test` (`top_irq_sources`, `top_irq_sources_t`) | rerun |
+| Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved (the sequencer proof in 233 s), and the snapshot and sequencer proofs fail on their planted faults | the five scripts of `make formal` through the runner (`formal_snapshot`, `formal_seq_progress`, `timing_formal_step`, `eq_dfe_formal`, `deskew_formal_fifo`), and `formal_*_fault` | rerun |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 34.0 28.1 32.0 31.0 / 31.8 32.4 33.0 32.8 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) | earlier, not rerun |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
@@ -159,13 +173,15 @@ The times below were taken on the 8-core machine while other builds ran on it
 | `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,491 s for 164 tests (158 passed, 5 known failures), with the probe build, `replay_b2b_long_100m` (669 s) and the sequencer proof the longest parts. In that run the proof, still with the diagnostic's full refill wait, reached its 20-minute limit and failed; with the shortened wait it took 297 s alone | `.ci/run` |
 | every test of `dv/tests/*.tests` but the six mutant entries, on a clean clone, two at a time with one compile job for the probe testbench | 1,412 s (118 passed, 2 known failures), with the probe build 345 s and `replay_b2b_long_100m` 789 s | `TB_JOBS=1 python3 dv/scripts/run_tests.py --jobs 2 --list` with those lines |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
+| the same at load 14 to 36 | 1,365 s, 797 s of it in Verilator | `bash dv/tb/run.sh probe --build-only` |
+| probe testbenches of both builds at once, one compile job each (load 12 to 17) | 1,499 and 1,495 s, 787 and 789 s of it in Verilator | `TB_JOBS=1 bash dv/tb/run.sh probe --build-only` and `probe_t` |
 | that build and the nine short top-level tests, two at a time | 479 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ replay_frozen` |
 | probe testbench of build T with one compile job (load 15 to 17) | 968 s | `TB_JOBS=1 bash dv/tb/run.sh probe_t --build-only` |
 | the 18 top-level tests of `dv/tests/tb.tests` and the two frozen replays on both probe builds, already built, two at a time (14 passed, 6 known failures) | 475 s | `python3 dv/scripts/run_tests.py --jobs 2 tb_ top_ replay_frozen` |
 | `make test-long` | not timed as a whole yet | `make test-long` |
 | `top_b2b_long_100m`, link and 34,000 clocks of data, 450,332 clocks | 354 to 419 s at load 6 to 10 | its line of `dv/tests/tb.tests` |
 | `top_b2b_short_5m`, the same length | 533 s at load 10 | its line of `dv/tests/long.list` |
-| each `tb_diag_*` cable diagnostic, two passes of 65,536 clocks at one end | 37 to 46 s at load 11 to 15 | its line of `dv/tests/tb.tests` |
+| each `tb_diag_*` cable diagnostic, two passes of 65,536 clocks at one end | 37 to 46 s at load 11 to 15, 49 to 82 s at load 12 to 17 | its line of `dv/tests/tb.tests` |
 | `replay_b2b_long_100m`, the same run with snapshots and its replay through the model, both ends | 1,449 s at load 8 to 12 | its line of `dv/tests/replay.tests` |
 | a back-to-back run without link, 557,147 clocks | 404 to 739 s | the other `top_b2b_*` lines of `dv/tests/long.list` |
 | model runs of the long list | about 13 minutes | `make test-long` |
