@@ -57,6 +57,8 @@
 `define ALP_FFE_TAPS         12
 `define ALP_FFE_X_W          10
 `define ALP_FFE_C_W          14
+// FFE tilt: tap (cursor - 1) minus tap (cursor + 1)
+`define ALP_TILT_W           (`ALP_FFE_C_W + 1)
 `define ALP_FFE_LANES        (`ALP_FFE_TAPS / `ALP_GROUPS)
 `define ALP_DFE_TAPS         16
 `define ALP_DFE_C_W          12

@@ -23,6 +23,7 @@ module alp_ffe (
     output wire [   `ALP_XFER_W-1:0] cap_data,
     output wire [2*`ALP_FFE_Y_W-1:0] y,
     output wire                      cursor_sign,
+    output wire [    `ALP_TILT_W-1:0] ffe_tilt,
     output wire                      sat_event
 );
 
@@ -257,6 +258,27 @@ module alp_ffe (
     endgenerate
 
     assign cursor_sign = tap_negative[cfg_cursor];
+
+    // Export the tilt around the cursor for the timing anchor. Entry k + 1 holds tap k, and taps
+    // outside the bank read as zero.
+    wire [C_W-1:0] tilt_tap      [0:CURSOR_SPAN+1];
+    wire [    4:0] tilt_pre_index;
+    wire [    4:0] tilt_post_index;
+
+    generate
+        for (k = 0; k < CURSOR_SPAN + 2; k = k + 1) begin : g_tilt_tap
+            if (k >= 1 && k <= TAPS) begin : g_in_bank
+                assign tilt_tap[k] = coef[(k-1)*C_W+:C_W];
+            end else begin : g_outside
+                assign tilt_tap[k] = {C_W{1'b0}};
+            end
+        end
+    endgenerate
+
+    assign tilt_pre_index = {1'b0, cfg_cursor};
+    assign tilt_post_index = {1'b0, cfg_cursor} + 5'd2;
+    assign ffe_tilt = {tilt_tap[tilt_pre_index][C_W-1], tilt_tap[tilt_pre_index]} -
+                      {tilt_tap[tilt_post_index][C_W-1], tilt_tap[tilt_post_index]};
 
     // Decode the slot. Writes are held off in reset, so the bank keeps its values.
     assign preload    = op_sel & op_preload;

@@ -74,6 +74,7 @@ module alp_pair_slice #(
     output wire [2*`ALP_SOFT_W-1:0]                     dec_soft,
     output wire [2*`ALP_EQERR_W-1:0]                    eq_err,
     output wire [`ALP_FINE_W-1:0]                       fine_gain,
+    output wire [`ALP_TILT_W-1:0]                       ffe_tilt,
     output wire [1:0]                                   clip_inc,
     output wire                                         agc_settled,
     output wire [`ALP_SAT_W-1:0]                        sat_event
@@ -238,6 +239,7 @@ module alp_pair_slice #(
         .cap_data   (ffe_cap_data),
         .y          (ffe_y),
         .cursor_sign(ffe_negative),
+        .ffe_tilt   (ffe_tilt),
         .sat_event  (ffe_sat)
     );
 
