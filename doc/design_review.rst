@@ -346,8 +346,8 @@ Second reading
      - high
      - In slave W1 the loop locks on pair A alone while the energy search sets
        codes B to D, and only then are the detectors summed.
-     - ``seq_case_slave_search``; the slave search itself in
-       ``timing_search``
+     - ``seq_case_slave_search``; the offset loops of pairs B to D in
+       ``timing_slave_p200``
    * - R5
      - Preloading after a core reset restores coefficients without the gain
        and phase they were trained at.

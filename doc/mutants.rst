@@ -215,8 +215,6 @@ m13     alp_diag       control   diag_unit_scan          killed
 m14     alp_diag       datapath  diag_unit_energy        killed
 m15     alp_diag       datapath  diag_unit_scan          killed
 m21     alp_dfe        control   eq_lanes                killed
-m25     alp_timing     control   timing_search           killed
-m26     alp_timing     control   timing_search           survived, waived
 m27     alp_afe_agc    datapath  afe_agc_set             killed
 m32     alp_deskew     control   deskew_frames_flags     killed
 m33     alp_seq        control   seq_link                killed
@@ -236,8 +234,8 @@ m46     alp_coef_ctl   control   regs_snapshot_preload   killed
 m47     alp_diag       datapath  diag_unit_energy        killed
 ======  =============  ========  ======================  ==============================
 
-Of the 30 rows, 15 are control and 15 datapath. 24 are killed, five are
-proved equivalent and one is waived.
+Of the 28 rows, 13 are control and 15 datapath. 23 are killed and five are
+proved equivalent.
 
 * ``m36`` sets the count of bad MSE windows to one instead of zero after a
   good window, so the link drops one window early. It survived ``seq_link``.
@@ -256,9 +254,6 @@ proved equivalent and one is waived.
   cuts back, so the extra high bits never reach the target. eqy proves all
   three. ``m42`` needs ``read_slang``, and the slicer trees next to ``m43``
   need the ``pdr`` engine.
-* ``m26`` changes the reset value of ``search_count_reg`` in ``alp_timing``.
-  The value is never read, because ``search_start`` loads zero before the
-  search leaves its idle state, so the row is waived.
 
 Rows that left the table
 ------------------------
@@ -273,6 +268,7 @@ m18 to m20, m31        canceller files                       m37 to m40 (draw3)
 m22 to m24             ``alp_ffe.v``, ``alp_dfe_core.v``     m41 to m43 (draw3)
 m28 to m30             ``alp_regs.v``, split into three      m44 to m46 (draw3)
 m16                    ``alp_diag.v``                        m47 (draw4)
+m25, m26               ``alp_timing.v``, phase search gone   not replaced yet
 =====================  ====================================  =====================================
 
 Every one of them left because its line is gone. The later draws were run as

@@ -423,7 +423,7 @@ Proof                     Property                                             S
 ========================  ===================================================  ============================  ==========
 ``eq_dfe_formal``         unrolled DFE equals the serial DFE                   see *Equalizers*              not rerun
 ``deskew_formal_fifo``    deskew FIFO loses, duplicates and reorders nothing   see *Deskew*                  not rerun
-``timing_formal_step``    code A moves at most one step per clock              see *Timing recovery*         not rerun
+``timing_formal_step``    every phase code moves at most one step per clock    4-induction, unbounded        3 s
 ``formal_snapshot``       snapshot consistency of the canceller banks          8-induction, unbounded        72 to 199 s
 ``formal_seq_progress``   bounded progress of the startup sequencer            PDR, unbounded                114 to 247 s
 ========================  ===================================================  ============================  ==========

@@ -1,11 +1,20 @@
 Timing recovery (alp_timing)
 ============================
 
-alp_timing drives the four 7-bit phase codes of the AFE. In master mode it runs
-a one-time phase search per pair and then holds the codes. In slave mode the
-code of pair A steers the end's clock through a Mueller-Muller loop, and codes
-B to D are static offsets found by the same search. Code 0 is the reset value,
-and a higher code samples later by 1/128 symbol per step.
+alp_timing drives the four 7-bit phase codes of the AFE from one
+Mueller-Muller detector per pair. Each detector also takes the tilt of its
+own pair's FFE around the cursor, which anchors the FFE against the loop that
+steers that pair. In slave role the code of pair A steers the end's clock
+through a common proportional-integral loop over the pairs that have passed
+their acquisition check, and codes B to D are offsets from that clock. In
+master role the clock runs free and all four codes are offsets. Each offset
+code has a first-order offset loop that runs only while the sequencer lets its
+pair acquire, and the code is held otherwise.
+
+Code 0 is the reset value, and a higher code samples later by 1/128 symbol per
+step. A code moves by at most one step per clock, modulo 128, whatever its
+source (common loop, offset loop or retry walk). Only ``held_load`` may move a
+code further in one clock.
 
 In the formulas below, ``>>>`` is an arithmetic right shift (floor), and
 ``sat_n(v)`` clamps *v* to the range of an *n*-bit two's complement number.
@@ -13,183 +22,250 @@ In the formulas below, ``>>>`` is an arithmetic right shift (floor), and
 Ports
 -----
 
-====================  =====  =====================================================
-Port                  Dir    Meaning
-====================  =====  =====================================================
-``cfg_role_master``   in     master mode when high, slave mode when low
-``cfg_mode_100tx``    in     100BASE-TX: the loop runs as in slave mode
-``cfg_t_dwell``       in     clocks of energy accumulation per code (0 acts as 1)
-``ffe_x``             in     FFE inputs of all pairs (search energy)
-``dec_sym``           in     decisions of all pairs
-``eq_err``            in     slicer errors of all pairs
-``kp``, ``ki``        in     proportional and integral shifts of the loop
-``search_start``      in     one-clock pulse: start the phase search
-``loop_run``          in     let the slave loop run
-``loop_hold``         in     hold the loop frequency, ignore the detector
-``det_mask``          in     per pair, include the pair's detector in the loop
-``energy_det``        in     per pair, energy detected on the pair
-``held_load``         in     load ``held_phase`` and ``held_freq``
-``search_done``       out    the searched codes are in place
-``phase_code``        out    phase codes of pairs A to D, pair A in the low bits
-``loop_freq``         out    integral term of the loop (see below)
-``sat_event``         out    one-clock pulse on saturation
-====================  =====  =====================================================
+=======================  =====  ======  ==========================================================
+Port                     Dir    Bits    Meaning
+=======================  =====  ======  ==========================================================
+``cfg_role_master``      in     1       master role when high, slave role when low
+``cfg_mode_100tx``       in     1       100BASE-TX mode: only the receive pair is used
+``cfg_rx_pair``          in     2       receive pair in 100BASE-TX mode
+``dec_sym``              in     4x2x3   decisions of all pairs
+``eq_err``               in     4x2x12  slicer errors of all pairs
+``ffe_tilt``             in     4x15    per pair, FFE tap (cursor - 1) minus tap (cursor + 1)
+``kp``, ``ki``           in     4, 4    proportional and integral shifts of the common loop
+``ko``                   in     4       gain shift of every offset loop
+``ka``                   in     4       anchor gain shift
+``loop_run``             in     1       let the common loop run (slave role only)
+``loop_hold``            in     1       hold the common loop's frequency and proportional term
+``common_mask``          in     4       per pair, the pair may join the common sum
+``offset_run``           in     4       per pair, the pair's offset loop runs this clock
+``pair_start``           in     4       per pair, one-clock pulse at the start of acquisition
+``pair_retry``           in     4       per pair, one-clock pulse: walk the code a quarter symbol on
+``energy_det``           in     4       per pair, energy detected on the pair
+``held_load``            in     1       load ``held_phase`` and ``held_freq``
+``held_phase``           in     4x7     held codes, pair A in the low bits
+``held_freq``            in     16      held loop frequency
+``phase_code``           out    4x7     phase codes of pairs A to D, pair A in the low bits
+``code_walking``         out    4       per pair, a retry walk is in progress
+``loop_freq``            out    16      integral term of the common loop (see below)
+``sat_event``            out    1       one-clock pulse on saturation of the integral term
+=======================  =====  ======  ==========================================================
 
-Phase search
-------------
-
-A pulse on ``search_start`` clears ``search_done`` and starts the search. In
-master mode it covers all four pairs, and in slave mode pairs B to D while the
-loop keeps steering pair A. Pair A takes part only while the unit stays in
-master mode outside 100BASE-TX. The searched pairs move together, each with its own
-energy accumulator and best-energy register. For each code from 0 to 127 the
-unit puts the code on the searched pairs, waits 32 clocks for the AFE and the
-receive path to settle, and then accumulates the energy of every searched pair
-over ``cfg_t_dwell`` clocks:
-
-``E = sat_20(E + ((|x_even| + |x_odd|) >> 2))``
-
-where *x* are the pair's ``ffe_x`` samples and ``|x|`` is the one's complement
-magnitude (*x* for positive *x*, *-x - 1* for negative *x*). The two low bits
-of each clock's sum are dropped because the dwell averages over many clocks.
-In the clock after the last dwell clock, each pair compares *E* with its best
-energy so far and keeps *E* and the code if *E* is strictly greater, so the
-lowest code wins a tie. The best energy starts at zero, so a pair with no energy at all ends on
-code 0. A search takes 128 * (33 + ``cfg_t_dwell``) clocks.
-
-After code 127 the searched pairs take their best codes and ``search_done``
-rises in the same clock. The codes then stay fixed until the next
-``search_start`` or ``held_load``. A ``search_start`` during a search restarts
-it. Keep the product of ``cfg_t_dwell`` and half the mean magnitude below 2^20,
-because a saturated energy raises ``sat_event`` and makes codes tie. At full
-scale this allows a dwell of 4096 clocks.
-
-Slave loop
-----------
+In 100BASE-TX mode the unit uses only the pair that ``cfg_rx_pair`` names. The
+other pairs' bits of ``common_mask``, ``offset_run`` and ``energy_det`` are
+ignored there, because pair A carries only the end's own echo.
 
 Detector
-~~~~~~~~
+--------
 
-The detector uses the decisions *a* and errors *e* of the pairs that it
-includes. Each error is first reduced to 8 bits as ``e >>> 4``. For each
-included pair, with *a'* and *e'* the odd decision and reduced error of the
+Each pair *p* has the same detector. Its errors are first reduced to 8 bits
+as ``e >>> 4``. With *a'* and *e'* the odd decision and reduced error of the
 previous clock,
 
 ``z_even = e_even * a' - e' * a_even``
 
 ``z_odd = e_odd * a_even - e_even * a_odd``
 
-and the detector output *D* is the sum of both terms over the included pairs,
-exact in 14 bits. The products are formed by selecting *e* or *2e* and
+``MM_p = z_even + z_odd``
+
+exact in 12 bits. The products are formed by selecting *e* or *2e* and
 inverting, with the ones of the inverted terms added in the pair's sum. The
 decision codes -4, -3 and +3 count as zero. Because the soft value is
-``128 * a + e``, this is the Mueller-Muller detector on the soft values. *D* is
-registered, so the decisions of clock *n* act on the loop in clock *n + 1*.
+``128 * a + e``, this is the Mueller-Muller detector on the soft values.
 
-The sequencer chooses the included pairs through ``det_mask``: pair A alone
-until the other pairs have their codes (and in the equalizer acquisition,
-until each of them has passed its check), then every pair, and the receive
-pair alone in 100BASE-TX mode.
+The anchor compares the pair's FFE tilt with the reference *R_p* that the unit
+took at the pair's start:
 
-Loop filter
-~~~~~~~~~~~
+``T_p = tilt_p - R_p`` (16 bits)
 
-The integral term is a 24-bit signed register *F* (reset 0), and ``loop_freq``
-is its top 16 bits, ``F >>> 8``. The phase register *P* is 17-bit signed with 16
-fractional bits of a code (reset 0). The proportional term is
+``A_p = (T_p + 2^(ka - 1)) >>> ka`` for ``ka`` 1 to 15, and ``A_p = T_p`` for
+``ka`` 0
 
-``prop = sat_16(D * 2^(16 - kp))``
+``D_p = sat_12(MM_p + A_p)``
 
-In a clock with ``loop_run`` high in slave mode or 100BASE-TX mode:
+*A_p* is rounded rather than floored, because a floored anchor biases the lock
+by half an anchor LSB, which is about one code at ``ka`` 6. *D_p* is
+registered, so the decisions and tilt of clock *n* act on the loops in clock
+*n + 1*, and a code changes on ``phase_code`` in clock *n + 2*.
 
-``F = sat_24(F + floor(D * 2^(12 - ki)))``
+A positive *D_p* means that the pair samples early, so its code steps up.
+When the sampling phase is late, the FFE moves weight to the tap after the
+cursor, *T_p* falls, and the anchor steps the code back. One LSB of *A_p* is
+2^ka tilt LSBs, so the FFE can drift by up to half of that without an anchor
+response. In the unit test's model, where one code of FFE delay is about 29
+tilt LSBs, that is about one code at ``ka`` 6 and four codes at ``ka`` 8.
+
+``ffe_tilt`` comes from each pair's alp_ffe, combinationally from its
+coefficient bank: the tap before the cursor set by the CURSOR field, minus
+the tap after it, with taps outside the bank read as zero. The FFE clear
+value puts ``-(cfg_init >>> 1)`` on the tap after the cursor, so the preset
+alone has a tilt of about half the cursor. *R_p* is reset to zero, so the
+sequencer must raise ``pair_start`` for a pair before its detector is used.
+
+Common loop
+-----------
+
+The common loop runs in slave role only, in gigabit and 100BASE-TX modes, and
+steers code A. It sums the detectors of the pairs in its set *C*:
+
+``C = common_mask & ~offset_run`` (in 100BASE-TX mode, the receive pair alone
+within that)
+
+``S = sum of D_p over C`` (14 bits)
+
+A pair whose offset loop runs is therefore never in the sum, whatever
+``common_mask`` says. The integral term is a 24-bit signed register *F*
+(reset 0), and ``loop_freq`` is its top 16 bits, ``F >>> 8``. The phase
+register *P* is 17-bit signed with 16 fractional bits of a code (reset 0). The
+proportional term is
+
+``prop = sat_16(S * 2^(16 - kp))``
+
+In a clock with ``loop_run`` high in slave role:
+
+``F = sat_24(F + floor(S * 2^(12 - ki)))``
 
 ``P1 = P + prop + loop_freq``
 
 using *F* from before the update. The loop holds when ``loop_hold`` is high or
-when any pair of ``det_mask`` has ``energy_det`` low, because a silent far end
-gives the detector nothing to track. While it holds, *F* keeps its value and
-*P1* = *P* + ``loop_freq``. If *P1* is 65536 or more, the code of pair A steps
-up by one modulo 128 and *P* = *P1* - 65536. If *P1* is -65536 or less, the
-code steps down by one and *P* = *P1* + 65536. Otherwise *P* = *P1*. Both
-``prop`` and ``loop_freq`` are 16-bit values, so the increment is at most one
-code in size. *P* therefore stays within one code without a separate clamp, and
-the code moves at most one step per clock. A step from 127 is to 0, and a step down
-from 0 is to 127. With ``loop_run`` low, *F*, *P* and the code hold. In master
-mode outside 100BASE-TX the loop does not run.
+when any pair of *C* has ``energy_det`` low, because a silent far end gives the
+detector nothing to track. While it holds, *F* keeps its value and *P1* =
+*P* + ``loop_freq``. If *P1* is 65536 or more, code A steps up by one modulo
+128 and *P* = *P1* - 65536. If *P1* is -65536 or less, code A steps down and
+*P* = *P1* + 65536. Otherwise *P* = *P1*. The increment is at most one code in
+size, so *P* stays within one code without a separate clamp. With
+``loop_run`` low or in master role, *F*, *P* and the loop's steps hold.
 
-The decisions of clock *n* therefore change the phase code on ``phase_code`` in
-clock *n + 2*.
+The unit registers ``kp``, ``ki`` and ``ko`` before use, because they arrive
+late through the sequencer's gear selection, so a gain change acts one clock
+after it is on the inputs.
 
-The unit registers ``kp`` and ``ki`` before use, because they arrive late
-through the sequencer's gear selection, so a gain change acts on the loop one
-clock after it is on the inputs.
+One LSB of ``loop_freq`` moves the phase by 2^-16 code per clock. With 128
+codes per symbol and two symbols per clock, that is a frequency offset of
+2^-24, about 0.0596 ppm. The full range of plus or minus 32767 covers about
+1953 ppm, and 300 ppm is about 5033. A constant offset of 200 ppm steps the
+code about once every 20 clocks.
 
-A positive *D* means that the sampling instant is early, so the code steps up.
-The unit tests lock with ``kp`` 5 and ``ki`` 1 on pair A alone and with ``kp``
-7 and ``ki`` 3 on all four pairs, which keep about the same loop bandwidth.
+Offset loops
+------------
 
-Units of loop_freq
-~~~~~~~~~~~~~~~~~~
+Codes B to D have an offset loop in both roles, and code A has one in master
+role only. The loop of pair *p* runs in a clock with ``offset_run[p]`` high.
+Its fraction *O_p* is 13-bit signed with 12 fractional bits of a code
+(reset 0):
 
-One LSB of ``loop_freq`` moves the phase by 2^-16 code per clock. With 128 codes
-per symbol and two symbols per clock, that is a frequency offset of 2^-24,
-about 0.0596 ppm. The full range of plus or minus 32767 covers about 1953 ppm,
-and 300 ppm is about 5033. A constant offset of 200 ppm steps the code about
-once every 20 clocks.
+``inc_p = sat_13(floor(D_p * 2^(12 - ko)))``
+
+``O1 = O_p + inc_p``
+
+If *O1* is 4096 or more, the code steps up by one modulo 128 and *O_p* = *O1* -
+4096. If *O1* is -4096 or less, the code steps down and *O_p* = *O1* + 4096.
+Otherwise *O_p* = *O1*. *O_p* therefore stays within one code. The gain is
+2^-ko code per detector unit, the same scale as the common loop's
+proportional term at ``kp`` = ``ko``. The increment is exact for ``ko`` up to
+12. At 13 to 15 it is floored, which biases the loop downward by up to half
+an LSB of *O_p* per clock, so do not use those values.
+
+Start and retry
+---------------
+
+Each pair keeps a start code *S_p* (reset 0). A ``pair_start`` pulse sets
+*S_p* to the pair's present code, clears *O_p*, takes *R_p* from ``ffe_tilt``
+and ends any retry walk of the pair. The sequencer raises it once the FFE holds
+its preset.
+
+A ``pair_retry`` pulse sets *S_p* to *S_p* + 32 modulo 128 and starts a walk.
+In every following clock in which the code differs from *S_p*, the code steps
+up by one, and ``code_walking[p]`` is high. The walk ends in the clock in which
+the code equals *S_p*, so a walk from the start code takes 32 clocks and
+``code_walking`` falls with the code on its new start. Start the pair again
+only when ``code_walking`` is low. For pair A in slave role the walk moves the
+steered clock. A loop step that falls in a walk clock is dropped, and the
+loop's fraction still loses it. A ``pair_retry`` in the same clock as a
+``pair_start`` of the same pair is ignored, and a second retry during a walk
+moves the target a further 32 codes.
+
+The code of each pair takes, in order of priority: ``held_load``, a walk step,
+a loop step up, a loop step down.
 
 Held state
 ----------
 
-``held_load`` sets the four codes to ``held_phase``, *F* to ``held_freq``
-times 256 and *P* to zero, stops any search and sets ``search_done``.
+``held_load`` sets the four codes and the four start codes to
+``held_phase``, *F* to ``held_freq`` times 256, and *P* and every *O_p* to zero,
+and stops every walk. The anchor references keep their values.
 
 Saturation and reset
 --------------------
 
-``sat_event`` is registered and pulses one clock after *F* or the search
-energy saturates. The proportional term saturates often during acquisition by
-design and raises no event. The core reset sets every code, *F* and *P* to
-zero, stops the search and clears ``search_done``.
+``sat_event`` is registered and pulses one clock after *F* saturates while the
+loop adapts. The clamps of *D_p*, of the proportional term and of the offset
+increments are part of the loop's definition and raise no event. The core
+reset sets every code, start code, fraction, anchor reference and *F* to zero
+and stops every walk. The gain registers and the detector pipeline are not
+reset.
 
 Verification
 ------------
 
 The unit tests are in ``dv/tests/unit/timing`` and run with assertions on, from
 random initial state, on fixed seeds. The bound checker
-``dv/checkers/alp_timing_check.sv`` asserts that code A moves at most one step
-per clock modulo 128 outside ``held_load`` in slave or 100BASE-TX mode, that
-*P* never reaches minus one code, and that only ``search_start`` clears
-``search_done``.
+``dv/checkers/alp_timing_check.sv`` asserts in every role and mode that every
+code moves at most one step per clock modulo 128 outside ``held_load``, that
+*P* and every *O_p* stay within one code, and that no pair is in the common
+sum while its ``offset_run`` is high. Every test also counts code moves of
+more than one step, and fails on any, or on ``sat_event``.
 
-=====================  ==========================================================================
-Test                   Pass criterion
-=====================  ==========================================================================
-timing_search          master search of all pairs and slave search of pairs B to D on a
-                       pulse-shaped amplitude profile per pair: every code equals the maximum
-                       of the energies recomputed from the driven samples and lies within 2 of
-                       the profile peak, ``search_done`` rises after exactly
-                       128 * (33 + ``cfg_t_dwell``) + 1 clocks, and ``held_load`` loads the codes
-timing_slave_p200      a clock offset of +200 ppm: pair A locks within 4 codes, the search finds
-                       the skews of pairs B to D within 2 codes, the loop on all pairs stays
-                       within 3 codes, ``loop_freq`` is within 10 % of 3355, and with
-                       ``loop_hold`` the code keeps tracking within 6 codes; the code wraps 127
-                       to 0 at least five times and never moves more than one step per clock
-timing_slave_m200      the same at -200 ppm, with wraps from 0 to 127
-timing_slave_100tx     100BASE-TX mode at 200 ppm with receive pair B: the loop locks pair B
-                       within 4 codes through code A while pair A carries a false phase of 0.3
-                       symbol that the detector must ignore
-timing_slave_energy    as timing_slave_p200, then the energy of pair C drops while it is
-                       included: ``loop_freq`` keeps its value exactly and the code keeps
-                       tracking within 6 codes; with the energy of every included pair back,
-                       the loop tracks within 6 codes again
-timing_slave_energy    the same in 100BASE-TX mode at -200 ppm with pair B's energy dropping,
-_100tx                 then pair A's, which is outside ``det_mask`` and must not hold the loop
-timing_formal_step     SymbiYosys proves by k-induction (depth 8, unbounded) that code A moves
-                       at most one step per clock modulo 128 outside ``held_load``, for every
-                       input sequence in slave and 100BASE-TX mode
-=====================  ==========================================================================
+The testbench's timing model gives each pair a phase in symbols. It is the
+end's clock phase, which moves 1/128 symbol with each step of code A in slave
+role and drifts against the far end by the test's offset, plus the pair's own
+code where that code is an offset, less the pair's cable skew, less the delay
+that the pair's FFE model absorbs. The receiver outputs are formed from a
+raised-cosine pulse with a roll-off of 0.3 over five symbols, slicer noise of 3
+units and a latency of 11 clocks from the code to the decisions. Each pair's
+FFE model reports a tilt of ``1024 - 3770 d``, where *d* is the delay in
+symbols that the FFE absorbs. *d* is zero except in timing_anchor, where it
+follows the phase error with a step of 1/256 per clock and drifts.
 
-The timing model of the slave tests is a raised-cosine pulse with a roll-off of
-0.3, a receive latency of 11 clocks from the code to the decisions, and slicer
-noise of 3 units.
+==============================  ========================================================================
+Test                            Pass criterion
+==============================  ========================================================================
+timing_slave_p200               +200 ppm, ``kp`` 5, ``ki`` 1: pair A alone locks within 4 codes over
+                                40,000 clocks while code A wraps from 127 to 0 at least five times.
+                                Then the offset loops of pairs B to D (``ko`` 6, their bits of
+                                ``common_mask`` set) bring the phase error of each pair, with skews of
+                                24, 100 and 40 codes, within 4 codes while pair A stays locked. With every pair in the
+                                sum at ``kp`` 7, ``ki`` 3, every pair stays within 3 codes, codes B to
+                                D do not move, and ``loop_freq`` is within 10 % of 3355. With
+                                ``loop_hold`` the code keeps tracking within 6 codes
+timing_slave_m200               the same at -200 ppm, with wraps from 0 to 127
+timing_master                   master role with ``loop_run`` and every mask bit high: the four
+                                offset loops bring the phase errors of pairs A to D within 4 codes, then
+                                every code holds exactly for 10,000 clocks and ``loop_freq`` stays 0
+timing_retry                    ``held_load`` loads the codes; a retry of pair B walks it from 110
+                                through 127 and 0 to 14 one step per clock with ``code_walking`` high
+                                for exactly those 32 clocks, and a second retry ends at 46; a retry of
+                                pair A in slave role walks the steered code to its start plus 32 while
+                                the loop runs at +200 ppm; in master role a retry of pair D walks it
+                                32 codes and its offset loop then acquires within 4 codes
+timing_anchor                   +200 ppm, ``ka`` 6, pair A's FFE model drifting by one code every 500
+                                clocks: over 100,000 clocks after the lock, the FFE delay stays within
+                                3 codes in the second half and pair A stays locked. Without the anchor
+                                the same drift moves the FFE by about 280 codes
+timing_slave_100tx              100BASE-TX slave at +200 ppm with receive pair B, every bit of
+                                ``common_mask`` set and the offset loops of pairs A, C and D asked to
+                                run: the loop locks pair B within 4 codes through code A, and within
+                                3 codes once those requests drop, while pair A, at another phase, is
+                                ignored and codes B to D never move
+timing_master_100tx             100BASE-TX master with receive pair B and every ``offset_run`` bit
+                                high: only code B moves, its offset loop brings pair B's phase error
+                                within 4 codes, and every code then holds exactly for 10,000 clocks
+timing_slave_energy             as timing_slave_p200, then the energy of pair C drops while it is in
+                                the sum: ``loop_freq`` keeps its value exactly and pair A keeps
+                                tracking within 6 codes; with pair C out of ``common_mask`` the loop
+                                adapts again and tracks within 4 codes
+timing_slave_energy_100tx       100BASE-TX slave at -200 ppm: the loss of the receive pair's energy
+                                holds ``loop_freq`` exactly, and the loss of pair A's energy does not
+timing_formal_step              SymbiYosys proves by k-induction at depth 4 (unbounded) that every
+                                code moves at most one step per clock modulo 128 outside
+                                ``held_load``, for every input sequence in both roles and modes
+==============================  ========================================================================

@@ -1,53 +1,67 @@
 // Timing recovery checker
 
 module alp_timing_check #(
-    parameter integer PHASE_W = 7,
-    parameter integer FRAC_W  = 17
+    parameter integer PAIRS    = 4,
+    parameter integer PHASE_W  = 7,
+    parameter integer FRAC_W   = 17,
+    parameter integer OFFSET_W = 13
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire               cfg_role_master,
-    input wire               cfg_mode_100tx,
-    input wire               held_load,
-    input wire               search_start,
-    input wire [PHASE_W-1:0] code_a,
-    input wire [ FRAC_W-1:0] phase_frac,
-    input wire               search_done
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        held_load,
+    input wire [   PAIRS*PHASE_W-1:0] codes,
+    input wire [          FRAC_W-1:0] phase_frac,
+    input wire [  PAIRS*OFFSET_W-1:0] offset_frac,
+    input wire [           PAIRS-1:0] common_pairs,
+    input wire [           PAIRS-1:0] offset_run
 );
 
-    logic [PHASE_W-1:0] code_prev;
-    logic               step_checked;
+    logic [PAIRS*PHASE_W-1:0] codes_prev;
+    logic                     step_checked;
 
-    // Keep the previous code and whether a load replaced it
+    // Keep the previous codes and whether a load replaced them
     always @(posedge clk) begin
-        code_prev    <= code_a;
+        codes_prev   <= codes;
         step_checked <= rst_n & ~held_load;
     end
 
-    // The steered code moves at most one step per clock, modulo 128
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (step_checked && (!cfg_role_master || cfg_mode_100tx)) |->
-            (code_a == code_prev || code_a == code_prev + 1'b1 || code_a == code_prev - 1'b1))
-    else $error("timing check: code A moved from %0d to %0d in one clock", code_prev, code_a);
+    for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+        wire [PHASE_W-1:0] code;
+        wire [PHASE_W-1:0] code_prev;
+        wire [PHASE_W-1:0] step;
+
+        assign code      = codes[p*PHASE_W+:PHASE_W];
+        assign code_prev = codes_prev[p*PHASE_W+:PHASE_W];
+        assign step      = code - code_prev;
+
+        // Every code moves at most one step per clock, modulo 128, in every role and mode
+        assert property (@(posedge clk) disable iff (!rst_n)
+            step_checked |-> (step == '0 || step == PHASE_W'(1) || step == '1))
+        else $error("timing check: code %0d moved from %0d to %0d in one clock", p, code_prev, code);
+
+        // The offset fraction stays within one code
+        assert property (@(posedge clk) disable iff (!rst_n)
+            offset_frac[p*OFFSET_W+:OFFSET_W] != {1'b1, {(OFFSET_W - 1) {1'b0}}})
+        else $error("timing check: offset fraction of pair %0d reached minus one code", p);
+    end
 
     // The phase register stays within one code
     assert property (@(posedge clk) disable iff (!rst_n) phase_frac != {1'b1, {(FRAC_W - 1) {1'b0}}})
     else $error("timing check: phase register reached minus one code");
 
-    // Only a new search clears the done flag
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(search_done) |-> $past(search_start))
-    else $error("timing check: search_done fell without search_start");
+    // No pair is in the common sum while its offset loop runs
+    assert property (@(posedge clk) disable iff (!rst_n) (common_pairs & offset_run) == '0)
+    else $error("timing check: pairs %b in the common sum with their offset loops running", common_pairs & offset_run);
 
 endmodule
 
 bind alp_timing alp_timing_check u_timing_check (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg_role_master(cfg_role_master),
-    .cfg_mode_100tx (cfg_mode_100tx),
-    .held_load      (held_load),
-    .search_start   (search_start),
-    .code_a         (phase_reg[6:0]),
-    .phase_frac     (frac_reg),
-    .search_done    (search_done_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .held_load   (held_load),
+    .codes       (phase_reg),
+    .phase_frac  (frac_reg),
+    .offset_frac ({g_offset[3].offset_reg, g_offset[2].offset_reg, g_offset[1].offset_reg, g_offset[0].offset_reg}),
+    .common_pairs(common_pairs),
+    .offset_run  (offset_run)
 );

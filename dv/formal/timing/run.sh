@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prove the timing recovery step property with SymbiYosys
+# Prove the timing code step property with SymbiYosys
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"

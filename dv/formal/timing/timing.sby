@@ -1,9 +1,9 @@
-# Timing recovery: the steered phase code moves at most one step per clock, modulo 128.
-# Unbounded proof by k-induction over every input sequence in slave and 100BASE-TX mode.
+# Timing recovery: every phase code moves at most one step per clock, modulo 128.
+# Unbounded proof by k-induction at depth 4 over every input sequence, in both roles and modes.
 
 [options]
 mode prove
-depth 8
+depth 4
 
 [engines]
 smtbmc yices

@@ -1,0 +1,543 @@
+// Timing recovery unit test
+
+`timescale 1ns / 1ps
+`include "alp_defines.vh"
+
+module tb_timing;
+
+    localparam integer NP = 4;
+    localparam integer HIST = 12;
+    localparam integer GRID = 1024;
+    localparam integer SPAN = 5;
+    localparam integer WATCHDOG = 400000;
+    localparam real PI = 3.14159265358979;
+    localparam real BETA = 0.3;
+    localparam real NOISE = 3.0;
+    localparam real TILT_PER_SYMBOL = 3770.0;
+    localparam integer TILT_PRESET = 1024;
+
+    logic        clk = 1'b0;
+    logic        rst_n = 1'b0;
+
+    logic        role_master;
+    logic        mode_100tx;
+    logic [ 1:0] rx_pair;
+    logic [23:0] dec_sym;
+    logic [95:0] eq_err;
+    logic [59:0] ffe_tilt;
+    logic [ 3:0] kp;
+    logic [ 3:0] ki;
+    logic [ 3:0] ko;
+    logic [ 3:0] ka;
+    logic        loop_run;
+    logic        loop_hold;
+    logic [ 3:0] common_mask;
+    logic [ 3:0] offset_run;
+    logic [ 3:0] pair_start;
+    logic [ 3:0] pair_retry;
+    logic [ 3:0] energy_det;
+    logic        held_load;
+    logic [27:0] held_phase;
+    logic [15:0] held_freq;
+
+    wire  [27:0] phase_code;
+    wire  [ 3:0] code_walking;
+    wire  [15:0] loop_freq;
+    wire         sat_event;
+
+    always #8 clk = ~clk;
+
+    alp_timing dut (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cfg_role_master(role_master),
+        .cfg_mode_100tx (mode_100tx),
+        .cfg_rx_pair    (rx_pair),
+        .dec_sym        (dec_sym),
+        .eq_err         (eq_err),
+        .ffe_tilt       (ffe_tilt),
+        .kp             (kp),
+        .ki             (ki),
+        .ko             (ko),
+        .ka             (ka),
+        .loop_run       (loop_run),
+        .loop_hold      (loop_hold),
+        .common_mask    (common_mask),
+        .offset_run     (offset_run),
+        .pair_start     (pair_start),
+        .pair_retry     (pair_retry),
+        .energy_det     (energy_det),
+        .held_load      (held_load),
+        .held_phase     (held_phase),
+        .held_freq      (held_freq),
+        .phase_code     (phase_code),
+        .code_walking   (code_walking),
+        .loop_freq      (loop_freq),
+        .sat_event      (sat_event)
+    );
+
+    // Timing model. The clock phase of the end moves with code A in slave role and drifts
+    // against the far end by ppm; pair p samples at that phase, plus its own code where the code
+    // is an offset, less its cable phase skew[p]/128, less the delay that its FFE absorbs.
+    real    ppm;
+    real    clock_phase;
+    real    phase_hist  [HIST];
+    int     code_hist   [  NP] [HIST];
+    int     code_prev   [  NP];
+    int     skew        [  NP];
+    real    ffe_delay   [  NP];
+    real    ffe_drift;
+    real    ffe_mu;
+    real    tau_eff     [  NP];
+    real    pulse_table [SPAN] [GRID];
+    int     symbols     [  NP] [SPAN];
+    int     cycle;
+    int     errors;
+    int     wraps_up;
+    int     wraps_down;
+    int     big_steps;
+    bit     load_clock;
+    logic [3:0] held_check;
+    int     held_codes  [  NP];
+    string  scenario;
+
+    function automatic real pulse(real t);
+        real denominator;
+        real sinc;
+        if (t > -1.0e-9 && t < 1.0e-9) return 1.0;
+        sinc = $sin(PI * t) / (PI * t);
+        denominator = 1.0 - (2.0 * BETA * t) ** 2;
+        if (denominator > -1.0e-6 && denominator < 1.0e-6) return sinc * PI / 4.0;
+        return sinc * $cos(PI * BETA * t) / denominator;
+    endfunction
+
+    function automatic real wrap_half(real value);
+        while (value >= 0.5) value -= 1.0;
+        while (value < -0.5) value += 1.0;
+        return value;
+    endfunction
+
+    function automatic int gauss_noise(real sigma);
+        real total;
+        total = 0.0;
+        for (int k = 0; k < 4; k++) total += real'($urandom_range(0, 1000)) / 1000.0 - 0.5;
+        return int'(total * sigma * 1.732);
+    endfunction
+
+    function automatic int code_of(int p);
+        return int'(phase_code[7*p+:7]);
+    endfunction
+
+    // Distance of a code from a target, modulo 128
+    function automatic int code_distance(int code, int target);
+        int difference;
+        difference = (code - target) & 127;
+        return difference >= 64 ? 128 - difference : difference;
+    endfunction
+
+    // Is code p an offset from the clock, rather than the clock itself?
+    function automatic bit is_offset(int p);
+        return role_master || p != 0;
+    endfunction
+
+    // Advance the far-end symbols and form this clock's receiver outputs
+    task automatic drive();
+        int step;
+        for (int k = HIST - 1; k > 0; k--) phase_hist[k] = phase_hist[k-1];
+        for (int p = 0; p < NP; p++) begin
+            for (int k = HIST - 1; k > 0; k--) code_hist[p][k] = code_hist[p][k-1];
+            code_hist[p][0] = code_of(p);
+            step = (code_hist[p][0] - code_prev[p]) & 127;
+            if (step != 0 && step != 1 && step != 127 && cycle > 5 && !load_clock) big_steps++;
+            if (p == 0 && !role_master) begin
+                if (step == 1) begin
+                    clock_phase += 1.0 / 128.0;
+                    if (code_hist[0][0] == 0) wraps_up++;
+                end else if (step == 127) begin
+                    clock_phase -= 1.0 / 128.0;
+                    if (code_hist[0][0] == 127) wraps_down++;
+                end
+            end
+            code_prev[p] = code_hist[p][0];
+        end
+        load_clock = held_load;
+        clock_phase -= 2.0 * ppm * 1.0e-6;
+        phase_hist[0] = clock_phase;
+
+        for (int p = 0; p < NP; p++) begin
+            real tau;
+            int  index;
+            tau = phase_hist[HIST-1] - real'(skew[p]) / 128.0 - ffe_delay[p];
+            if (is_offset(p)) tau += real'(code_hist[p][HIST-1]) / 128.0;
+            tau = wrap_half(tau);
+            tau_eff[p] = tau;
+
+            // Let the FFE absorb part of the phase error and drift along its taps
+            ffe_delay[p] += ffe_mu * tau + (p == 0 ? ffe_drift : 0.0);
+            ffe_tilt[15*p+:15] = 15'(TILT_PRESET - int'(TILT_PER_SYMBOL * ffe_delay[p]));
+
+            index = int'((tau + 0.5) * GRID);
+            if (index >= GRID) index = GRID - 1;
+            for (int s = 0; s < 2; s++) begin
+                real y;
+                int  soft_value;
+                int  decision;
+                int  level;
+                for (int k = SPAN - 1; k > 0; k--) symbols[p][k] = symbols[p][k-1];
+                symbols[p][0] = int'($urandom_range(0, 4)) - 2;
+                y = 0.0;
+                for (int k = 0; k < SPAN; k++) y += real'(symbols[p][k]) * pulse_table[k][index];
+                soft_value = int'(128.0 * y) + gauss_noise(NOISE);
+                decision   = (soft_value + 64 + 1024) / 128 - 8;
+                if (decision > 2) decision = 2;
+                if (decision < -2) decision = -2;
+                level = soft_value - 128 * decision;
+                if (level > 2047) level = 2047;
+                if (level < -2048) level = -2048;
+                dec_sym[6*p+3*s+:3] = 3'(decision);
+                eq_err[24*p+12*s+:12] = 12'(level);
+            end
+        end
+    endtask
+
+    task automatic tick();
+        drive();
+        @(posedge clk);
+        #1;
+        cycle++;
+        pair_start = 4'b0000;
+        pair_retry = 4'b0000;
+        held_load  = 1'b0;
+        for (int p = 0; p < NP; p++) begin
+            if (held_check[p] && code_of(p) != held_codes[p]) begin
+                $display("ERROR: cycle %0d: code %0d moved from %0d to %0d while it should hold", cycle, p,
+                         held_codes[p], code_of(p));
+                errors++;
+                held_codes[p] = code_of(p);
+            end
+        end
+        if (cycle > WATCHDOG) $fatal(1, "FAIL: tb_timing watchdog at cycle %0d", cycle);
+    endtask
+
+    // Expect the given codes to hold from now on
+    task automatic hold_codes(logic [3:0] pairs);
+        for (int p = 0; p < NP; p++) held_codes[p] = code_of(p);
+        held_check = pairs;
+        $display("cycle %0d: codes %b must hold from here", cycle, pairs);
+    endtask
+
+    task automatic report(string phase);
+        $display("cycle %0d: %s, codes %0d %0d %0d %0d, phase errors %.1f %.1f %.1f %.1f codes, loop_freq %0d",
+                 cycle, phase, code_of(0), code_of(1), code_of(2), code_of(3), tau_eff[0] * 128.0,
+                 tau_eff[1] * 128.0, tau_eff[2] * 128.0, tau_eff[3] * 128.0, $signed(loop_freq));
+    endtask
+
+    // Run and check the worst phase error of the given pairs over the second half
+    task automatic run_tracking(int clocks, string phase, logic [3:0] pairs, real limit);
+        real worst[NP];
+        for (int p = 0; p < NP; p++) worst[p] = 0.0;
+        for (int n = 0; n < clocks; n++) begin
+            tick();
+            if (n >= clocks / 2) begin
+                for (int p = 0; p < NP; p++) begin
+                    if (tau_eff[p] * 128.0 > worst[p]) worst[p] = tau_eff[p] * 128.0;
+                    if (-tau_eff[p] * 128.0 > worst[p]) worst[p] = -tau_eff[p] * 128.0;
+                end
+            end
+            if (n % 10000 == 0) report(phase);
+        end
+        for (int p = 0; p < NP; p++) begin
+            if (pairs[p]) begin
+                $display("%s: pair %0d worst phase error in the second half %.2f codes, limit %.1f", phase, p,
+                         worst[p], limit);
+                if (worst[p] > limit) errors++;
+            end
+        end
+    endtask
+
+    task automatic expect_true(bit condition, string what);
+        if (!condition) begin
+            $display("ERROR: %s", what);
+            errors++;
+        end
+    endtask
+
+    task automatic check_frequency();
+        real expected;
+        real difference;
+        expected   = 2.0 * ppm * 1.0e-6 * 128.0 * 65536.0;
+        difference = real'($signed(loop_freq)) - expected;
+        $display("loop_freq %0d, expected about %.0f", $signed(loop_freq), expected);
+        expect_true(difference * difference <= (0.1 * expected) ** 2 + 400.0, "loop_freq off by over 10 percent");
+    endtask
+
+    // Lock pair A alone in slave role, or the receive pair in 100BASE-TX mode
+    task automatic slave_lock(int rx);
+        loop_run   = 1'b1;
+        pair_start = 4'b0001 << rx;
+        tick();
+        run_tracking(40000, "lock", 4'b0001 << rx, 4.0);
+    endtask
+
+    // Start the offset loops of the given pairs and let them settle
+    task automatic offset_acquire(logic [3:0] pairs, int clocks, logic [3:0] checked);
+        pair_start = pairs;
+        tick();
+        offset_run = pairs;
+        run_tracking(clocks, "offset loops", checked, 4.0);
+        offset_run = 4'b0000;
+    endtask
+
+    // Walk a retry of pair p and check every clock of it
+    task automatic check_walk(int p);
+        int start;
+        int target;
+        int code_before;
+        int first;
+        int steps;
+        start  = code_of(p);
+        target = (start + 32) & 127;
+        pair_start[p] = 1'b1;
+        tick();
+        pair_retry[p] = 1'b1;
+        tick();
+        first = code_of(p);
+        steps = 0;
+        while (code_walking[p]) begin
+            code_before = code_of(p);
+            tick();
+            expect_true(code_of(p) == ((code_before + 1) & 127), $sformatf("pair %0d walked from %0d to %0d", p,
+                                                                       code_before, code_of(p)));
+            steps++;
+            if (steps > 40) break;
+        end
+        $display("retry of pair %0d: walked %0d steps from %0d to %0d, start code %0d, target %0d", p, steps, first,
+                 code_of(p), start, target);
+        expect_true(code_of(p) == target, "retry walk ended away from the start code plus 32");
+        expect_true(steps == ((target - first) & 127), "retry walk took a step count other than its distance");
+    endtask
+
+    task automatic scenario_slave();
+        bit energy_loss;
+        energy_loss = $test$plusargs("energy_loss");
+        slave_lock(0);
+
+        // Keep B to D in the mask while their offset loops run; the unit must leave them out
+        common_mask = 4'b1111;
+        offset_acquire(4'b1110, 12000, 4'b1111);
+        for (int p = 1; p < NP; p++) begin
+            $display("pair %0d: code %0d, skew %0d", p, code_of(p), skew[p]);
+        end
+
+        // Sum every pair with gains a quarter as large; the offset codes hold
+        kp = 4'd7;
+        ki = 4'd3;
+        hold_codes(4'b1110);
+        run_tracking(40000, "all pairs", 4'b1111, 3.0);
+        check_frequency();
+
+        if (energy_loss) begin
+            int freq_before;
+
+            // Lose the energy of a pair in the sum: the loop holds its frequency
+            freq_before = $signed(loop_freq);
+            energy_det  = 4'b1011;
+            run_tracking(5000, "energy lost", 4'b0001, 6.0);
+            $display("loop_freq %0d before and %0d after the energy loss", freq_before, $signed(loop_freq));
+            expect_true($signed(loop_freq) == freq_before, "loop_freq moved while energy was lost");
+
+            // Leave pair C out of the sum: its lost energy no longer holds the loop
+            common_mask = 4'b1011;
+            run_tracking(5000, "pair C out", 4'b0001, 4.0);
+            expect_true($signed(loop_freq) != freq_before, "loop_freq held with the silent pair out of the sum");
+        end else begin
+            loop_hold = 1'b1;
+            run_tracking(5000, "held", 4'b0001, 6.0);
+        end
+
+        $display("wraps 127 to 0: %0d, 0 to 127: %0d", wraps_up, wraps_down);
+        if (ppm > 0.0) expect_true(wraps_up >= 5, "fewer than five wraps from 127 to 0");
+        if (ppm < 0.0) expect_true(wraps_down >= 5, "fewer than five wraps from 0 to 127");
+    endtask
+
+    task automatic scenario_master();
+        // The loop inputs must not move code A in master role
+        loop_run    = 1'b1;
+        common_mask = 4'b1111;
+        offset_acquire(4'b1111, 12000, 4'b1111);
+        for (int p = 0; p < NP; p++) begin
+            $display("pair %0d: code %0d, skew %0d", p, code_of(p), skew[p]);
+        end
+        hold_codes(4'b1111);
+        repeat (10000) tick();
+        expect_true(loop_freq == 16'd0, "loop_freq moved in master role");
+    endtask
+
+    task automatic scenario_slave_100tx();
+        int freq_before;
+        rx_pair = 2'd1;
+
+        // Every mask bit set: the unit must take the receive pair alone
+        common_mask = 4'b1111;
+        offset_run  = 4'b1101;
+        hold_codes(4'b1110);
+        slave_lock(1);
+        offset_run = 4'b0000;
+        run_tracking(20000, "receive pair alone", 4'b0010, 3.0);
+        check_frequency();
+        expect_true(wraps_up + wraps_down >= 5, "code A wrapped fewer than five times");
+        if ($test$plusargs("energy_loss")) begin
+            // Lose the receive pair's energy, then pair A's, which is outside the sum
+            freq_before = $signed(loop_freq);
+            energy_det  = 4'b1101;
+            run_tracking(5000, "energy lost", 4'b0010, 6.0);
+            expect_true($signed(loop_freq) == freq_before, "loop_freq moved while energy was lost");
+            energy_det = 4'b1110;
+            run_tracking(5000, "energy of pair A lost", 4'b0010, 4.0);
+            expect_true($signed(loop_freq) != freq_before, "loop_freq held on the energy of pair A");
+        end else begin
+            loop_hold = 1'b1;
+            run_tracking(5000, "held", 4'b0010, 6.0);
+        end
+    endtask
+
+    task automatic scenario_master_100tx();
+        rx_pair     = 2'd1;
+        loop_run    = 1'b1;
+        common_mask = 4'b1111;
+        hold_codes(4'b1101);
+        offset_acquire(4'b1111, 12000, 4'b0010);
+        $display("receive pair: code %0d, skew %0d", code_of(1), skew[1]);
+        hold_codes(4'b1111);
+        repeat (10000) tick();
+        expect_true(loop_freq == 16'd0, "loop_freq moved in master role");
+    endtask
+
+    task automatic scenario_retry();
+        // Load codes near the wrap and walk pair B through it
+        held_phase = {7'd0, 7'd64, 7'd110, 7'd5};
+        held_freq  = 16'd0;
+        held_load  = 1'b1;
+        tick();
+        expect_true(phase_code == {7'd0, 7'd64, 7'd110, 7'd5}, "held_load did not load the codes");
+        check_walk(1);
+
+        // A second retry goes a further quarter symbol from the new start
+        pair_retry[1] = 1'b1;
+        tick();
+        repeat (40) tick();
+        $display("second retry of pair B: code %0d", code_of(1));
+        expect_true(code_of(1) == 46, "second retry did not end at 46");
+
+        // Walk code A in slave role while the loop runs
+        slave_lock(0);
+        check_walk(0);
+
+        // Walk a code in master role, then let its offset loop acquire from there
+        role_master = 1'b1;
+        ppm         = 0.0;
+        skew[3]     = 80;
+        check_walk(3);
+        offset_acquire(4'b1000, 12000, 4'b1000);
+        $display("pair D: code %0d, skew %0d", code_of(3), skew[3]);
+    endtask
+
+    task automatic scenario_anchor();
+        real walk_limit;
+        real worst_delay;
+        ffe_mu    = 1.0 / 256.0;
+        ffe_drift = 1.0 / 128.0 / 500.0;
+        slave_lock(0);
+        worst_delay = 0.0;
+        for (int n = 0; n < 100000; n++) begin
+            tick();
+            if (n >= 50000 && (ffe_delay[0] > worst_delay || -ffe_delay[0] > worst_delay)) begin
+                worst_delay = ffe_delay[0] < 0.0 ? -ffe_delay[0] : ffe_delay[0];
+            end
+            if (n % 20000 == 0) begin
+                report("drifting FFE");
+                $display("FFE delay of pair A %.2f codes, tilt %0d", ffe_delay[0] * 128.0,
+                         TILT_PRESET - int'(TILT_PER_SYMBOL * ffe_delay[0]));
+            end
+        end
+        walk_limit = 3.0;
+        $display("anchor: FFE delay of pair A at most %.2f codes in the second half, limit %.1f; unanchored it would walk %.1f codes",
+                 worst_delay * 128.0, walk_limit, 140000.0 * ffe_drift * 128.0);
+        expect_true(worst_delay * 128.0 <= walk_limit, "the FFE walked past the limit");
+        expect_true(tau_eff[0] * 128.0 < 4.0 && tau_eff[0] * 128.0 > -4.0, "pair A lost lock");
+    endtask
+
+    initial begin
+        if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
+        if (!$value$plusargs("scenario=%s", scenario)) scenario = "slave";
+        role_master = $test$plusargs("master");
+        mode_100tx  = $test$plusargs("mode_100tx");
+        errors      = 0;
+        cycle       = 0;
+        wraps_up    = 0;
+        wraps_down  = 0;
+        big_steps   = 0;
+        clock_phase = 0.08;
+        ffe_drift   = 0.0;
+        ffe_mu      = 0.0;
+        skew        = role_master ? '{12, 116, 36, 90} : '{0, 24, 100, 40};
+        for (int k = 0; k < SPAN; k++) begin
+            for (int i = 0; i < GRID; i++) begin
+                pulse_table[k][i] = pulse(real'(k - 2) + (real'(i) + 0.5) / real'(GRID) - 0.5);
+            end
+        end
+        for (int k = 0; k < HIST; k++) phase_hist[k] = clock_phase;
+        for (int p = 0; p < NP; p++) begin
+            for (int k = 0; k < HIST; k++) code_hist[p][k] = 0;
+            for (int k = 0; k < SPAN; k++) symbols[p][k] = 0;
+            code_prev[p] = 0;
+            ffe_delay[p] = 0.0;
+            tau_eff[p]   = 0.0;
+        end
+        rx_pair     = 2'd0;
+        kp          = 4'd5;
+        ki          = 4'd1;
+        ko          = 4'd6;
+        ka          = 4'd6;
+        loop_run    = 1'b0;
+        loop_hold   = 1'b0;
+        common_mask = 4'b0001;
+        offset_run  = 4'b0000;
+        pair_start  = 4'b0000;
+        pair_retry  = 4'b0000;
+        energy_det  = 4'b1111;
+        held_load   = 1'b0;
+        load_clock  = 1'b0;
+        held_check  = 4'b0000;
+        held_phase  = 28'd0;
+        held_freq   = 16'd0;
+        $display("tb_timing: scenario %s, far end offset %.1f ppm, master %0b, 100BASE-TX %0b", scenario, ppm,
+                 role_master, mode_100tx);
+
+        repeat (4) tick();
+        rst_n = 1'b1;
+        repeat (4) tick();
+
+        case (scenario)
+            "slave":        scenario_slave();
+            "master":       scenario_master();
+            "slave_100tx":  scenario_slave_100tx();
+            "master_100tx": scenario_master_100tx();
+            "retry":        scenario_retry();
+            "anchor":       scenario_anchor();
+            default:        $fatal(1, "FAIL: unknown scenario %s", scenario);
+        endcase
+
+        $display("steps over one code: %0d, sat_event %0b", big_steps, sat_event);
+        expect_true(big_steps == 0, "a code moved more than one step in a clock");
+        expect_true(!sat_event, "sat_event raised");
+
+        if (errors == 0) begin
+            $display("PASS: tb_timing %s", scenario);
+            $finish;
+        end else begin
+            $fatal(1, "FAIL: tb_timing %s with %0d errors", scenario, errors);
+        end
+    end
+
+endmodule
