@@ -452,3 +452,23 @@ Weaknesses
 * The slave's acquisition (ACQ_CTRL.EN) is off by default, because it does not
   link at 200 ppm yet. With it off, the slave still starts with the
   decision-directed W1 start that collapses on some pairs and phases.
+* The timing anchor moves in whole detector units. One unit of
+  ``(tilt - reference) >> ka`` is 2^ka tilt LSBs, so an FFE can drift by up to
+  half of that before its anchor responds. In the unit test's FFE model that
+  is about one code of FFE delay at ``ka`` 6 and about four codes at ``ka`` 8,
+  where a probe run with a slightly biased detector settled four codes off.
+  The anchor reference is zero after reset, so a pair's detector is right only
+  after the sequencer has raised its ``pair_start``.
+* The offset loops of codes B to D keep 12 fractional bits, so ``ko`` of 13 to
+  15 floors their increment and biases them downward by up to 2^-13 code per
+  clock. Code A's offset loop in master role runs in the common loop's
+  register, so its increment saturates at half a code where those of codes B
+  to D saturate at one.
+* alp_timing alone synthesizes to 59,614 um^2 (14,942 um^2 of it flip-flops),
+  against 51,526 um^2 for the unit with the energy search that it replaces.
+  The anchor costs about 14,600 um^2 of that, in four tilt references and four
+  subtract, shift and add paths, and the offset gain shifters about
+  3,900 um^2 (both measured by removing them from a copy). The command is
+  ``ALP_TOP=alp_timing ALP_FLIST=<(printf 'rtl/alp_afe_clamp.v\nrtl/alp_timing_product.v\nrtl/alp_timing.v\n')
+  ALP_LIBERTY=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+  yosys -q -c syn/synth.tcl``.

@@ -72,8 +72,8 @@ module alp_timing (
     wire [           NP-1:0] walk_step;
     wire [           NP-1:0] pair_used;
     wire [           NP-1:0] offset_active;
-    wire [           NP-1:0] offset_up;
-    wire [           NP-1:0] offset_down;
+    wire [           NP-1:1] offset_up;
+    wire [           NP-1:1] offset_down;
     wire [           NP-1:0] step_up;
     wire [           NP-1:0] step_down;
     reg  [         MU_W-1:0] ko_reg;
@@ -85,6 +85,10 @@ module alp_timing (
     reg  [         MU_W-1:0] ki_reg;
     reg                      sat_reg;
     wire [           NP-1:0] common_pairs;
+    wire [           NP-1:0] sum_pairs;
+    wire [         MU_W-1:0] gain;
+    wire [       FREQ_W-1:0] freq_term;
+    wire                     phase_run;
     wire [     NP*SUM_W-1:0] common_terms;
     wire [        SUM_W-1:0] common_sum;
     wire                     loop_active;
@@ -132,7 +136,7 @@ module alp_timing (
             wire [   DET_W-1:0] term_sum;
             wire [  DIFF_W-1:0] tilt_diff;
             wire [  DIFF_W-1:0] anchor;
-            wire [    DIFF_W:0] diff_padded;
+            wire [    DIFF_W:0] anchor_shifted;
             wire                anchor_round;
             wire [   RAW_W-1:0] det_raw;
             wire [   DET_W-1:0] det_next;
@@ -201,22 +205,24 @@ module alp_timing (
                 .negated (negated[3])
             );
 
-            // Add the four terms and the ones of the inverted terms
+            // Shift the tilt change with one more bit, which becomes the rounding bit of the anchor.
+            // A floored anchor would bias the lock by about one code.
+            assign tilt_diff = {tilt[TILT_W-1], tilt} - {tilt_ref_reg[TILT_W-1], tilt_ref_reg};
+            assign anchor_shifted = $unsigned($signed({tilt_diff, 1'b0}) >>> ka);
+            assign anchor = anchor_shifted[DIFF_W:1];
+            assign anchor_round = anchor_shifted[0];
+
+            // Add the four terms, the ones of the inverted terms and the rounding bit
             assign term_sum = {{2{terms[1*TERM_W-1]}}, terms[0*TERM_W +: TERM_W]} +
                               {{2{terms[2*TERM_W-1]}}, terms[1*TERM_W +: TERM_W]} +
                               {{2{terms[3*TERM_W-1]}}, terms[2*TERM_W +: TERM_W]} +
                               {{2{terms[4*TERM_W-1]}}, terms[3*TERM_W +: TERM_W]} +
                               {{(DET_W - 3) {1'b0}}, {2'b00, negated[0]} + {2'b00, negated[1]} +
-                                                     {2'b00, negated[2]} + {2'b00, negated[3]}};
+                                                     {2'b00, negated[2]} + {2'b00, negated[3]} +
+                                                     {2'b00, anchor_round}};
 
-            // Add the scaled tilt change and saturate once. The anchor is rounded, with the bit below
-            // the shift added as a carry, because a floored anchor biases the lock by about one code.
-            assign tilt_diff = {tilt[TILT_W-1], tilt} - {tilt_ref_reg[TILT_W-1], tilt_ref_reg};
-            assign anchor = $unsigned($signed(tilt_diff) >>> ka);
-            assign diff_padded = {tilt_diff, 1'b0};
-            assign anchor_round = diff_padded[{1'b0, ka}];
-            assign det_raw = {{(RAW_W - DET_W) {term_sum[DET_W-1]}}, term_sum} + {anchor[DIFF_W-1], anchor} +
-                             {{(RAW_W - 1) {1'b0}}, anchor_round};
+            // Add the anchor and saturate once
+            assign det_raw = {{(RAW_W - DET_W) {term_sum[DET_W-1]}}, term_sum} + {anchor[DIFF_W-1], anchor};
 
             alp_afe_clamp #(
                 .IN_W (RAW_W),
@@ -240,12 +246,14 @@ module alp_timing (
         ko_reg <= ko;
     end
 
-    // Sum the pairs that passed and are not acquiring
-    assign common_pairs = common_mask & ~offset_run & pair_used;
+    // Sum the pairs that passed and are not acquiring. In master role the same path carries the
+    // offset loop of code A, to save that loop's own fraction and scaler.
+    assign common_pairs = common_mask & ~offset_run & pair_used & {NP{~cfg_role_master}};
+    assign sum_pairs    = common_pairs | {{(NP - 1) {1'b0}}, offset_active[0]};
 
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_common
-            assign common_terms[p*SUM_W+:SUM_W] = common_pairs[p] ?
+            assign common_terms[p*SUM_W+:SUM_W] = sum_pairs[p] ?
                 {{(SUM_W - DET_W) {det_reg[p*DET_W+DET_W-1]}}, det_reg[p*DET_W+:DET_W]} : {SUM_W{1'b0}};
         end
     endgenerate
@@ -256,25 +264,28 @@ module alp_timing (
     // Run the common loop in slave role only
     assign loop_active = loop_run & ~cfg_role_master;
     assign energy_lost = |(common_pairs & ~energy_det);
-    assign hold        = loop_hold | energy_lost;
+    assign hold        = ~cfg_role_master & (loop_hold | energy_lost);
     assign loop_adapt  = loop_active & ~hold;
+    assign phase_run   = loop_active | offset_active[0];
+    assign gain        = cfg_role_master ? ko_reg : kp_reg;
+    assign freq_term   = cfg_role_master ? {FREQ_W{1'b0}} : loop_freq;
 
     // Scale the sum by the proportional gain, a left shift by 16 - kp. Only the low 16 bits are
     // shifted. The product saturates when a sum bit that lands at 15 or above differs from the sign,
     // or at kp 0 when the sum is negative, because a shifted-in zero then lands at bit 15.
     assign sum_sign     = common_sum[SUM_W-1];
     assign sum_flipped  = common_sum[SUM_W-2:0] ^ {(SUM_W - 1) {sum_sign}};
-    assign prop_shifted = {sum_sign, common_sum, 1'b0} << (~kp_reg);
+    assign prop_shifted = {sum_sign, common_sum, 1'b0} << (~gain);
 
     generate
         for (p = 0; p < SUM_W - 1; p = p + 1) begin : g_prop_reach
             localparam [MU_W:0] REACH_KP = p + 1;
 
-            assign prop_reach[p] = {1'b0, kp_reg} <= REACH_KP;
+            assign prop_reach[p] = {1'b0, gain} <= REACH_KP;
         end
     endgenerate
 
-    assign prop_over = (|(sum_flipped & prop_reach)) | (sum_sign & (kp_reg == {MU_W{1'b0}}));
+    assign prop_over = (|(sum_flipped & prop_reach)) | (sum_sign & (gain == {MU_W{1'b0}}));
     assign prop_term = prop_over ? {sum_sign, {(PROP_W - 1) {~sum_sign}}} : prop_shifted;
 
     // Integrate the sum
@@ -295,7 +306,7 @@ module alp_timing (
 
     // Advance the phase register and step code A past one code
     assign frac_sum  = {frac_reg[FRAC_W-1], frac_reg} +
-                       {{(STEP_W - FREQ_W) {loop_freq[FREQ_W-1]}}, loop_freq} +
+                       {{(STEP_W - FREQ_W) {freq_term[FREQ_W-1]}}, freq_term} +
                        (hold ? {STEP_W{1'b0}} : {{(STEP_W - PROP_W) {prop_term[PROP_W-1]}}, prop_term});
     assign common_up = ($signed(frac_sum) >= $signed(ONE_CODE));
     assign common_down = ($signed(frac_sum) <= $signed(MINUS_CODE));
@@ -309,17 +320,23 @@ module alp_timing (
         end else if (held_load) begin
             integ_reg <= {held_freq, {FREQ_FRAC{1'b0}}};
             frac_reg  <= {FRAC_W{1'b0}};
-        end else if (loop_active) begin
-            if (!hold) begin
+        end else begin
+            if (loop_adapt) begin
                 integ_reg <= integ_next;
             end
-            frac_reg <= frac_next;
+            if (pair_start[0] && cfg_role_master) begin
+                frac_reg <= {FRAC_W{1'b0}};
+            end else if (phase_run) begin
+                frac_reg <= frac_next;
+            end
         end
     end
 
-    // Offset loop of each pair. Code A has one only in master role, where nothing steers the clock.
+    // Offset loops of codes B to D
+    assign offset_active[0] = offset_run[0] & pair_used[0] & cfg_role_master;
+
     generate
-        for (p = 0; p < NP; p = p + 1) begin : g_offset
+        for (p = 1; p < NP; p = p + 1) begin : g_offset
             reg  [     OFFSET_W-1:0] offset_reg;
             wire [     SCALED_W-1:0] scaled;
             wire [     OFFSET_W-1:0] increment;
@@ -328,11 +345,7 @@ module alp_timing (
             wire [     OFFSET_W-1:0] offset_next;
             wire                     unused_offset_sign;
 
-            if (p == 0) begin : g_steered
-                assign offset_active[p] = offset_run[p] & pair_used[p] & cfg_role_master;
-            end else begin : g_free
-                assign offset_active[p] = offset_run[p] & pair_used[p];
-            end
+            assign offset_active[p] = offset_run[p] & pair_used[p];
 
             // Scale the detector by 2^(12 - ko), keeping the increment below one code
             assign scaled = $unsigned($signed({det_reg[p*DET_W+:DET_W], {OFFSET_FRAC{1'b0}}}) >>> ko_reg);
@@ -365,10 +378,8 @@ module alp_timing (
     endgenerate
 
     // Pick the loop that steps each code
-    assign step_up   = {offset_active[NP-1:1] & offset_up[NP-1:1],
-                        cfg_role_master ? offset_active[0] & offset_up[0] : loop_active & common_up};
-    assign step_down = {offset_active[NP-1:1] & offset_down[NP-1:1],
-                        cfg_role_master ? offset_active[0] & offset_down[0] : loop_active & common_down};
+    assign step_up   = {offset_active[NP-1:1] & offset_up[NP-1:1], phase_run & common_up};
+    assign step_down = {offset_active[NP-1:1] & offset_down[NP-1:1], phase_run & common_down};
 
     // Step, walk or load each code
     generate

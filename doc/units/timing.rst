@@ -133,7 +133,8 @@ detector nothing to track. While it holds, *F* keeps its value and *P1* =
 128 and *P* = *P1* - 65536. If *P1* is -65536 or less, code A steps down and
 *P* = *P1* + 65536. Otherwise *P* = *P1*. The increment is at most one code in
 size, so *P* stays within one code without a separate clamp. With
-``loop_run`` low or in master role, *F*, *P* and the loop's steps hold.
+``loop_run`` low, *F*, *P* and the loop's steps hold. In master role *F* holds,
+and *P* serves the offset loop of code A (see below).
 
 The unit registers ``kp``, ``ki`` and ``ko`` before use, because they arrive
 late through the sequencer's gear selection, so a gain change acts one clock
@@ -150,8 +151,8 @@ Offset loops
 
 Codes B to D have an offset loop in both roles, and code A has one in master
 role only. The loop of pair *p* runs in a clock with ``offset_run[p]`` high.
-Its fraction *O_p* is 13-bit signed with 12 fractional bits of a code
-(reset 0):
+For codes B to D, the fraction *O_p* is 13-bit signed with 12 fractional bits
+of a code (reset 0):
 
 ``inc_p = sat_13(floor(D_p * 2^(12 - ko)))``
 
@@ -165,12 +166,24 @@ proportional term at ``kp`` = ``ko``. The increment is exact for ``ko`` up to
 12. At 13 to 15 it is floored, which biases the loop downward by up to half
 an LSB of *O_p* per clock, so do not use those values.
 
+Code A's offset loop in master role reuses the common loop, which has nothing
+else to do there, to save a fraction register and a scaler. It runs in *P*
+with ``D_A`` as the only term of the sum and ``ko`` in place of ``kp``:
+
+``P1 = P + sat_16(D_A * 2^(16 - ko))``
+
+and code A steps from *P* as in the common loop. ``loop_freq``,
+``loop_hold`` and ``energy_det`` do not enter it. The gain is the same as for
+codes B to D, but the increment saturates at half a code instead of one code,
+so with large detector values code A moves at most one step every two clocks.
+
 Start and retry
 ---------------
 
 Each pair keeps a start code *S_p* (reset 0). A ``pair_start`` pulse sets
-*S_p* to the pair's present code, clears *O_p*, takes *R_p* from ``ffe_tilt``
-and ends any retry walk of the pair. The sequencer raises it once the FFE holds
+*S_p* to the pair's present code, clears the pair's offset fraction (*O_p*,
+or *P* for code A in master role), takes *R_p* from ``ffe_tilt`` and ends any
+retry walk of the pair. The sequencer raises it once the FFE holds
 its preset.
 
 A ``pair_retry`` pulse sets *S_p* to *S_p* + 32 modulo 128 and starts a walk.

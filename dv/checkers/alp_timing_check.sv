@@ -11,7 +11,7 @@ module alp_timing_check #(
     input wire                        held_load,
     input wire [   PAIRS*PHASE_W-1:0] codes,
     input wire [          FRAC_W-1:0] phase_frac,
-    input wire [  PAIRS*OFFSET_W-1:0] offset_frac,
+    input wire [(PAIRS-1)*OFFSET_W-1:0] offset_frac,
     input wire [           PAIRS-1:0] common_pairs,
     input wire [           PAIRS-1:0] offset_run
 );
@@ -39,13 +39,15 @@ module alp_timing_check #(
             step_checked |-> (step == '0 || step == PHASE_W'(1) || step == '1))
         else $error("timing check: code %0d moved from %0d to %0d in one clock", p, code_prev, code);
 
-        // The offset fraction stays within one code
-        assert property (@(posedge clk) disable iff (!rst_n)
-            offset_frac[p*OFFSET_W+:OFFSET_W] != {1'b1, {(OFFSET_W - 1) {1'b0}}})
-        else $error("timing check: offset fraction of pair %0d reached minus one code", p);
+        // The offset fractions of codes B to D stay within one code
+        if (p > 0) begin : g_offset
+            assert property (@(posedge clk) disable iff (!rst_n)
+                offset_frac[(p-1)*OFFSET_W+:OFFSET_W] != {1'b1, {(OFFSET_W - 1) {1'b0}}})
+            else $error("timing check: offset fraction of pair %0d reached minus one code", p);
+        end
     end
 
-    // The phase register stays within one code
+    // The phase register, which code A's offset loop uses in master role, stays within one code
     assert property (@(posedge clk) disable iff (!rst_n) phase_frac != {1'b1, {(FRAC_W - 1) {1'b0}}})
     else $error("timing check: phase register reached minus one code");
 
@@ -61,7 +63,7 @@ bind alp_timing alp_timing_check u_timing_check (
     .held_load   (held_load),
     .codes       (phase_reg),
     .phase_frac  (frac_reg),
-    .offset_frac ({g_offset[3].offset_reg, g_offset[2].offset_reg, g_offset[1].offset_reg, g_offset[0].offset_reg}),
+    .offset_frac ({g_offset[3].offset_reg, g_offset[2].offset_reg, g_offset[1].offset_reg}),
     .common_pairs(common_pairs),
     .offset_run  (offset_run)
 );
