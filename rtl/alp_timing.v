@@ -164,7 +164,7 @@ module alp_timing (
                 end
             end
 
-            // Select the error products; the subtracted ones are inverted
+            // Select the error products, inverting the subtracted ones
             alp_timing_product #(
                 .ERR_W(ERR_W)
             ) u_even_now (
@@ -403,7 +403,7 @@ module alp_timing (
                 end
             end
 
-            // Keep the start code; a retry moves it a quarter symbol on and walks the code there
+            // Keep the start code, which a retry moves a quarter symbol on before the code walks there
             always @(posedge clk) begin
                 if (!rst_n) begin
                     start_reg[p*PHASE_W+:PHASE_W] <= {PHASE_W{1'b0}};

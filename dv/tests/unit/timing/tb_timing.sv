@@ -76,9 +76,9 @@ module tb_timing;
         .sat_event      (sat_event)
     );
 
-    // Timing model. The clock phase of the end moves with code A in slave role and drifts
-    // against the far end by ppm; pair p samples at that phase, plus its own code where the code
-    // is an offset, less its cable phase skew[p]/128, less the delay that its FFE absorbs.
+    // Model the phase of each pair in symbols. The end's clock phase moves with code A in slave
+    // role and drifts against the far end by ppm. Pair p samples at that phase, plus its own code
+    // where the code is an offset, less its cable skew[p]/128, less the delay its FFE absorbs.
     real    ppm;
     real    clock_phase;
     real    phase_hist  [HIST];
@@ -322,14 +322,14 @@ module tb_timing;
         energy_loss = $test$plusargs("energy_loss");
         slave_lock(0);
 
-        // Keep B to D in the mask while their offset loops run; the unit must leave them out
+        // Keep B to D in the mask while their offset loops run, so the unit must leave them out
         common_mask = 4'b1111;
         offset_acquire(4'b1110, 12000, 4'b1111);
         for (int p = 1; p < NP; p++) begin
             $display("pair %0d: code %0d, skew %0d", p, code_of(p), skew[p]);
         end
 
-        // Sum every pair with gains a quarter as large; the offset codes hold
+        // Sum every pair with gains a quarter as large while the offset codes hold
         kp = 4'd7;
         ki = 4'd3;
         hold_codes(4'b1110);
