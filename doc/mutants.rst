@@ -232,10 +232,13 @@ m44     alp_coef_ctl   control   regs_snapshot_preload   killed
 m45     alp_regs       control   regs_snapshot_preload   killed
 m46     alp_coef_ctl   control   regs_snapshot_preload   killed
 m47     alp_diag       datapath  diag_unit_energy        killed
+m48     alp_timing     control   timing_slave_p200       killed
+m49     alp_afe_agc    control   afe_agc_set             killed
 ======  =============  ========  ======================  ==============================
 
-Of the 28 rows, 13 are control and 15 datapath. 23 are killed and five are
-proved equivalent.
+Of the 30 rows, 15 are control and 15 datapath. 25 are killed and five are
+proved equivalent. ``m48`` and ``m49`` ran after their tests passed without a
+mutant (``python3 dv/mutants/run.py --ids m48,m49 --jobs 2 --baseline``).
 
 * ``m36`` sets the count of bad MSE windows to one instead of zero after a
   good window, so the link drops one window early. It survived ``seq_link``.
@@ -268,7 +271,7 @@ m18 to m20, m31        canceller files                       m37 to m40 (draw3)
 m22 to m24             ``alp_ffe.v``, ``alp_dfe_core.v``     m41 to m43 (draw3)
 m28 to m30             ``alp_regs.v``, split into three      m44 to m46 (draw3)
 m16                    ``alp_diag.v``                        m47 (draw4)
-m25, m26               ``alp_timing.v``, phase search gone   not replaced yet
+m25, m26               ``alp_timing.v``, phase search gone   m48, m49 (draw5)
 =====================  ====================================  =====================================
 
 Every one of them left because its line is gone. The later draws were run as
@@ -281,3 +284,5 @@ follows, and the table records each command with its commit.
        --share seq:3:1 --share canc:1:3 --share eq:0:3 --share regs:3:0
    # HEAD was d19c07f
    python3 dv/mutants/draw.py --add --label draw4 --rev HEAD --share diag:0:1
+   # HEAD was 7a09ff6
+   python3 dv/mutants/draw.py --add --label draw5 --rev HEAD --share afetim:2:0
