@@ -217,6 +217,19 @@ reset sets every code, start code, fraction, anchor reference and *F* to zero
 and stops every walk. The gain registers and the detector pipeline are not
 reset.
 
+Area and timing
+---------------
+
+The unit alone synthesizes to 59,614 um^2, of which 14,942 um^2 are
+flip-flops (``ALP_TOP=alp_timing`` with ``syn/synth.tcl`` on a list of
+``alp_afe_clamp.v``, ``alp_timing_product.v`` and ``alp_timing.v``, the
+typical library). At the slow corner before placement (OpenSTA with
+``syn/sta_unit.tcl`` on that netlist, inputs 1.5 ns after the clock), the worst
+path takes 13.2 ns, 2.5 ns of slack. It runs from ``cfg_rx_pair`` through the
+common sum, the proportional term and the phase register. The path from
+``ffe_tilt`` to the detector register takes 9.7 ns after the input. At the top
+level it follows the FFE's tap selection and subtraction, so check it there.
+
 Verification
 ------------
 
