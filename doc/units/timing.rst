@@ -291,6 +291,14 @@ timing_slave_energy             as timing_slave_p200, then the energy of pair C 
                                 adapts again and tracks within 4 codes
 timing_slave_energy_100tx       100BASE-TX slave at -200 ppm: the loss of the receive pair's energy
                                 holds ``loop_freq`` exactly, and the loss of pair A's energy does not
+timing_reset                    +200 ppm: a core reset of three clocks while pair A is locked, the
+                                offset loops of pairs B to D run and pair C walks a retry sets every
+                                code, every walk and ``loop_freq`` to zero; a start and retry of pair
+                                B from the first clock after the reset walk 32 steps, and pair A then
+                                locks again within 4 codes
+timing_ffe_tilt                 alp_ffe cleared at cursors 0, 5, 10 and 11 and read at every value of
+                                the 4-bit cursor: ``ffe_tilt`` equals tap (cursor - 1) minus tap
+                                (cursor + 1), with taps outside the bank as zero
 timing_formal_step              SymbiYosys proves by k-induction at depth 4 (unbounded) that every
                                 code moves at most one step per clock modulo 128 outside
                                 ``held_load``, for every input sequence in both roles and modes

@@ -15,13 +15,25 @@ while [ $# -gt 0 ] && [ "$1" != "--" ]; do
 done
 [ $# -gt 0 ] && shift
 
-sources=(
-    rtl/alp_afe_clamp.v
-    rtl/alp_timing_product.v
-    rtl/alp_timing.v
-    dv/checkers/alp_timing_check.sv
-    "dv/tests/unit/timing/$top.sv"
-)
+# The tilt export test runs the FFE, the others the timing unit with its checker
+if [ "$top" = "tb_ffe_tilt" ]; then
+    sources=(
+        rtl/alp_clock_gate.v
+        rtl/alp_coef_bank.v
+        rtl/alp_ffe_clamp.v
+        rtl/alp_ffe_tree.v
+        rtl/alp_ffe.v
+        "dv/tests/unit/timing/$top.sv"
+    )
+else
+    sources=(
+        rtl/alp_afe_clamp.v
+        rtl/alp_timing_product.v
+        rtl/alp_timing.v
+        dv/checkers/alp_timing_check.sv
+        "dv/tests/unit/timing/$top.sv"
+    )
+fi
 
 cd "$root"
 

@@ -160,7 +160,7 @@ module tb_timing;
             end
             code_prev[p] = code_hist[p][0];
         end
-        load_clock = held_load;
+        load_clock = held_load | !rst_n;
         clock_phase -= 2.0 * ppm * 1.0e-6;
         phase_hist[0] = clock_phase;
 
@@ -467,6 +467,35 @@ module tb_timing;
         expect_true(tau_eff[0] * 128.0 < 4.0 && tau_eff[0] * 128.0 > -4.0, "pair A lost lock");
     endtask
 
+    task automatic scenario_reset();
+        slave_lock(0);
+
+        // Run offset loops and a walk, then reset the core in the middle of them
+        common_mask = 4'b1111;
+        pair_start  = 4'b1110;
+        tick();
+        offset_run = 4'b1110;
+        repeat (500) tick();
+        pair_retry = 4'b0100;
+        tick();
+        repeat (5) tick();
+        expect_true(code_walking[2], "pair C is not walking before the reset");
+        $display("cycle %0d: core reset with codes %0d %0d %0d %0d and loop_freq %0d", cycle, code_of(0), code_of(1),
+                 code_of(2), code_of(3), $signed(loop_freq));
+        rst_n = 1'b0;
+        repeat (3) tick();
+        expect_true(phase_code == '0, "reset left a code");
+        expect_true(code_walking == '0, "reset left a walk");
+        expect_true(loop_freq == '0, "reset left the loop frequency");
+        rst_n      = 1'b1;
+        offset_run = 4'b0000;
+
+        // Start and retry pair B from the first clock after the reset, then lock again
+        check_walk(1);
+        common_mask = 4'b0001;
+        slave_lock(0);
+    endtask
+
     initial begin
         if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
         if (!$value$plusargs("scenario=%s", scenario)) scenario = "slave";
@@ -525,6 +554,7 @@ module tb_timing;
             "master_100tx": scenario_master_100tx();
             "retry":        scenario_retry();
             "anchor":       scenario_anchor();
+            "reset":        scenario_reset();
             default:        $fatal(1, "FAIL: unknown scenario %s", scenario);
         endcase
 
