@@ -291,7 +291,6 @@ Offset   Register          Contents
 0x050    T_W3              window W3
 0x054    T_W4              window W4
 0x058    T_READY           ready handshake timeout
-0x05C    T_DWELL           phase search dwell
 0x060    SEQ_THRESH        flag filter, K, MSE windows, marker quiet
 0x064    MSE_THRESH        link monitor MSE threshold
 0x068    ENERGY_THRESH     energy detect thresholds
@@ -305,9 +304,10 @@ Offset   Register          Contents
 0x09C    GEAR_CTRL         manual gear
 0x0A0    FORCE             sequencer force window
 0x0A4    CLIP_THRESH       clip count for link loss
-0x0A8    ACQ_CTRL          equalizer acquisition control
-0x0AC    ACQ_THRESH        acquisition error power thresholds
+0x0A8    ACQ_CTRL          acquisition check, retries and anchor gain
+0x0AC    ACQ_THRESH        acquisition error power threshold
 0x0B0    T_ACQ             acquisition budget, master's wait for the slave
+0x0B4    GEAR_KO           offset loop gain of gears 0 to 3
 0x0C0    LIVE_PGA          live PGA codes
 0x0C4    LIVE_PHASE        live phase codes
 0x0C8    LIVE_FINE_AB      live fine gains of pairs A and B
@@ -349,7 +349,7 @@ Register  Bits     Field         Access  Reset         Meaning
 ========  =======  ============  ======  ============  ==============================
 ID        31:0     ID            RO      0x414C5048    ASCII "ALPH"
 BUILD     0        BUILD_T       RO      build         1 in build T
-BUILD     11:8     MAP_VERSION   RO      3             register map version
+BUILD     11:8     MAP_VERSION   RO      4             register map version
 ========  =======  ============  ======  ============  ==============================
 
 Control and transmit
@@ -392,7 +392,7 @@ is not supported, because the far end's training frames never arrive.
 Sequencer timers and thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every timer except T_DWELL counts units of 16 clocks (32 symbols). The
+Every timer counts units of 16 clocks (32 symbols). The
 default lengths follow the architecture's window budget and are the same at
 both ends, so two ends at their defaults agree.
 
@@ -406,7 +406,6 @@ T_W2SUB       15:0    W2SUB           RW     0x0080     W2 gain sub-window, 2^12
 T_W3          15:0    W3              RW     0x2000     W3, 2^18 symbols
 T_W4          15:0    W4              RW     0x1000     W4, 2^17 symbols
 T_READY       15:0    READY           RW     0x0400     ready handshake timeout, 2^15 symbols
-T_DWELL       15:0    DWELL           RW     0x0100     phase search dwell per code, clocks
 SEQ_THRESH    3:0     FLAG_FILTER     RW     2          valid frames to accept a far flag
 SEQ_THRESH    7:4     READY_K         RW     4          marker periods of own ready flag
 SEQ_THRESH    11:8    MSE_WINDOWS     RW     2          MSE windows over threshold for loss
@@ -440,6 +439,16 @@ AGC.TARGET is the square of the mean magnitude of the ADC samples that
 coefficient format of *Equalizers*, in which 2048 is unity, so the default is
 2.25. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
 which is left out when CURSOR is the last tap.
+
+INIT is the slave's cursor preset, which must already carry the factor r_max
+of FINE_INIT. The slave starts W1 at a fine gain of 1/r_max, so the far end
+reaches its FFE r_max times below the AGC target, and the preset makes up
+for it. You therefore write INIT as the cursor that a far end at the AGC
+target needs, times r_max, and FINE_INIT as 1024 / r_max. The product is
+formed by software once, so no divider or multiplier sits in the core. The
+master starts at a fine gain of 1.0 and loads the same INIT, which is the
+right preset for a far end at the r_max limit and a larger one for a
+stronger far end.
 
 CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*
 to the 6-bit canceller error, as *Number formats* gives it. FINE_INIT is the
@@ -502,48 +511,43 @@ diagnostics*. A count above it in link is a cause of link loss.
 Equalizer acquisition
 ~~~~~~~~~~~~~~~~~~~~~
 
-These registers set the blind start, the acquisition check and the retries
-of *Startup sequencer*, Equalizer acquisition. With ACQ_CTRL.EN at 0 the
-sequencer starts the equalizers decision-directed as before and ignores the
-other fields, except that the timing loop still holds on lost energy.
+These registers set the acquisition check, the retries and the gains of the
+timing loops during the start of *Startup sequencer*, Equalizer acquisition.
+The acquisition always runs, in the slave's W1 and the master's W2.
 
 =========== ======= ============= ====== ====== ==============================================
 Register    Bits    Field         Access Reset  Meaning
 =========== ======= ============= ====== ====== ==============================================
-ACQ_CTRL    0       EN            RW     0      blind start, check and retry in the slave's W1
-                                                and the master's W2
-ACQ_CTRL    1       HOLD          RW     1      hold each slave FFE cursor tap from its pair's
-                                                check to link while EN is set
 ACQ_CTRL    7:4     WINDOW        RW     10     check window of 2^WINDOW clocks (4 to 15,
                                                 smaller values read as 4)
 ACQ_CTRL    11:8    ZERO_BAND     RW     3      zero-decision band, +-2^-ZERO_BAND of the
                                                 window's symbols around one half
 ACQ_CTRL    15:12   RETRIES       RW     3      retries in one attempt before a restart
-ACQ_CTRL    19:16   BLIND_WINDOWS RW     8      windows a pair may stay blind
-ACQ_CTRL    23:20   DD_WINDOWS    RW     5      decision-directed windows up to the check
-ACQ_CTRL    27:24   BLIND_MU      RW     6      FFE step exponent of a blind pair
-ACQ_CTRL    31:28   LOCK_WINDOWS  RW     4      windows in which the slave's loop locks on
-                                                pair A's preset before pair A adapts
-ACQ_THRESH  9:0     SWITCH        RW     230    error power below which a blind pair turns
-                                                decision-directed
-ACQ_THRESH  25:16   CHECK         RW     26     error power below which a pair passes
+ACQ_CTRL    19:16   KA            RW     4      anchor gain shift of every pair's detector
+ACQ_CTRL    23:20   DD_WINDOWS    RW     5      windows from a pair's start to its check
+ACQ_THRESH  9:0     CHECK         RW     26     error power below which a pair passes
 T_ACQ       15:0    T_ACQ         RW     0x0E00 slave's W1 acquisition budget, timer units
                                                 from its W1 entry
 T_ACQ       31:16   T_W2WAIT      RW     0x0100 master's wait for the slave's W2
                                                 transmission, timer units
+GEAR_KO     4n+3:4n KOn           RW     see    offset loop gain shift in gear n
+                                                below
 ACQ_STATUS  3:0     PASSED        RO     0      pair p passed its check (bit p)
-ACQ_STATUS  7:4     BLIND         RO     0      pair p adapts on the blind error (bit 4+p)
+ACQ_STATUS  7:4     ACTIVE        RO     0      pair p is in its start, cleared, walking to
+                                                its next code or training (bit 4+p)
 ACQ_STATUS  11:8    RETRIES       RO     0      retries used in this attempt
 ACQ_STATUS  12      DONE          RO     0      every pair in use passed
 ACQ_STATUS  13      FAILED        RO     0      the retries ran out
 =========== ======= ============= ====== ====== ==============================================
 
 The error power is the mean square of the three-level slicer error in
-(1/16 slicer unit)^2, with each error magnitude clamped at 31/16, so SWITCH
-230 and CHECK 26 are mean square errors of about 0.9 and 0.1 level steps
-squared. The reset values of ACQ_CTRL and ACQ_THRESH are those with which the
-double-precision twin of the reference model was being measured at 200 ppm,
-not yet values with which it links.
+(1/16 slicer unit)^2, with each error magnitude clamped at 31/16, so CHECK
+26 is a mean square error of about 0.1 level steps squared. KA is the ``ka``
+shift and KOn the ``ko`` shift of *Timing recovery*. The offset loops run only
+while their pairs acquire, and the gear counter stays in gear 0 until every
+pair has passed, so KO0 is the gain that acquires. The GEAR_KO reset value
+0x8765 gives 5, 6, 7 and 8 for gears 0 to 3.
+
 T_ACQ must end the slave's acquisition a margin before the master's W1 ends,
 and T_W2WAIT must exceed the slave's energy-detect delay. *Startup sequencer*,
 Equalizer acquisition gives the rules that tie these timers to T_W1 and

@@ -45,7 +45,6 @@ module alp_regs #(
     output wire [`ALP_TIMER_W-1:0]                       cfg_t_w3,
     output wire [`ALP_TIMER_W-1:0]                       cfg_t_w4,
     output wire [`ALP_TIMER_W-1:0]                       cfg_t_ready,
-    output wire [`ALP_TIMER_W-1:0]                       cfg_t_dwell,
     output wire [`ALP_GEARS*32-1:0]                      cfg_gear,
     output wire [(`ALP_GEARS-1)*`ALP_TIMER_W-1:0]        cfg_gear_timer,
     output wire                                          cfg_gear_manual,
@@ -74,19 +73,15 @@ module alp_regs #(
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
     output wire [15:0]                                   cfg_diag_thresh,
     output wire [`ALP_PGA_W-1:0]                         cfg_diag_pga,
-    output wire                                                      cfg_acq_en,
-    output wire                                                      cfg_acq_hold,
     output wire [3:0]                                                cfg_acq_log2,
     output wire [3:0]                                                cfg_acq_zero_band,
     output wire [3:0]                                                cfg_acq_retries,
-    output wire [3:0]                                                cfg_acq_blind_windows,
     output wire [3:0]                                                cfg_acq_dd_windows,
-    output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_switch,
+    output wire [`ALP_MU_W-1:0]                                      cfg_tim_ka,
     output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_check,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_acq,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait,
-    output wire [`ALP_MU_W-1:0]                                      cfg_acq_blind_mu,
-    output wire [3:0]                                                cfg_acq_lock_windows,
+    output wire [`ALP_GEARS*`ALP_MU_W-1:0]                           cfg_gear_ko,
     output wire                                          op_start,
     output wire [1:0]                                    op_code,
     output wire [`ALP_FILT_W-1:0]                        op_filter,
@@ -136,7 +131,7 @@ module alp_regs #(
 
     // Reset values
     localparam [31:0] ID_VALUE = 32'h414C_5048;
-    localparam [3:0] MAP_VERSION = 4'd3;
+    localparam [3:0] MAP_VERSION = 4'd4;
     localparam [`ALP_SHADOW_ADDR_W-1:0] LAST_WORD = 7'd95;
     localparam integer CW = 16;
 
@@ -245,7 +240,6 @@ module alp_regs #(
             `ALP_A_T_W3:          read_value = {16'd0, cfg_t_w3};
             `ALP_A_T_W4:          read_value = {16'd0, cfg_t_w4};
             `ALP_A_T_READY:       read_value = {16'd0, cfg_t_ready};
-            `ALP_A_T_DWELL:       read_value = {16'd0, cfg_t_dwell};
             `ALP_A_SEQ_THRESH:    read_value = {13'd0, cfg_short_shift, cfg_marker_quiet, cfg_mse_windows, cfg_ready_k,
                                            cfg_flag_filter};
             `ALP_A_MSE_THRESH:    read_value = {16'd0, cfg_mse_thresh};
@@ -297,10 +291,11 @@ module alp_regs #(
             `ALP_A_BANK_VALID:    read_value = {8'd0, bank_valid};
             `ALP_A_DIAG_CTRL:     read_value = {11'd0, cfg_diag_pga, 1'b0, cfg_diag_start_tap, 2'd0, cfg_diag_pair, 4'd0};
             `ALP_A_DIAG_THRESH:   read_value = {16'd0, cfg_diag_thresh};
-            `ALP_A_ACQ_CTRL:      read_value = {cfg_acq_lock_windows, cfg_acq_blind_mu, cfg_acq_dd_windows, cfg_acq_blind_windows, cfg_acq_retries,
-                                                cfg_acq_zero_band, cfg_acq_log2, 2'd0, cfg_acq_hold, cfg_acq_en};
-            `ALP_A_ACQ_THRESH:    read_value = {6'd0, cfg_acq_check, 6'd0, cfg_acq_switch};
+            `ALP_A_ACQ_CTRL:      read_value = {8'd0, cfg_acq_dd_windows, cfg_tim_ka, cfg_acq_retries, cfg_acq_zero_band,
+                                                cfg_acq_log2, 4'd0};
+            `ALP_A_ACQ_THRESH:    read_value = {22'd0, cfg_acq_check};
             `ALP_A_T_ACQ:         read_value = {cfg_t_w2wait, cfg_t_acq};
+            `ALP_A_GEAR_KO:       read_value = {16'd0, cfg_gear_ko};
             `ALP_A_ACQ_STATUS:    read_value = {16'd0, acq_status};
             `ALP_A_DIAG_RESULT:   read_value = {fault_amp, fault_tap, 6'd0, fault_short, fault_found};
             default:         mapped = 1'b0;
@@ -359,7 +354,6 @@ module alp_regs #(
         .cfg_t_w3          (cfg_t_w3),
         .cfg_t_w4          (cfg_t_w4),
         .cfg_t_ready       (cfg_t_ready),
-        .cfg_t_dwell       (cfg_t_dwell),
         .cfg_gear          (cfg_gear),
         .cfg_gear_timer    (cfg_gear_timer),
         .cfg_gear_manual   (cfg_gear_manual),
@@ -387,19 +381,15 @@ module alp_regs #(
         .cfg_diag_start_tap(cfg_diag_start_tap),
         .cfg_diag_thresh   (cfg_diag_thresh),
         .cfg_diag_pga      (cfg_diag_pga),
-        .cfg_acq_en        (cfg_acq_en),
-        .cfg_acq_hold      (cfg_acq_hold),
         .cfg_acq_log2      (cfg_acq_log2),
         .cfg_acq_zero_band (cfg_acq_zero_band),
         .cfg_acq_retries   (cfg_acq_retries),
-        .cfg_acq_blind_windows(cfg_acq_blind_windows),
         .cfg_acq_dd_windows(cfg_acq_dd_windows),
-        .cfg_acq_switch    (cfg_acq_switch),
+        .cfg_tim_ka        (cfg_tim_ka),
         .cfg_acq_check     (cfg_acq_check),
         .cfg_t_acq         (cfg_t_acq),
         .cfg_t_w2wait      (cfg_t_w2wait),
-        .cfg_acq_blind_mu  (cfg_acq_blind_mu),
-        .cfg_acq_lock_windows(cfg_acq_lock_windows)
+        .cfg_gear_ko       (cfg_gear_ko)
     );
 
     // Produce the one-clock command pulses

@@ -37,7 +37,6 @@ module alp_regs_cfg #(
     output wire [`ALP_TIMER_W-1:0]                       cfg_t_w3,
     output wire [`ALP_TIMER_W-1:0]                       cfg_t_w4,
     output wire [`ALP_TIMER_W-1:0]                       cfg_t_ready,
-    output wire [`ALP_TIMER_W-1:0]                       cfg_t_dwell,
     output wire [`ALP_GEARS*32-1:0]                      cfg_gear,
     output wire [(`ALP_GEARS-1)*`ALP_TIMER_W-1:0]        cfg_gear_timer,
     output wire                                          cfg_gear_manual,
@@ -65,19 +64,15 @@ module alp_regs_cfg #(
     output wire [`ALP_SHADOW_ADDR_W-1:0]                 cfg_diag_start_tap,
     output wire [15:0]                                   cfg_diag_thresh,
     output wire [`ALP_PGA_W-1:0]                         cfg_diag_pga,
-    output wire                                                      cfg_acq_en,
-    output wire                                                      cfg_acq_hold,
     output wire [3:0]                                                cfg_acq_log2,
     output wire [3:0]                                                cfg_acq_zero_band,
     output wire [3:0]                                                cfg_acq_retries,
-    output wire [3:0]                                                cfg_acq_blind_windows,
     output wire [3:0]                                                cfg_acq_dd_windows,
-    output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_switch,
+    output wire [`ALP_MU_W-1:0]                                      cfg_tim_ka,
     output wire [`ALP_ACQ_THRESH_W-1:0]                              cfg_acq_check,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_acq,
     output wire [`ALP_TIMER_W-1:0]                                   cfg_t_w2wait,
-    output wire [`ALP_MU_W-1:0]                                      cfg_acq_blind_mu,
-    output wire [3:0]                                                cfg_acq_lock_windows
+    output wire [`ALP_GEARS*`ALP_MU_W-1:0]                           cfg_gear_ko
 );
 
     localparam integer NP = `ALP_PAIRS;
@@ -92,7 +87,6 @@ module alp_regs_cfg #(
     localparam [`ALP_TIMER_W-1:0] T_W3_RESET = 16'h2000;
     localparam [`ALP_TIMER_W-1:0] T_W4_RESET = 16'h1000;
     localparam [`ALP_TIMER_W-1:0] T_READY_RESET = 16'h0400;
-    localparam [`ALP_TIMER_W-1:0] T_DWELL_RESET = 16'h0100;
     localparam [18:0] SEQ_THRESH_RESET = 19'h2_4242;
     localparam [`ALP_MSE_W-1:0] MSE_THRESH_RESET = 16'h0400;
     localparam [15:0] ED_LO_RESET = 16'h000C;
@@ -111,8 +105,8 @@ module alp_regs_cfg #(
     localparam [6:0] DIAG_TAP_RESET = 7'd8;
     localparam [15:0] DIAG_THRESH_RESET = 16'h000C;
     localparam [`ALP_PGA_W-1:0] DIAG_PGA_RESET = 5'd0;
-    localparam [31:0] ACQ_CTRL_RESET = 32'h4658_33A2;
-    localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_SWITCH_RESET = 10'd230;
+    localparam [19:0] ACQ_CTRL_RESET = 20'h5_433A;
+    localparam [`ALP_GEARS*`ALP_MU_W-1:0] GEAR_KO_RESET = 16'h8765;
     localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_CHECK_RESET = 10'd26;
     localparam [`ALP_TIMER_W-1:0] T_ACQ_RESET = 16'h0E00;
     localparam [`ALP_TIMER_W-1:0] T_W2WAIT_RESET = 16'h0100;
@@ -139,7 +133,6 @@ module alp_regs_cfg #(
     reg  [`ALP_TIMER_W-1:0]             t_w3_reg;
     reg  [`ALP_TIMER_W-1:0]             t_w4_reg;
     reg  [`ALP_TIMER_W-1:0]             t_ready_reg;
-    reg  [`ALP_TIMER_W-1:0]             t_dwell_reg;
     reg  [18:0]                         seq_thresh_reg;
     reg  [`ALP_MSE_W-1:0]               mse_thresh_reg;
     reg  [15:0]                         ed_lo_reg;
@@ -168,8 +161,8 @@ module alp_regs_cfg #(
     reg  [`ALP_SHADOW_ADDR_W-1:0]       diag_start_tap_reg;
     reg  [15:0]                         diag_thresh_reg;
     reg  [`ALP_PGA_W-1:0]               diag_pga_reg;
-    reg  [31:0]                         acq_ctrl_reg;
-    reg  [`ALP_ACQ_THRESH_W-1:0]        acq_switch_reg;
+    reg  [19:0]                         acq_ctrl_reg;
+    reg  [`ALP_GEARS*`ALP_MU_W-1:0]     gear_ko_reg;
     reg  [`ALP_ACQ_THRESH_W-1:0]        acq_check_reg;
     reg  [`ALP_TIMER_W-1:0]             t_acq_reg;
     reg  [`ALP_TIMER_W-1:0]             t_w2wait_reg;
@@ -235,9 +228,6 @@ module alp_regs_cfg #(
         end
         if (load(`ALP_A_T_READY)) begin
             t_ready_reg <= apb_rst_n ? wdata[15:0] : T_READY_RESET;
-        end
-        if (load(`ALP_A_T_DWELL)) begin
-            t_dwell_reg <= apb_rst_n ? wdata[15:0] : T_DWELL_RESET;
         end
         if (load(`ALP_A_SEQ_THRESH)) begin
             seq_thresh_reg <= apb_rst_n ? wdata[18:0] : SEQ_THRESH_RESET;
@@ -340,21 +330,19 @@ module alp_regs_cfg #(
     // Acquisition control, thresholds and timers
     always @(posedge clk) begin
         if (load(`ALP_A_ACQ_CTRL)) begin
-            acq_ctrl_reg <= apb_rst_n ? wdata : ACQ_CTRL_RESET;
+            acq_ctrl_reg <= apb_rst_n ? wdata[23:4] : ACQ_CTRL_RESET;
         end
         if (load(`ALP_A_ACQ_THRESH)) begin
-            acq_switch_reg <= apb_rst_n ? wdata[9:0] : ACQ_SWITCH_RESET;
-            acq_check_reg  <= apb_rst_n ? wdata[25:16] : ACQ_CHECK_RESET;
+            acq_check_reg <= apb_rst_n ? wdata[9:0] : ACQ_CHECK_RESET;
         end
         if (load(`ALP_A_T_ACQ)) begin
             t_acq_reg    <= apb_rst_n ? wdata[15:0] : T_ACQ_RESET;
             t_w2wait_reg <= apb_rst_n ? wdata[31:16] : T_W2WAIT_RESET;
         end
+        if (load(`ALP_A_GEAR_KO)) begin
+            gear_ko_reg <= apb_rst_n ? wdata[15:0] : GEAR_KO_RESET;
+        end
     end
-
-    wire [1:0] unused_acq_ctrl;
-
-    assign unused_acq_ctrl = acq_ctrl_reg[3:2];
 
     // Outputs
     assign cfg_link_en        = link_en_reg;
@@ -383,7 +371,6 @@ module alp_regs_cfg #(
     assign cfg_t_w3           = t_w3_reg;
     assign cfg_t_w4           = t_w4_reg;
     assign cfg_t_ready        = t_ready_reg;
-    assign cfg_t_dwell        = t_dwell_reg;
     assign cfg_gear           = gear_reg;
     assign cfg_gear_timer     = gear_timer_reg;
     assign cfg_gear_manual    = gear_manual_reg;
@@ -411,18 +398,14 @@ module alp_regs_cfg #(
     assign cfg_diag_start_tap = diag_start_tap_reg;
     assign cfg_diag_thresh    = diag_thresh_reg;
     assign cfg_diag_pga       = diag_pga_reg;
-    assign cfg_acq_en         = acq_ctrl_reg[0];
-    assign cfg_acq_hold       = acq_ctrl_reg[1];
-    assign cfg_acq_log2       = acq_ctrl_reg[7:4];
-    assign cfg_acq_zero_band  = acq_ctrl_reg[11:8];
-    assign cfg_acq_retries    = acq_ctrl_reg[15:12];
-    assign cfg_acq_blind_windows = acq_ctrl_reg[19:16];
-    assign cfg_acq_dd_windows = acq_ctrl_reg[23:20];
-    assign cfg_acq_switch     = acq_switch_reg;
+    assign cfg_acq_log2       = acq_ctrl_reg[3:0];
+    assign cfg_acq_zero_band  = acq_ctrl_reg[7:4];
+    assign cfg_acq_retries    = acq_ctrl_reg[11:8];
+    assign cfg_tim_ka         = acq_ctrl_reg[15:12];
+    assign cfg_acq_dd_windows = acq_ctrl_reg[19:16];
     assign cfg_acq_check      = acq_check_reg;
     assign cfg_t_acq          = t_acq_reg;
     assign cfg_t_w2wait       = t_w2wait_reg;
-    assign cfg_acq_blind_mu   = acq_ctrl_reg[27:24];
-    assign cfg_acq_lock_windows = acq_ctrl_reg[31:28];
+    assign cfg_gear_ko        = gear_ko_reg;
 
 endmodule

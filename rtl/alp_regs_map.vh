@@ -16,7 +16,6 @@
 `define ALP_A_T_W3          12'h050
 `define ALP_A_T_W4          12'h054
 `define ALP_A_T_READY       12'h058
-`define ALP_A_T_DWELL       12'h05C
 `define ALP_A_SEQ_THRESH    12'h060
 `define ALP_A_MSE_THRESH    12'h064
 `define ALP_A_ENERGY_THRESH 12'h068
@@ -33,6 +32,7 @@
 `define ALP_A_ACQ_CTRL      12'h0A8
 `define ALP_A_ACQ_THRESH    12'h0AC
 `define ALP_A_T_ACQ         12'h0B0
+`define ALP_A_GEAR_KO       12'h0B4
 `define ALP_A_LIVE_PGA      12'h0C0
 `define ALP_A_LIVE_PHASE    12'h0C4
 `define ALP_A_LIVE_FINE_AB  12'h0C8

@@ -72,7 +72,6 @@ module alp_top #(
     wire [`ALP_TIMER_W-1:0]           cfg_t_w3;
     wire [`ALP_TIMER_W-1:0]           cfg_t_w4;
     wire [`ALP_TIMER_W-1:0]           cfg_t_ready;
-    wire [`ALP_TIMER_W-1:0]           cfg_t_dwell;
     wire [`ALP_GEARS*32-1:0]          cfg_gear;
     wire [(`ALP_GEARS-1)*`ALP_TIMER_W-1:0] cfg_gear_timer;
     wire                              cfg_gear_manual;
@@ -100,19 +99,15 @@ module alp_top #(
     wire [`ALP_SHADOW_ADDR_W-1:0]     cfg_diag_start_tap;
     wire [15:0]                       cfg_diag_thresh;
     wire [`ALP_PGA_W-1:0]             cfg_diag_pga;
-    wire                              cfg_acq_en;
-    wire                              cfg_acq_hold;
     wire [3:0]                        cfg_acq_log2;
     wire [3:0]                        cfg_acq_zero_band;
     wire [3:0]                        cfg_acq_retries;
-    wire [3:0]                        cfg_acq_blind_windows;
     wire [3:0]                        cfg_acq_dd_windows;
-    wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_switch;
+    wire [`ALP_MU_W-1:0]              cfg_tim_ka;
     wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_check;
     wire [`ALP_TIMER_W-1:0]           cfg_t_acq;
     wire [`ALP_TIMER_W-1:0]           cfg_t_w2wait;
-    wire [`ALP_MU_W-1:0]              cfg_acq_blind_mu;
-    wire [3:0]                        cfg_acq_lock_windows;
+    wire [`ALP_GEARS*`ALP_MU_W-1:0]   cfg_gear_ko;
     wire [NP-1:0]                     acq_blind;
     wire [NP-1:0]                     ffe_hold;
     wire [NP-1:0]                     tim_det_mask;
@@ -318,7 +313,7 @@ module alp_top #(
                 .far_silent       (rx_far_silent[p]),
                 .blind            (acq_blind[p]),
                 .ffe_hold         (ffe_hold[p]),
-                .blind_mu         (cfg_acq_blind_mu),
+                .blind_mu         (4'd6),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),
@@ -367,7 +362,7 @@ module alp_top #(
         .rst_n            (core_rst_n),
         .cfg_role_master  (cfg_role_master),
         .cfg_mode_100tx   (cfg_mode_100tx),
-        .cfg_t_dwell      (cfg_t_dwell),
+        .cfg_t_dwell      (16'h0100),
         .ffe_x            (ffe_x),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
@@ -486,18 +481,18 @@ module alp_top #(
         .cfg_diag_ext_pair(cfg_diag_ext_pair),
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
-        .cfg_acq_en       (cfg_acq_en),
-        .cfg_acq_hold     (cfg_acq_hold),
+        .cfg_acq_en       (1'b0),
+        .cfg_acq_hold     (1'b1),
         .cfg_acq_log2     (cfg_acq_log2),
         .cfg_acq_zero_band(cfg_acq_zero_band),
         .cfg_acq_retries  (cfg_acq_retries),
-        .cfg_acq_blind_windows(cfg_acq_blind_windows),
+        .cfg_acq_blind_windows(4'd8),
         .cfg_acq_dd_windows(cfg_acq_dd_windows),
-        .cfg_acq_switch   (cfg_acq_switch),
+        .cfg_acq_switch   (10'd230),
         .cfg_acq_check    (cfg_acq_check),
         .cfg_t_acq        (cfg_t_acq),
         .cfg_t_w2wait     (cfg_t_w2wait),
-        .cfg_acq_lock_windows(cfg_acq_lock_windows),
+        .cfg_acq_lock_windows(4'd4),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
         .energy_det       (energy_det),
@@ -650,7 +645,6 @@ module alp_top #(
         .cfg_t_w3         (cfg_t_w3),
         .cfg_t_w4         (cfg_t_w4),
         .cfg_t_ready      (cfg_t_ready),
-        .cfg_t_dwell      (cfg_t_dwell),
         .cfg_gear         (cfg_gear),
         .cfg_gear_timer   (cfg_gear_timer),
         .cfg_gear_manual  (cfg_gear_manual),
@@ -679,19 +673,15 @@ module alp_top #(
         .cfg_diag_start_tap(cfg_diag_start_tap),
         .cfg_diag_thresh  (cfg_diag_thresh),
         .cfg_diag_pga     (cfg_diag_pga),
-        .cfg_acq_en       (cfg_acq_en),
-        .cfg_acq_hold     (cfg_acq_hold),
         .cfg_acq_log2     (cfg_acq_log2),
         .cfg_acq_zero_band(cfg_acq_zero_band),
         .cfg_acq_retries  (cfg_acq_retries),
-        .cfg_acq_blind_windows(cfg_acq_blind_windows),
         .cfg_acq_dd_windows(cfg_acq_dd_windows),
-        .cfg_acq_switch   (cfg_acq_switch),
+        .cfg_tim_ka       (cfg_tim_ka),
         .cfg_acq_check    (cfg_acq_check),
         .cfg_t_acq        (cfg_t_acq),
         .cfg_t_w2wait     (cfg_t_w2wait),
-        .cfg_acq_blind_mu (cfg_acq_blind_mu),
-        .cfg_acq_lock_windows(cfg_acq_lock_windows),
+        .cfg_gear_ko      (cfg_gear_ko),
         .op_start         (op_start),
         .op_code          (op_code),
         .op_filter        (op_filter),

@@ -17,8 +17,8 @@
 #define ALP_ID_RESET                    0x414C5048u
 
 #define ALP_REG_BUILD                   0x004u
-#define ALP_BUILD_RESET_G               0x00000300u
-#define ALP_BUILD_RESET_T               0x00000301u
+#define ALP_BUILD_RESET_G               0x00000400u
+#define ALP_BUILD_RESET_T               0x00000401u
 #define ALP_BUILD_BUILD_T_SHIFT         0
 #define ALP_BUILD_BUILD_T_MASK          0x00000001u
 #define ALP_BUILD_MAP_VERSION_SHIFT     8
@@ -74,7 +74,7 @@
 #define ALP_TX_SHAPE_TAPS_SHIFT         0
 #define ALP_TX_SHAPE_TAPS_MASK          0xFFFFFFFFu
 
-/* Sequencer timers, in units of 16 clocks except T_DWELL */
+/* Sequencer timers, in units of 16 clocks */
 #define ALP_REG_T_QUIET                 0x040u
 #define ALP_T_QUIET_RESET               0x00000400u
 #define ALP_T_QUIET_RW_MASK             0x0000FFFFu
@@ -102,10 +102,6 @@
 #define ALP_REG_T_READY                 0x058u
 #define ALP_T_READY_RESET               0x00000400u
 #define ALP_T_READY_RW_MASK             0x0000FFFFu
-
-#define ALP_REG_T_DWELL                 0x05Cu
-#define ALP_T_DWELL_RESET               0x00000100u
-#define ALP_T_DWELL_RW_MASK             0x0000FFFFu
 
 #define ALP_TIMER_SHIFT                 0
 #define ALP_TIMER_MASK                  0x0000FFFFu
@@ -247,36 +243,26 @@
 #define ALP_CLIP_THRESH_CLIP_THRESH_SHIFT 0
 #define ALP_CLIP_THRESH_CLIP_THRESH_MASK 0x0000FFFFu
 
-/* Equalizer acquisition: blind start, check and retries */
+/* Equalizer acquisition: check, retries and the timing loops of the start */
 #define ALP_REG_ACQ_CTRL                0x0A8u
-#define ALP_ACQ_CTRL_RESET              0x465833A2u
-#define ALP_ACQ_CTRL_RW_MASK            0xFFFFFFF3u
-#define ALP_ACQ_CTRL_EN_SHIFT           0
-#define ALP_ACQ_CTRL_EN_MASK            0x00000001u
-#define ALP_ACQ_CTRL_HOLD_SHIFT         1
-#define ALP_ACQ_CTRL_HOLD_MASK          0x00000002u
+#define ALP_ACQ_CTRL_RESET              0x005433A0u
+#define ALP_ACQ_CTRL_RW_MASK            0x00FFFFF0u
 #define ALP_ACQ_CTRL_WINDOW_SHIFT       4
 #define ALP_ACQ_CTRL_WINDOW_MASK        0x000000F0u
 #define ALP_ACQ_CTRL_ZERO_BAND_SHIFT    8
 #define ALP_ACQ_CTRL_ZERO_BAND_MASK     0x00000F00u
 #define ALP_ACQ_CTRL_RETRIES_SHIFT      12
 #define ALP_ACQ_CTRL_RETRIES_MASK       0x0000F000u
-#define ALP_ACQ_CTRL_BLIND_WINDOWS_SHIFT 16
-#define ALP_ACQ_CTRL_BLIND_WINDOWS_MASK 0x000F0000u
+#define ALP_ACQ_CTRL_KA_SHIFT           16
+#define ALP_ACQ_CTRL_KA_MASK            0x000F0000u
 #define ALP_ACQ_CTRL_DD_WINDOWS_SHIFT   20
 #define ALP_ACQ_CTRL_DD_WINDOWS_MASK    0x00F00000u
-#define ALP_ACQ_CTRL_BLIND_MU_SHIFT     24
-#define ALP_ACQ_CTRL_BLIND_MU_MASK      0x0F000000u
-#define ALP_ACQ_CTRL_LOCK_WINDOWS_SHIFT 28
-#define ALP_ACQ_CTRL_LOCK_WINDOWS_MASK  0xF0000000u
 
 #define ALP_REG_ACQ_THRESH              0x0ACu
-#define ALP_ACQ_THRESH_RESET            0x001A00E6u
-#define ALP_ACQ_THRESH_RW_MASK          0x03FF03FFu
-#define ALP_ACQ_THRESH_SWITCH_SHIFT     0
-#define ALP_ACQ_THRESH_SWITCH_MASK      0x000003FFu
-#define ALP_ACQ_THRESH_CHECK_SHIFT      16
-#define ALP_ACQ_THRESH_CHECK_MASK       0x03FF0000u
+#define ALP_ACQ_THRESH_RESET            0x0000001Au
+#define ALP_ACQ_THRESH_RW_MASK          0x000003FFu
+#define ALP_ACQ_THRESH_CHECK_SHIFT      0
+#define ALP_ACQ_THRESH_CHECK_MASK       0x000003FFu
 
 #define ALP_REG_T_ACQ                   0x0B0u
 #define ALP_T_ACQ_RESET                 0x01000E00u
@@ -285,6 +271,18 @@
 #define ALP_T_ACQ_T_ACQ_MASK            0x0000FFFFu
 #define ALP_T_ACQ_T_W2WAIT_SHIFT        16
 #define ALP_T_ACQ_T_W2WAIT_MASK         0xFFFF0000u
+
+#define ALP_REG_GEAR_KO                 0x0B4u
+#define ALP_GEAR_KO_RESET               0x00008765u
+#define ALP_GEAR_KO_RW_MASK             0x0000FFFFu
+#define ALP_GEAR_KO_KO0_SHIFT           0
+#define ALP_GEAR_KO_KO0_MASK            0x0000000Fu
+#define ALP_GEAR_KO_KO1_SHIFT           4
+#define ALP_GEAR_KO_KO1_MASK            0x000000F0u
+#define ALP_GEAR_KO_KO2_SHIFT           8
+#define ALP_GEAR_KO_KO2_MASK            0x00000F00u
+#define ALP_GEAR_KO_KO3_SHIFT           12
+#define ALP_GEAR_KO_KO3_MASK            0x0000F000u
 
 /* Live values from the core, read only */
 #define ALP_REG_LIVE_PGA                0x0C0u
@@ -374,8 +372,8 @@
 #define ALP_ACQ_STATUS_RESET            0x00000000u
 #define ALP_ACQ_STATUS_PASSED_SHIFT     0
 #define ALP_ACQ_STATUS_PASSED_MASK      0x0000000Fu
-#define ALP_ACQ_STATUS_BLIND_SHIFT      4
-#define ALP_ACQ_STATUS_BLIND_MASK       0x000000F0u
+#define ALP_ACQ_STATUS_ACTIVE_SHIFT     4
+#define ALP_ACQ_STATUS_ACTIVE_MASK      0x000000F0u
 #define ALP_ACQ_STATUS_RETRIES_SHIFT    8
 #define ALP_ACQ_STATUS_RETRIES_MASK     0x00000F00u
 #define ALP_ACQ_STATUS_DONE_SHIFT       12

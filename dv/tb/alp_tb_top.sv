@@ -30,7 +30,6 @@ module alp_tb_top;
   localparam logic [11:0] REG_T_W3 = 12'h050;
   localparam logic [11:0] REG_T_W4 = 12'h054;
   localparam logic [11:0] REG_T_READY = 12'h058;
-  localparam logic [11:0] REG_T_DWELL = 12'h05C;
   localparam logic [11:0] REG_SEQ_THRESH = 12'h060;
   localparam logic [11:0] REG_MSE_THRESH = 12'h064;
   localparam logic [11:0] REG_ENERGY_THRESH = 12'h068;

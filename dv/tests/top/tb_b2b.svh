@@ -260,13 +260,12 @@ task automatic test_b2b_ready_order(input int last);
   end
 endtask
 
-// Link from a free-running slave with the equalizer acquisition on, link-up counted across restarts
+// Link from a free-running slave, link-up counted across restarts
 localparam logic [11:0] REG_ACQ_CTRL = 12'h0A8;
 localparam logic [11:0] REG_ACQ_THRESH = 12'h0AC;
 localparam logic [11:0] REG_T_ACQ = 12'h0B0;
 localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
-localparam logic [31:0] ACQ_CTRL_ON = 32'h4658_33A3;
-localparam logic [31:0] ACQ_DWELL = 32'h0000_0040;
+localparam logic [31:0] ACQ_THRESH_RESET = 32'h0000_001A;
 
 task automatic report_acq(input string phase);
   logic [31:0] status[ENDS];
@@ -280,7 +279,7 @@ endtask
 task automatic force_first_failure();
   logic [31:0] status;
   longint waited;
-  reg_write(SLAVE, REG_ACQ_THRESH, 32'h0000_00E6);
+  reg_write(SLAVE, REG_ACQ_THRESH, 32'h0000_0000);
   status = '0;
   waited = 0;
   while (status[11:8] == 4'd0 && status[13] == 1'b0 && waited < LINK_BUDGET_CLOCKS) begin
@@ -291,7 +290,7 @@ task automatic force_first_failure();
   $display("%s: slave acquisition status 0x%04x after the forced failure at clock %0d", test_name, status[15:0],
            cycles[MASTER]);
   check(status[11:8] != 4'd0, "the forced check failure did not lead to a retry");
-  reg_write(SLAVE, REG_ACQ_THRESH, 32'h001A_00E6);
+  reg_write(SLAVE, REG_ACQ_THRESH, ACQ_THRESH_RESET);
 endtask
 
 task automatic test_b2b_acq();
@@ -300,20 +299,14 @@ task automatic test_b2b_acq();
   longint link_clock;
   longint training;
   logic [31:0] acq_ctrl;
-  logic [31:0] dwell;
 
   power_up();
   require_probe();
-  if (!$value$plusargs("acq_ctrl=%h", acq_ctrl)) begin
-    acq_ctrl = ACQ_CTRL_ON;
-  end
-  if (!$value$plusargs("t_dwell=%h", dwell)) begin
-    dwell = ACQ_DWELL;
-  end
-  $display("%s: ACQ_CTRL 0x%08x and T_DWELL 0x%08x at both ends", test_name, acq_ctrl, dwell);
-  for (int e = 0; e < ENDS; e++) begin
-    reg_write(e, REG_ACQ_CTRL, acq_ctrl);
-    reg_write(e, REG_T_DWELL, dwell);
+  if ($value$plusargs("acq_ctrl=%h", acq_ctrl)) begin
+    $display("%s: ACQ_CTRL 0x%08x at both ends", test_name, acq_ctrl);
+    for (int e = 0; e < ENDS; e++) begin
+      reg_write(e, REG_ACQ_CTRL, acq_ctrl);
+    end
   end
 
   // Give the timing loop the gains of the acquisition steps: 6 and 4 while the pairs acquire, then 7 and 5,

@@ -12,7 +12,7 @@ typedef struct {
 function automatic void reg_table(ref reg_entry_t table_out[$]);
   table_out = '{
       '{REG_ID, 32'h414C5048, 32'hFFFFFFFF, 32'h0, "ID"},
-      '{REG_BUILD, 32'h00000300, 32'hFFFFFFFF, 32'h0, "BUILD"},
+      '{REG_BUILD, 32'h00000400, 32'hFFFFFFFF, 32'h0, "BUILD"},
       '{REG_CTRL, 32'h00000040, 32'hFFFFFFFF, 32'h000001CF, "CTRL"},
       '{REG_TX_CTRL, 32'h00000E00, 32'hFFFFFFFF, 32'h00031FF3, "TX_CTRL"},
       '{REG_TX_PATTERN, 32'h0, 32'hFFFFFFFF, 32'h00FFFFFF, "TX_PATTERN"},
@@ -24,7 +24,6 @@ function automatic void reg_table(ref reg_entry_t table_out[$]);
       '{REG_T_W3, 32'h2000, 32'hFFFFFFFF, 32'h0000FFFF, "T_W3"},
       '{REG_T_W4, 32'h1000, 32'hFFFFFFFF, 32'h0000FFFF, "T_W4"},
       '{REG_T_READY, 32'h0400, 32'hFFFFFFFF, 32'h0000FFFF, "T_READY"},
-      '{REG_T_DWELL, 32'h0100, 32'hFFFFFFFF, 32'h0000FFFF, "T_DWELL"},
       '{REG_SEQ_THRESH, 32'h00024242, 32'hFFFFFFFF, 32'h0007FFFF, "SEQ_THRESH"},
       '{REG_MSE_THRESH, 32'h0400, 32'hFFFFFFFF, 32'h0000FFFF, "MSE_THRESH"},
       '{REG_ENERGY_THRESH, 32'h0010000C, 32'hFFFFFFFF, 32'hFFFFFFFF, "ENERGY_THRESH"},
@@ -43,9 +42,10 @@ function automatic void reg_table(ref reg_entry_t table_out[$]);
       '{REG_GEAR_CTRL, 32'h0, 32'hFFFFFFFF, 32'h00000031, "GEAR_CTRL"},
       '{REG_FORCE, 32'h0, 32'hFFFFFFFF, 32'h00000071, "FORCE"},
       '{REG_FORCE + 12'h4, 32'h0010, 32'hFFFFFFFF, 32'h0000FFFF, "CLIP_THRESH"},
-      '{REG_FORCE + 12'h8, 32'h465833A2, 32'hFFFFFFFF, 32'hFFFFFFF3, "ACQ_CTRL"},
-      '{REG_FORCE + 12'hC, 32'h001A00E6, 32'hFFFFFFFF, 32'h03FF03FF, "ACQ_THRESH"},
+      '{REG_FORCE + 12'h8, 32'h005433A0, 32'hFFFFFFFF, 32'h00FFFFF0, "ACQ_CTRL"},
+      '{REG_FORCE + 12'hC, 32'h0000001A, 32'hFFFFFFFF, 32'h000003FF, "ACQ_THRESH"},
       '{REG_FORCE + 12'h10, 32'h01000E00, 32'hFFFFFFFF, 32'hFFFFFFFF, "T_ACQ"},
+      '{REG_FORCE + 12'h14, 32'h00008765, 32'hFFFFFFFF, 32'h0000FFFF, "GEAR_KO"},
       '{REG_LIVE_PGA, 32'h10101010, 32'hFFFFFFFF, 32'h0, "LIVE_PGA"},
       '{REG_LIVE_PHASE, 32'h0, 32'hFFFFFFFF, 32'h0, "LIVE_PHASE"},
       '{REG_LIVE_FINE_AB, 32'h0, 32'hF000F000, 32'h0, "LIVE_FINE_AB"},
@@ -221,7 +221,7 @@ task automatic test_regs();
 
   // Unmapped and misaligned addresses answer PSLVERR, read 0 and change nothing
   $display("%s: unmapped and misaligned addresses", test_name);
-  unmapped = '{12'h008, 12'h00C, 12'h020, 12'h03C, 12'h0B4, 12'h0BC, 12'h0D4, 12'h0F8,
+  unmapped = '{12'h008, 12'h00C, 12'h020, 12'h03C, 12'h05C, 12'h0B8, 12'h0BC, 12'h0D4, 12'h0F8,
                12'h11C, 12'h138, 12'h148, 12'h17C, 12'h194, 12'h1BC, 12'h1CC, 12'h200, 12'h400,
                12'h800, 12'hFFC, 12'h011, 12'h012, 12'h013, 12'h071, 12'h142};
   reg_read(MASTER, REG_CTRL, previous_value);
