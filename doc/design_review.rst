@@ -344,10 +344,11 @@ Second reading
      - At the slave, pairs B to D have no phase acquisition, so fractional
        skew between pairs cancels the summed timing detector.
      - high
-     - In slave W1 the loop locks on pair A alone while the energy search sets
-       codes B to D, and only then are the detectors summed.
-     - ``seq_case_slave_search``; the slave search itself in
-       ``timing_search``
+     - In slave W1 pair A acquires alone on the common loop, then pairs B to
+       D find their codes with their own offset loops, and each joins the
+       common sum only once it has passed its check.
+     - ``seq_case_slave_acq``, ``seq_acq``; the offset loops themselves in
+       the timing unit tests
    * - R5
      - Preloading after a core reset restores coefficients without the gain
        and phase they were trained at.

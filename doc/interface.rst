@@ -375,6 +375,12 @@ TX_PATTERN  23:0    FIXED          RW     0          8 symbols of 3 bits, symbol
 TX_SHAPE    31:0    TAPS           RW     0x00001848 four signed 8-bit taps, tap i in 8i+7:8i
 =========== ======= ============== ====== ========== ==========================================
 
+CTRL.ROLE_MASTER applies in 100BASE-TX mode as well. Slave role (0) is for a
+standard 100BASE-TX transmitter as the far end, and loop-times the
+transmitter on the receive pair. Master role (1) is for another build T in
+slave role as the far end, and runs the clock free with the receive pair's
+phase code found once at the start and then held.
+
 *Transmitter* gives the pattern generator, the shaping FIR with its
 shift, and the line positions with the bulk delay. PATTERN_SEL 3 acts as 0.
 
@@ -523,7 +529,7 @@ ACQ_CTRL    7:4     WINDOW        RW     10     check window of 2^WINDOW clocks 
 ACQ_CTRL    11:8    ZERO_BAND     RW     3      zero-decision band, +-2^-ZERO_BAND of the
                                                 window's symbols around one half
 ACQ_CTRL    15:12   RETRIES       RW     3      retries in one attempt before a restart
-ACQ_CTRL    19:16   KA            RW     4      anchor gain shift of every pair's detector
+ACQ_CTRL    19:16   KA            RW     6      anchor gain shift of every pair's detector
 ACQ_CTRL    23:20   DD_WINDOWS    RW     5      windows from a pair's start to its check
 ACQ_THRESH  9:0     CHECK         RW     26     error power below which a pair passes
 T_ACQ       15:0    T_ACQ         RW     0x0E00 slave's W1 acquisition budget, timer units
@@ -546,7 +552,8 @@ The error power is the mean square of the three-level slicer error in
 shift and KOn the ``ko`` shift of *Timing recovery*. The offset loops run only
 while their pairs acquire, and the gear counter stays in gear 0 until every
 pair has passed, so KO0 is the gain that acquires. The GEAR_KO reset value
-0x8765 gives 5, 6, 7 and 8 for gears 0 to 3.
+0x9876 gives 6, 7, 8 and 9 for gears 0 to 3. The KA and KO defaults are
+starting values, not yet tuned against the reference model's twin.
 
 T_ACQ must end the slave's acquisition a margin before the master's W1 ends,
 and T_W2WAIT must exceed the slave's energy-detect delay. *Startup sequencer*,

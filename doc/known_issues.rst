@@ -317,12 +317,10 @@ Weaknesses
 * In 3 of 84 slave pair starts of the model the decision-directed start in W1
   collapses to an all-zero output (the three-level alphabet sends 0 half the
   time), and the RTL shows the same on one pair in several back-to-back runs.
-  With ACQ_CTRL.EN at its reset value 0, the slave leaves W1 on the frames of
-  its other pairs, and the sequencer notices the collapsed pair only at the
-  end of W3, through energy detect. With EN set, the acquisition check fails
-  such a pair on its share of zero decisions and retries it.
-  The start also depends on the sampling phase: far from the best phase most
-  pairs collapse, in the RTL and in the model alike.
+  The acquisition check fails such a pair on its share of zero decisions and
+  retries it 32 codes further on. The start also depends on the sampling
+  phase: far from the best phase most pairs collapse, in the RTL and in the
+  model alike.
 * The baseline-wander loop of *Converter control* takes its sign from the
   FFE's cursor tap, as a stand-in for the sign of the FFE's gain at DC, which
   the loop needs. The two agree only while the other taps do not outweigh the
@@ -386,37 +384,25 @@ Weaknesses
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still
   does not clip on data, because both have the same peak.
-* The blind error y - 2 U sgn(y) does not converge on the training
-  alphabet, whose zeros are all pulled toward +-2 U. In the 200 ppm runs of
-  ``top_b2b_long_100m_p200`` pair A's error power rose from about 65 at the
-  preset to 110 to 150 in the blind step, and the model's twin finds the same
-  at every step from 2^-4 to 2^-9. The acquisition therefore leaves the blind
-  step after one window (ACQ_THRESH.SWITCH 230). On the synthetic channel of
-  ``eq_blind`` the blind start converges at step 2^-5 but not at 2^-7 to 2^-9
-  within 40,000 clocks, and at 2^-6 it settles on the inverted solution, which
-  the zero-share check cannot see.
-* ACQ_CTRL.EN resets to 0, so the default startup is still the
-  decision-directed start of the rows above, because the acquisition has not
-  yet linked at 200 ppm. ``top_b2b_long_100m`` and its replay run with it off.
-* The slave's acquisition has no energy search of pair A: the loop locks on
-  pair A's preset, where the twin finds the phase about 30 grid steps from the
-  best one on ``long_100m``, and a decision-directed start there collapses in
-  the twin. The twin searches code A with the loop frequency held and adds the
-  best code to the loop's code, which alp_timing cannot do yet.
-* The slave's lock step can lock falsely on ``long_100m``. In the twin at
-  +200 ppm two of four initial phases lock on pair A's preset about 48 grid
-  steps from the best phase with the loop frequency 35 to 66 ppm off, and
-  the held frequency then slides pair A's phase out of its decision-directed
-  start. Keeping the loop on pair A while it trains, with the cursor preset
-  at 1.4 times ``ffe_init``, lets pair A pass from all four phases, but pairs
-  B and C still fail at the codes of their energy search. Retrying them at
-  offsets of -12, +12, -24 and +24 codes passes W1 on ``long_100m`` at
-  +200 ppm from 4 of 8 phases only, so the W1 sweep on the 100 m cases still
-  fails (see *Start on the 100 m cases* in the model guide).
-* The master's cursor preset is not scaled by its far-end to summed power
-  ratio. A scaling would also need room: with the default preset of 2.25 and
-  FFE coefficients of at most 4.0, a ratio above about 3.2 (5 dB) saturates
-  the preset.
+* The master's cursor preset is not scaled by the ratio of far-end to summed
+  power that its AGC measured. The master loads FFE_INIT.INIT, which is the
+  slave's preset at r_max, so its preset is right for a far end at the r_max
+  limit and too large by up to r_max for a stronger one. The ratio lives in
+  the AGC of each pair slice, which has no output for it, so the sequencer and
+  the top cannot form the scaled preset. A scaling without a divider would
+  take the ratio in the AGC's log domain, halve it for the amplitude and map
+  it through a small antilog table to a shift and a 3-bit mantissa of the
+  preset. It would also need room: with the default preset of 2.25 and FFE
+  coefficients of at most 4.0, a ratio above about 1.8 (5 dB in power)
+  saturates the preset.
+* The slave's preset is scaled by r_max only through FFE_INIT.INIT, which
+  software must write as the needed cursor times r_max together with
+  FINE_INIT as 1024 / r_max. The core does not check that the two agree.
+* After a failed master start the slave restarts two guards after its W3
+  entry and listens again after its quiet time, so it enters its next W1 up
+  to about 100 timer units (1,600 clocks) after the master's next W1 began.
+  With the default T_W1 of 0x1000 and T_ACQ of 0xE00 that still leaves about
+  400 units of margin, but no back-to-back run has exercised it.
 * *Startup sequencer* ignores a cable diagnostic start in 100BASE-TX mode,
   while the interface page refuses the request at once with DIAG_DONE. The
   two agree only for a mode switch after the start, which is the case that
@@ -449,6 +435,8 @@ Weaknesses
   from 7 to over 20 minutes, so the proof shortens the wait to one unit, as it
   shortens the timer unit and the guard, and the full wait is checked by the
   simulation checker alone.
-* The slave's acquisition (ACQ_CTRL.EN) is off by default, because it does not
-  link at 200 ppm yet. With it off, the slave still starts with the
-  decision-directed W1 start that collapses on some pairs and phases.
+* The acquisition defaults of the anchor gain (ACQ_CTRL.KA 6) and of the
+  offset loop gains (GEAR_KO 6, 7, 8 and 9 for gears 0 to 3) are starting
+  values, the gains with which the timing unit tests lock. They have not been
+  tuned against the twin, which tunes the same scheme, and must be aligned
+  with the values that the model guide gives.

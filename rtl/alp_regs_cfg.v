@@ -105,8 +105,8 @@ module alp_regs_cfg #(
     localparam [6:0] DIAG_TAP_RESET = 7'd8;
     localparam [15:0] DIAG_THRESH_RESET = 16'h000C;
     localparam [`ALP_PGA_W-1:0] DIAG_PGA_RESET = 5'd0;
-    localparam [19:0] ACQ_CTRL_RESET = 20'h5_433A;
-    localparam [`ALP_GEARS*`ALP_MU_W-1:0] GEAR_KO_RESET = 16'h8765;
+    localparam [19:0] ACQ_CTRL_RESET = 20'h5_633A;
+    localparam [`ALP_GEARS*`ALP_MU_W-1:0] GEAR_KO_RESET = 16'h9876;
     localparam [`ALP_ACQ_THRESH_W-1:0] ACQ_CHECK_RESET = 10'd26;
     localparam [`ALP_TIMER_W-1:0] T_ACQ_RESET = 16'h0E00;
     localparam [`ALP_TIMER_W-1:0] T_W2WAIT_RESET = 16'h0100;

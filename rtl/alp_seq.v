@@ -41,16 +41,12 @@ module alp_seq (
     input  wire [1:0]                                    cfg_diag_ext_pair,
     input  wire                                          cfg_pga_manual_en,
     input  wire [`ALP_PGA_W-1:0]                         cfg_pga_manual,
-    input  wire                                          cfg_acq_en,
-    input  wire                                          cfg_acq_hold,
     input  wire [3:0]                                    cfg_acq_log2,
     input  wire [3:0]                                    cfg_acq_zero_band,
     input  wire [3:0]                                    cfg_acq_retries,
-    input  wire [3:0]                                    cfg_acq_blind_windows,
     input  wire [3:0]                                    cfg_acq_dd_windows,
-    input  wire [3:0]                                    cfg_acq_lock_windows,
-    input  wire [`ALP_ACQ_THRESH_W-1:0]                  cfg_acq_switch,
     input  wire [`ALP_ACQ_THRESH_W-1:0]                  cfg_acq_check,
+    input  wire [`ALP_GEARS*`ALP_MU_W-1:0]               cfg_gear_ko,
     input  wire [`ALP_TIMER_W-1:0]                       cfg_t_acq,
     input  wire [`ALP_TIMER_W-1:0]                       cfg_t_w2wait,
     input  wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0]            dec_sym,
@@ -60,7 +56,7 @@ module alp_seq (
     input  wire                                          mse_valid,
     input  wire                                          clip_over,
     input  wire [`ALP_PAIRS-1:0]                         agc_settled,
-    input  wire                                          tim_search_done,
+    input  wire [`ALP_PAIRS-1:0]                         tim_code_walking,
     input  wire                                          dsk_done,
     input  wire                                          dsk_fail_skew,
     input  wire                                          dsk_fail_timeout,
@@ -72,9 +68,11 @@ module alp_seq (
     input  wire [`ALP_FILTERS-1:0]                       bank_valid,
     input  wire                                          diag_done,
     input  wire                                          scan_done,
-    output wire [`ALP_PAIRS-1:0]                         blind,
     output wire [`ALP_PAIRS-1:0]                         ffe_hold,
-    output wire [`ALP_PAIRS-1:0]                         tim_det_mask,
+    output wire [`ALP_PAIRS-1:0]                         tim_common_mask,
+    output wire [`ALP_PAIRS-1:0]                         tim_offset_run,
+    output wire [`ALP_PAIRS-1:0]                         tim_pair_start,
+    output wire [`ALP_PAIRS-1:0]                         tim_pair_retry,
     output wire [15:0]                                   acq_status,
     output wire [1:0]                                    tx_mode,
     output wire                                          tx_ready_flag,
@@ -97,6 +95,7 @@ module alp_seq (
     output wire [`ALP_MU_W-1:0]                          blw_mu,
     output wire [`ALP_MU_W-1:0]                          tim_kp,
     output wire [`ALP_MU_W-1:0]                          tim_ki,
+    output wire [`ALP_MU_W-1:0]                          tim_ko,
     output wire [3:0]                                    err_shift,
     output wire                                          agc_clear,
     output wire                                          agc_meas_echo,
@@ -106,7 +105,6 @@ module alp_seq (
     output wire                                          dc_hold,
     output wire                                          gain_hold,
     output wire                                          held_load,
-    output wire                                          tim_search_start,
     output wire                                          tim_loop_run,
     output wire                                          tim_loop_hold,
     output wire                                          dsk_start,
@@ -149,7 +147,7 @@ module alp_seq (
     wire                  win_expired;
     wire                  win_started;
     wire                  step_expired;
-    wire                  step_settled;
+    wire                  w3_wait_over;
     wire                  clear_done;
     wire [3:0]            clear_count;
     wire [`ALP_GEAR_W-1:0] gear_count;
@@ -166,13 +164,13 @@ module alp_seq (
     wire                  acq_freeze;
     wire                  acq_done;
     wire                  acq_failed;
-    wire                  acq_search_start;
-    wire                  fsm_search_start;
     wire [`ALP_PAIRS-1:0] acq_adapt;
     wire [`ALP_PAIRS-1:0] acq_clear;
-    wire [`ALP_PAIRS-1:0] acq_det_mask;
-    wire                  acq_loop_hold;
-    wire                  out_loop_hold;
+    wire [`ALP_PAIRS-1:0] acq_canc_clear;
+    wire [`ALP_PAIRS-1:0] acq_cursor_hold;
+    wire [`ALP_PAIRS-1:0] acq_offset_run;
+    wire [`ALP_PAIRS-1:0] acq_common_mask;
+    wire [`ALP_PAIRS-1:0] acq_active;
     wire [`ALP_PAIRS-1:0] acq_passed;
     wire [3:0]            acq_retries;
     wire [`ALP_PAIRS-1:0] out_ffe_adapt;
@@ -197,10 +195,8 @@ module alp_seq (
         .cfg_force_window (cfg_force_window),
         .cfg_diag_start   (cfg_diag_start),
         .cfg_diag_pga     (cfg_diag_pga),
-        .cfg_acq_en       (cfg_acq_en),
         .energy_det       (energy_det),
         .agc_settled      (agc_settled),
-        .tim_search_done  (tim_search_done),
         .dsk_fail_skew    (dsk_fail_skew),
         .dsk_fail_timeout (dsk_fail_timeout),
         .far_flags_valid  (far_flags_valid),
@@ -208,7 +204,7 @@ module alp_seq (
         .scan_done        (scan_done),
         .win_expired      (win_expired),
         .step_expired     (step_expired),
-        .step_settled     (step_settled),
+        .w3_wait_over     (w3_wait_over),
         .clear_done       (clear_done),
         .flag_seen        (flag_seen),
         .ready_done       (ready_done),
@@ -235,7 +231,6 @@ module alp_seq (
         .agc_clear        (agc_clear),
         .agc_set          (agc_set),
         .held_load        (held_load),
-        .tim_search_start (fsm_search_start),
         .dsk_start        (dsk_start),
         .diag_snap_req    (diag_snap_req),
         .diag_ext         (diag_ext),
@@ -279,7 +274,7 @@ module alp_seq (
         .win_started    (win_started),
         .acq_over       (acq_over),
         .step_expired   (step_expired),
-        .step_settled   (step_settled),
+        .w3_wait_over   (w3_wait_over),
         .clear_done     (clear_done),
         .clear_count    (clear_count),
         .gear_count     (gear_count)
@@ -329,6 +324,7 @@ module alp_seq (
         .cfg_rx_pair       (cfg_rx_pair),
         .cfg_diag_pair     (cfg_diag_pair),
         .cfg_gear          (cfg_gear),
+        .cfg_gear_ko       (cfg_gear_ko),
         .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_gear_manual   (cfg_gear_manual),
         .cfg_gear_force    (cfg_gear_force),
@@ -359,6 +355,7 @@ module alp_seq (
         .blw_mu            (blw_mu),
         .tim_kp            (tim_kp),
         .tim_ki            (tim_ki),
+        .tim_ko            (tim_ko),
         .err_shift         (err_shift),
         .rx_far_silent     (rx_far_silent),
         .dc_hold           (dc_hold),
@@ -366,7 +363,7 @@ module alp_seq (
         .agc_meas_far      (agc_meas_far),
         .blw_run           (blw_run),
         .tim_loop_run      (tim_loop_run),
-        .tim_loop_hold     (out_loop_hold),
+        .tim_loop_hold     (tim_loop_hold),
         .gear              (gear)
     );
 
@@ -376,63 +373,62 @@ module alp_seq (
     assign lead_pair = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b0001;
 
     alp_seq_acq u_acq (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .cfg_check_log2   (cfg_acq_log2),
-        .cfg_zero_band    (cfg_acq_zero_band),
-        .cfg_retries      (cfg_acq_retries),
-        .cfg_blind_windows(cfg_acq_blind_windows),
-        .cfg_dd_windows   (cfg_acq_dd_windows),
-        .cfg_lock_windows (cfg_acq_lock_windows),
-        .cfg_switch_thresh(cfg_acq_switch),
-        .cfg_check_thresh (cfg_acq_check),
-        .used_pairs       (used_pairs),
-        .lead_pair        (lead_pair),
-        .run              (acq_run),
-        .all_pairs        (master_path),
-        .freeze           (acq_freeze),
-        .search_done      (tim_search_done),
-        .dec_sym          (dec_sym),
-        .eq_err           (eq_err),
-        .pair_adapt       (acq_adapt),
-        .pair_blind       (blind),
-        .pair_clear       (acq_clear),
-        .det_mask         (acq_det_mask),
-        .loop_hold        (acq_loop_hold),
-        .passed           (acq_passed),
-        .search_start     (acq_search_start),
-        .done             (acq_done),
-        .failed           (acq_failed),
-        .retries          (acq_retries)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_check_log2  (cfg_acq_log2),
+        .cfg_zero_band   (cfg_acq_zero_band),
+        .cfg_retries     (cfg_acq_retries),
+        .cfg_dd_windows  (cfg_acq_dd_windows),
+        .cfg_check_thresh(cfg_acq_check),
+        .used_pairs      (used_pairs),
+        .lead_pair       (lead_pair),
+        .run             (acq_run),
+        .all_pairs       (cfg_role_master),
+        .held            (held_attempt),
+        .freeze          (acq_freeze),
+        .code_walking    (tim_code_walking),
+        .dec_sym         (dec_sym),
+        .eq_err          (eq_err),
+        .pair_adapt      (acq_adapt),
+        .pair_clear      (acq_clear),
+        .canc_clear      (acq_canc_clear),
+        .cursor_hold     (acq_cursor_hold),
+        .pair_start      (tim_pair_start),
+        .pair_retry      (tim_pair_retry),
+        .offset_run      (acq_offset_run),
+        .common_mask     (acq_common_mask),
+        .active          (acq_active),
+        .passed          (acq_passed),
+        .done            (acq_done),
+        .failed          (acq_failed),
+        .retries         (acq_retries)
     );
 
     // Keep the first gear until every pair has passed its check
     assign gears_step = gears_run && !(acq_run && !acq_done);
 
-    // Hand the equalizers of each pair to the acquisition while it runs. The DFE waits while its pair is
-    // blind, because on the blind error it can drive its own output to +-2 through its decisions.
+    // Hand the equalizers of each pair to the acquisition while it runs
     wire [`ALP_FILTERS-1:0] acq_clear_banks;
-    wire                    slave_trained;
+    wire [3*`ALP_PAIRS-1:0] acq_next_clear;
 
-    assign acq_clear_banks  = {acq_clear, acq_clear, {`ALP_FILT_FFE{1'b0}}};
-    assign ffe_adapt        = acq_run ? acq_adapt : out_ffe_adapt;
-    assign dfe_adapt        = acq_run ? (acq_adapt & ~blind) : out_dfe_adapt;
-    assign coef_clear       = out_coef_clear | acq_clear_banks;
-    assign tim_search_start = fsm_search_start | acq_search_start;
-    assign tim_loop_hold    = out_loop_hold | (acq_run & acq_loop_hold);
+    genvar p;
+    generate
+        for (p = 0; p < `ALP_PAIRS; p = p + 1) begin : g_next_clear
+            assign acq_next_clear[3*p+:3] = {3{acq_canc_clear[p]}};
+        end
+    endgenerate
 
-    // Anchor the slave's FFE by its cursor tap from the pass of each pair's check to link
-    wire [`ALP_PAIRS-1:0] anchored;
+    assign acq_clear_banks = {acq_clear, acq_clear, acq_next_clear, acq_canc_clear};
+    assign ffe_adapt       = acq_run ? acq_adapt : out_ffe_adapt;
+    assign dfe_adapt       = acq_run ? acq_adapt : out_dfe_adapt;
+    assign coef_clear      = out_coef_clear | acq_clear_banks;
+    assign ffe_hold        = acq_run ? acq_cursor_hold : {`ALP_PAIRS{1'b0}};
 
-    assign slave_trained = !master_path && (state_reg >= `ALP_SEQ_W1) && (state_reg <= `ALP_SEQ_LINK);
-    assign anchored      = acq_run ? acq_passed : (state_reg == `ALP_SEQ_W1) ? {`ALP_PAIRS{1'b0}} : used_pairs;
-    assign ffe_hold      = (cfg_acq_en && cfg_acq_hold && slave_trained) ? anchored : {`ALP_PAIRS{1'b0}};
+    // Sum every pair in the common loop outside the acquisition
+    assign tim_common_mask = acq_run ? acq_common_mask : used_pairs;
+    assign tim_offset_run  = acq_run ? acq_offset_run : {`ALP_PAIRS{1'b0}};
 
-    // Include the pairs that passed in the timing detector, or pair A until the search of the others ends
-    assign tim_det_mask = cfg_acq_en ? (acq_run ? acq_det_mask : used_pairs) :
-                          cfg_mode_100tx ? used_pairs : tim_search_done ? 4'b1111 : 4'b0001;
-
-    assign acq_status = {2'b00, acq_failed, acq_done, acq_retries, blind, acq_passed};
+    assign acq_status = {2'b00, acq_failed, acq_done, acq_retries, acq_active, acq_passed};
 
     // Status
     assign diag_busy = (state_reg == `ALP_SEQ_DIAG);

@@ -8,26 +8,27 @@ module alp_seq_acq (
     input  wire [                          3:0] cfg_check_log2,
     input  wire [                          3:0] cfg_zero_band,
     input  wire [                          3:0] cfg_retries,
-    input  wire [                          3:0] cfg_blind_windows,
     input  wire [                          3:0] cfg_dd_windows,
-    input  wire [                          3:0] cfg_lock_windows,
-    input  wire [       `ALP_ACQ_THRESH_W-1:0] cfg_switch_thresh,
     input  wire [       `ALP_ACQ_THRESH_W-1:0] cfg_check_thresh,
     input  wire [               `ALP_PAIRS-1:0] used_pairs,
     input  wire [               `ALP_PAIRS-1:0] lead_pair,
     input  wire                                 run,
     input  wire                                 all_pairs,
+    input  wire                                 held,
     input  wire                                 freeze,
-    input  wire                                 search_done,
+    input  wire [               `ALP_PAIRS-1:0] code_walking,
     input  wire [  `ALP_PAIRS*2*`ALP_SYM_W-1:0] dec_sym,
     input  wire [`ALP_PAIRS*2*`ALP_EQERR_W-1:0] eq_err,
     output wire [               `ALP_PAIRS-1:0] pair_adapt,
-    output wire [               `ALP_PAIRS-1:0] pair_blind,
     output wire [               `ALP_PAIRS-1:0] pair_clear,
-    output wire [               `ALP_PAIRS-1:0] det_mask,
-    output wire                                 loop_hold,
+    output wire [               `ALP_PAIRS-1:0] canc_clear,
+    output wire [               `ALP_PAIRS-1:0] cursor_hold,
+    output wire [               `ALP_PAIRS-1:0] pair_start,
+    output wire [               `ALP_PAIRS-1:0] pair_retry,
+    output wire [               `ALP_PAIRS-1:0] offset_run,
+    output wire [               `ALP_PAIRS-1:0] common_mask,
+    output wire [               `ALP_PAIRS-1:0] active,
     output wire [               `ALP_PAIRS-1:0] passed,
-    output wire                                 search_start,
     output wire                                 done,
     output wire                                 failed,
     output wire [                          3:0] retries
@@ -45,41 +46,37 @@ module alp_seq_acq (
     localparam integer MAG_DROP = 3;
 
     // Pair states
-    localparam [2:0] PS_IDLE = 3'd0;
-    localparam [2:0] PS_CLEAR = 3'd1;
-    localparam [2:0] PS_BLIND = 3'd2;
-    localparam [2:0] PS_DD = 3'd3;
-    localparam [2:0] PS_PASS = 3'd4;
-    localparam [2:0] PS_LOCK = 3'd5;
+    localparam [1:0] PS_IDLE = 2'd0;
+    localparam [1:0] PS_CLEAR = 2'd1;
+    localparam [1:0] PS_TRAIN = 2'd2;
+    localparam [1:0] PS_PASS = 2'd3;
 
-    // Phases of the slave's order
+    // Phases of the start
     localparam [1:0] PH_IDLE = 2'd0;
     localparam [1:0] PH_LEAD = 2'd1;
-    localparam [1:0] PH_SEARCH = 2'd2;
-    localparam [1:0] PH_OTHERS = 2'd3;
+    localparam [1:0] PH_OTHERS = 2'd2;
 
     reg  [     WIN_LOG2_MAX-1:0] prescale_reg;
     reg                          window_end_reg;
-    reg  [             NP*3-1:0] pair_state_reg;
+    reg  [             NP*2-1:0] pair_state_reg;
     reg  [             NP*4-1:0] pair_windows_reg;
+    reg  [               NP-1:0] cleared_reg;
+    reg  [               NP-1:0] start_reg;
+    reg  [               NP-1:0] retry_reg;
     reg  [                  1:0] phase_reg;
-    reg                          search_start_reg;
-    reg                          search_wait_reg;
     reg  [                  3:0] retries_reg;
     reg                          failed_reg;
 
     wire [     WIN_LOG2_MAX-1:0] window_mask;
     wire                         window_tick;
-    wire [          POWER_W-1:0] switch_limit;
     wire [          POWER_W-1:0] check_limit;
     wire [           ZERO_W-1:0] zero_half;
     wire [           ZERO_W-1:0] zero_band;
     wire [                  3:0] check_log2;
-    wire [               NP-1:0] power_switch;
     wire [               NP-1:0] power_check;
     wire [               NP-1:0] zeros_ok;
     wire [               NP-1:0] others;
-    wire [               NP-1:0] lead_dd;
+    wire [               NP-1:0] offset_pairs;
 
     genvar p;
 
@@ -101,25 +98,24 @@ module alp_seq_acq (
     end
 
     // Scale the limits to the window length
-    assign switch_limit = {{(POWER_W - TH_W) {1'b0}}, cfg_switch_thresh} << check_log2;
-    assign check_limit  = {{(POWER_W - TH_W) {1'b0}}, cfg_check_thresh} << check_log2;
-    assign zero_half    = {{(ZERO_W - 1) {1'b0}}, 1'b1} << check_log2;
-    assign zero_band    = (zero_half << 1) >> cfg_zero_band;
+    assign check_limit = {{(POWER_W - TH_W) {1'b0}}, cfg_check_thresh} << check_log2;
+    assign zero_half   = {{(ZERO_W - 1) {1'b0}}, 1'b1} << check_log2;
+    assign zero_band   = (zero_half << 1) >> cfg_zero_band;
 
     // Measure the error power and the zero decisions of every pair over each window
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_measure
-            reg  [POWER_W-1:0] power_reg;
-            reg  [ ZERO_W-1:0] zeros_reg;
-            wire [  ERR_W-1:0] err;
-            wire [  ERR_W-2:0] mag;
-            wire [  MAG_W-1:0] mag_clamped;
-            wire [   SQ_W-1:0] square;
-            wire [  SYM_W-1:0] sym_even;
-            wire [  SYM_W-1:0] sym_odd;
-            wire [        1:0] zero_pair;
-            wire [ ZERO_W-1:0] deviation;
-            wire [ ZERO_W-1:0] deviation_abs;
+            reg  [ POWER_W-1:0] power_reg;
+            reg  [  ZERO_W-1:0] zeros_reg;
+            wire [   ERR_W-1:0] err;
+            wire [   ERR_W-2:0] mag;
+            wire [   MAG_W-1:0] mag_clamped;
+            wire [    SQ_W-1:0] square;
+            wire [   SYM_W-1:0] sym_even;
+            wire [   SYM_W-1:0] sym_odd;
+            wire [         1:0] zero_pair;
+            wire [  ZERO_W-1:0] deviation;
+            wire [  ZERO_W-1:0] deviation_abs;
             wire [MAG_DROP-1:0] unused_mag_bits;
 
             // Take one symbol per clock, the even and odd ones in turn, as a one's complement magnitude
@@ -141,82 +137,70 @@ module alp_seq_acq (
             end
 
             // Compare the finished window
-            assign deviation     = zeros_reg - zero_half;
-            assign deviation_abs = deviation[ZERO_W-1] ? -deviation : deviation;
-            assign power_switch[p] = power_reg < switch_limit;
-            assign power_check[p]  = power_reg < check_limit;
-            assign zeros_ok[p]     = deviation_abs <= zero_band;
+            assign deviation      = zeros_reg - zero_half;
+            assign deviation_abs  = deviation[ZERO_W-1] ? -deviation : deviation;
+            assign power_check[p] = power_reg < check_limit;
+            assign zeros_ok[p]    = deviation_abs <= zero_band;
         end
     endgenerate
 
-    assign others = used_pairs & ~lead_pair;
+    // Offset pairs find their codes by their own loops: every pair of a start of all pairs, else all
+    // but the lead pair, whose detector drives the common loop
+    assign others       = used_pairs & ~lead_pair;
+    assign offset_pairs = all_pairs ? used_pairs : others;
 
-    // Let the loop lock on the lead pair's preset before it adapts, in an ordered start only
-    wire [NP-1:0] lock_first;
-
-    assign lock_first = (all_pairs || cfg_lock_windows == 4'd0) ? {NP{1'b0}} : lead_pair;
-
-    // Step the pairs at window ends, restart failed pairs, and order the lead pair, search and others
-    reg [   NP*3-1:0] state_next;
-    reg [   NP*4-1:0] windows_next;
-    reg [        1:0] phase_next;
-    reg               search_start_next;
-    reg [        3:0] retries_next;
-    reg               failed_next;
-    reg [     NP-1:0] start;
-    reg [     NP-1:0] fail;
-    reg [     NP-1:0] stop;
-    reg               lead_fail;
-    reg [        2:0] state_p;
-    reg [        3:0] windows_p;
-    reg [        3:0] dd_last;
-    integer           i;
+    // Step the pairs at window ends, retry failed pairs, and order the lead pair and the others
+    reg [NP*2-1:0] state_next;
+    reg [NP*4-1:0] windows_next;
+    reg [  NP-1:0] cleared_next;
+    reg [  NP-1:0] start_next;
+    reg [  NP-1:0] retry_next;
+    reg [     1:0] phase_next;
+    reg [     3:0] retries_next;
+    reg            failed_next;
+    reg [  NP-1:0] begin_pairs;
+    reg [  NP-1:0] fail;
+    reg [  NP-1:0] stop;
+    reg            lead_fail;
+    reg [     1:0] state_p;
+    reg [     3:0] windows_p;
+    reg [     3:0] dd_last;
+    reg            step_now;
+    integer        i;
 
     always @(*) begin
-        state_next        = pair_state_reg;
-        windows_next      = pair_windows_reg;
-        phase_next        = phase_reg;
-        search_start_next = 1'b0;
-        retries_next      = retries_reg;
-        failed_next       = failed_reg;
-        start             = {NP{1'b0}};
-        fail              = {NP{1'b0}};
-        stop              = {NP{1'b0}};
-        lead_fail         = 1'b0;
-        dd_last           = (cfg_dd_windows == 4'd0) ? 4'd0 : cfg_dd_windows - 4'd1;
+        state_next   = pair_state_reg;
+        windows_next = pair_windows_reg;
+        cleared_next = cleared_reg;
+        start_next   = {NP{1'b0}};
+        retry_next   = {NP{1'b0}};
+        phase_next   = phase_reg;
+        retries_next = retries_reg;
+        failed_next  = failed_reg;
+        begin_pairs  = {NP{1'b0}};
+        fail         = {NP{1'b0}};
+        stop         = {NP{1'b0}};
+        lead_fail    = 1'b0;
+        dd_last      = (cfg_dd_windows == 4'd0) ? 4'd0 : cfg_dd_windows - 4'd1;
+        step_now     = window_end_reg && !freeze && !failed_reg;
 
         // Judge each pair at the end of a window
         for (i = 0; i < NP; i = i + 1) begin
-            state_p   = pair_state_reg[i*3+:3];
+            state_p   = pair_state_reg[i*2+:2];
             windows_p = pair_windows_reg[i*4+:4];
-            if (window_end_reg && !freeze && !failed_reg) begin
+            if (step_now) begin
                 case (state_p)
                     PS_CLEAR: begin
-                        state_next[i*3+:3]   = lock_first[i] ? PS_LOCK : PS_BLIND;
-                        windows_next[i*4+:4] = 4'd0;
-                    end
-                    PS_LOCK: begin
-                        if (windows_p + 4'd1 >= cfg_lock_windows) begin
-                            state_next[i*3+:3]   = PS_BLIND;
+                        if (!code_walking[i]) begin
+                            state_next[i*2+:2]   = PS_TRAIN;
                             windows_next[i*4+:4] = 4'd0;
-                        end else begin
-                            windows_next[i*4+:4] = windows_p + 4'd1;
+                            start_next[i]        = 1'b1;
                         end
                     end
-                    PS_BLIND: begin
-                        if (power_switch[i]) begin
-                            state_next[i*3+:3]   = PS_DD;
-                            windows_next[i*4+:4] = 4'd0;
-                        end else if (windows_p + 4'd1 >= cfg_blind_windows) begin
-                            fail[i] = 1'b1;
-                        end else begin
-                            windows_next[i*4+:4] = windows_p + 4'd1;
-                        end
-                    end
-                    PS_DD: begin
+                    PS_TRAIN: begin
                         if (windows_p >= dd_last) begin
                             if (power_check[i] && zeros_ok[i]) begin
-                                state_next[i*3+:3] = PS_PASS;
+                                state_next[i*2+:2] = PS_PASS;
                             end else begin
                                 fail[i] = 1'b1;
                             end
@@ -225,7 +209,7 @@ module alp_seq_acq (
                         end
                     end
                     default: begin
-                        state_next[i*3+:3] = state_p;
+                        state_next[i*2+:2] = state_p;
                     end
                 endcase
             end
@@ -234,30 +218,15 @@ module alp_seq_acq (
         // Order the pairs
         case (phase_reg)
             PH_IDLE: begin
-                if (run && !freeze && !failed_reg) begin
-                    if (all_pairs) begin
-                        start      = used_pairs;
-                        phase_next = PH_OTHERS;
-                    end else begin
-                        start      = lead_pair;
-                        phase_next = PH_LEAD;
-                    end
+                if (step_now) begin
+                    begin_pairs = all_pairs ? used_pairs : lead_pair;
+                    phase_next  = all_pairs ? PH_OTHERS : PH_LEAD;
                 end
             end
             PH_LEAD: begin
-                if (|(lead_pair & passed)) begin
-                    if (others == {NP{1'b0}}) begin
-                        phase_next = PH_OTHERS;
-                    end else begin
-                        search_start_next = 1'b1;
-                        phase_next        = PH_SEARCH;
-                    end
-                end
-            end
-            PH_SEARCH: begin
-                if (!search_wait_reg && !search_start_reg && search_done) begin
-                    start      = others;
-                    phase_next = PH_OTHERS;
+                if (step_now && (lead_pair & passed) != {NP{1'b0}}) begin
+                    begin_pairs = others;
+                    phase_next  = PH_OTHERS;
                 end
             end
             default: begin
@@ -265,90 +234,109 @@ module alp_seq_acq (
             end
         endcase
 
-        // Retry a failed pair, or every pair when the lead pair of an ordered start fails
-        lead_fail = !all_pairs && (|(fail & lead_pair));
-        if (|fail) begin
+        // Retry a failed pair from 32 codes on, or every pair when the lead pair of an ordered start fails
+        lead_fail = !all_pairs && ((fail & lead_pair) != {NP{1'b0}});
+        if (fail != {NP{1'b0}}) begin
             if (retries_reg == cfg_retries) begin
                 failed_next = 1'b1;
                 stop        = used_pairs;
             end else begin
                 retries_next = retries_reg + 4'd1;
                 if (lead_fail) begin
-                    stop              = used_pairs;
-                    start             = lead_pair;
-                    phase_next        = PH_LEAD;
-                    search_start_next = 1'b0;
+                    stop         = others;
+                    retry_next   = lead_pair;
+                    cleared_next = used_pairs;
+                    phase_next   = PH_LEAD;
                 end else begin
-                    start = start | fail;
+                    retry_next   = fail;
+                    cleared_next = cleared_next | fail;
                 end
             end
         end
 
+        // Start each pair cleared, or straight into its check when it keeps its held state
         for (i = 0; i < NP; i = i + 1) begin
-            if (start[i] && used_pairs[i]) begin
-                state_next[i*3+:3]   = PS_CLEAR;
+            if (retry_next[i]) begin
+                state_next[i*2+:2]   = PS_CLEAR;
                 windows_next[i*4+:4] = 4'd0;
+            end else if (begin_pairs[i] && used_pairs[i]) begin
+                windows_next[i*4+:4] = 4'd0;
+                if (held && !cleared_next[i]) begin
+                    state_next[i*2+:2] = PS_TRAIN;
+                    start_next[i]      = 1'b1;
+                end else begin
+                    state_next[i*2+:2] = PS_CLEAR;
+                    cleared_next[i]    = 1'b1;
+                end
             end else if (stop[i]) begin
-                state_next[i*3+:3]   = PS_IDLE;
+                state_next[i*2+:2]   = PS_IDLE;
                 windows_next[i*4+:4] = 4'd0;
             end
         end
 
         // Leave every pair idle outside the acquisition
         if (!run) begin
-            state_next   = {(NP * 3) {1'b0}};
+            state_next   = {(NP * 2) {1'b0}};
             windows_next = {(NP * 4) {1'b0}};
+            cleared_next = {NP{1'b0}};
+            start_next   = {NP{1'b0}};
+            retry_next   = {NP{1'b0}};
             phase_next   = PH_IDLE;
             retries_next = 4'd0;
             failed_next  = 1'b0;
-            search_start_next = 1'b0;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            pair_state_reg   <= {(NP * 3) {1'b0}};
+            pair_state_reg   <= {(NP * 2) {1'b0}};
             pair_windows_reg <= {(NP * 4) {1'b0}};
+            cleared_reg      <= {NP{1'b0}};
+            start_reg        <= {NP{1'b0}};
+            retry_reg        <= {NP{1'b0}};
             phase_reg        <= PH_IDLE;
-            search_start_reg <= 1'b0;
-            search_wait_reg  <= 1'b0;
             retries_reg      <= 4'd0;
             failed_reg       <= 1'b0;
         end else begin
             pair_state_reg   <= state_next;
             pair_windows_reg <= windows_next;
+            cleared_reg      <= cleared_next;
+            start_reg        <= start_next;
+            retry_reg        <= retry_next;
             phase_reg        <= phase_next;
-            search_start_reg <= search_start_next;
-            search_wait_reg  <= search_start_reg;
             retries_reg      <= retries_next;
             failed_reg       <= failed_next;
         end
     end
 
     // Pair controls
+    wire [NP-1:0] clearing;
+    wire [NP-1:0] training;
+
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_control
-            wire [2:0] pair_state;
+            wire [1:0] pair_state;
 
-            assign pair_state    = pair_state_reg[p*3+:3];
-            assign passed[p]     = pair_state == PS_PASS;
-            assign pair_blind[p] = pair_state == PS_BLIND;
-            assign pair_clear[p] = pair_state == PS_CLEAR;
-            assign lead_dd[p]    = pair_state == PS_DD;
-            assign pair_adapt[p] = !freeze && (pair_state == PS_BLIND || pair_state == PS_DD || pair_state == PS_PASS);
+            assign pair_state  = pair_state_reg[p*2+:2];
+            assign clearing[p] = pair_state == PS_CLEAR;
+            assign training[p] = pair_state == PS_TRAIN;
+            assign passed[p]   = pair_state == PS_PASS;
         end
     endgenerate
 
-    // Close the loop on the lead pair from the start and on the others once they pass. Hold it while the
-    // lead pair trains after its lock, so that the phase does not move under the adapting FFE.
-    wire [NP-1:0] lead_training;
-
-    assign lead_training = lead_pair & (pair_blind | lead_dd);
-    assign loop_hold     = (lock_first != {NP{1'b0}}) && (lead_training != {NP{1'b0}});
-    assign det_mask      = lead_pair | (passed & others);
-    assign search_start = search_start_reg;
-    assign done         = run && ((passed | ~used_pairs) == {NP{1'b1}});
-    assign failed       = failed_reg;
-    assign retries      = retries_reg;
+    // A held pair that fails is cleared together with its cancellers, because they were trained at the
+    // code that the retry leaves
+    assign pair_adapt  = freeze ? {NP{1'b0}} : (training | passed);
+    assign pair_clear  = clearing;
+    assign canc_clear  = held ? clearing : {NP{1'b0}};
+    assign cursor_hold = clearing | training;
+    assign pair_start  = start_reg;
+    assign pair_retry  = retry_reg;
+    assign offset_run  = freeze ? {NP{1'b0}} : (training & cleared_reg & offset_pairs);
+    assign common_mask = all_pairs ? passed : (passed | lead_pair);
+    assign active      = clearing | training;
+    assign done        = run && ((passed | ~used_pairs) == {NP{1'b1}});
+    assign failed      = failed_reg;
+    assign retries     = retries_reg;
 
 endmodule

@@ -18,10 +18,8 @@ module alp_seq_fsm (
     input  wire [2:0]             cfg_force_window,
     input  wire                   cfg_diag_start,
     input  wire [`ALP_PGA_W-1:0]  cfg_diag_pga,
-    input  wire                   cfg_acq_en,
     input  wire [`ALP_PAIRS-1:0]  energy_det,
     input  wire [`ALP_PAIRS-1:0]  agc_settled,
-    input  wire                   tim_search_done,
     input  wire                   dsk_fail_skew,
     input  wire                   dsk_fail_timeout,
     input  wire                   far_flags_valid,
@@ -29,7 +27,7 @@ module alp_seq_fsm (
     input  wire                   scan_done,
     input  wire                   win_expired,
     input  wire                   step_expired,
-    input  wire                   step_settled,
+    input  wire                   w3_wait_over,
     input  wire                   clear_done,
     input  wire                   flag_seen,
     input  wire                   ready_done,
@@ -56,7 +54,6 @@ module alp_seq_fsm (
     output wire                   agc_clear,
     output wire                   agc_set,
     output wire                   held_load,
-    output wire                   tim_search_start,
     output wire                   dsk_start,
     output wire                   diag_snap_req,
     output wire                   diag_ext,
@@ -91,7 +88,6 @@ module alp_seq_fsm (
     localparam [2:0] STEP_GAP = `ALP_SEQ_STEP_GAP;
     localparam [2:0] STEP_MEAS = `ALP_SEQ_STEP_MEAS;
     localparam [2:0] STEP_SETTLE = `ALP_SEQ_STEP_SETTLE;
-    localparam [2:0] STEP_SEARCH = `ALP_SEQ_STEP_SEARCH;
     localparam [2:0] STEP_RUN = `ALP_SEQ_STEP_RUN;
     localparam [2:0] STEP_SNAP = `ALP_SEQ_STEP_SNAP;
 
@@ -115,7 +111,6 @@ module alp_seq_fsm (
     reg              short_mode_reg;
     reg              short_seen_reg;
     reg              frame_seen_reg;
-    reg              search_seen_reg;
     reg              energy_low_reg;
     reg              energy_high_reg;
     reg              gain_hold_reg;
@@ -125,7 +120,6 @@ module alp_seq_fsm (
     reg              agc_clear_reg;
     reg              held_load_reg;
     reg              agc_set_reg;
-    reg              search_start_reg;
     reg              dsk_start_reg;
     reg              diag_snap_reg;
     reg              ev_link_up_reg;
@@ -138,7 +132,6 @@ module alp_seq_fsm (
     reg              restart;
     reg  [RSN_W-1:0] restart_reason;
     reg              agc_set_next;
-    reg              search_start_next;
     reg              dsk_start_next;
     reg              diag_snap_next;
 
@@ -194,16 +187,12 @@ module alp_seq_fsm (
     assign in_run   = (step_reg == STEP_RUN);
     assign far_last = (far_step_reg == FAR_LAST);
 
-    // Acquisition steps: the slave's W1 and the master's W2, not in a held attempt
-    wire acq_on;
+    // Acquisition steps: the slave's W1 and the master's W2, in every attempt
     wire acq_window;
-    wire acq_ready;
 
-    assign acq_on     = cfg_acq_en && !held_attempt_reg;
     assign acq_window = (master_path && state_reg == ST_W2) || (!master_path && state_reg == ST_W1);
-    assign acq_run    = acq_on && acq_window && in_run;
+    assign acq_run    = acq_window && in_run;
     assign acq_freeze = acq_run && !master_path && acq_over;
-    assign acq_ready  = acq_on ? acq_done : (search_seen_reg || held_attempt_reg);
 
     // Forced window and its first step
     reg [4:0] force_state;
@@ -236,7 +225,6 @@ module alp_seq_fsm (
         restart           = 1'b0;
         restart_reason    = `ALP_RSN_NONE;
         agc_set_next      = 1'b0;
-        search_start_next = 1'b0;
         dsk_start_next    = 1'b0;
         diag_snap_next    = 1'b0;
 
@@ -311,8 +299,7 @@ module alp_seq_fsm (
                         step_next  = STEP_RUN;
                         step_enter = 1'b1;
                         if (!cfg_mode_100tx) begin
-                            search_start_next = !acq_on;
-                            dsk_start_next    = 1'b1;
+                            dsk_start_next = 1'b1;
                         end
                     end
 
@@ -324,7 +311,7 @@ module alp_seq_fsm (
                         restart_reason = `ALP_RSN_ACQ;
                     end else if (cfg_mode_100tx) begin
                         if (win_expired) begin
-                            if (in_run && (!acq_on || acq_done)) begin
+                            if (in_run && acq_done) begin
                                 state_next     = ST_LINK;
                                 step_next      = STEP_RUN;
                                 window_enter   = 1'b1;
@@ -335,7 +322,7 @@ module alp_seq_fsm (
                             end
                         end
                     end else if (energy_none) begin
-                        if (in_run && frame_seen_reg && acq_ready) begin
+                        if (in_run && frame_seen_reg && acq_done) begin
                             state_next   = ST_W2;
                             step_next    = STEP_GAP;
                             window_enter = 1'b1;
@@ -352,14 +339,14 @@ module alp_seq_fsm (
 
             ST_W2: begin
                 if (master_path) begin
-                    // Far energy, PGA for the sum, phase search
+                    // Far energy, PGA for the sum, acquisition
                     case (step_reg)
                         STEP_WAIT: begin
                             if (energy_high_reg) begin
                                 step_next      = held_attempt_reg ? STEP_RUN : STEP_MEAS;
                                 step_enter     = 1'b1;
                                 dsk_start_next = 1'b1;
-                            end else if (cfg_acq_en && step_expired && !forced_reg) begin
+                            end else if (step_expired && !forced_reg) begin
                                 restart        = 1'b1;
                                 restart_reason = `ALP_RSN_W2_TIMEOUT;
                             end
@@ -376,23 +363,14 @@ module alp_seq_fsm (
                                 step_next  = STEP_MEAS;
                                 step_enter = 1'b1;
                             end else if (step_expired && settled_all) begin
-                                step_next         = STEP_SEARCH;
-                                step_enter        = 1'b1;
-                                search_start_next = 1'b1;
-                            end
-                        end
-                        STEP_SEARCH: begin
-                            if (step_expired && tim_search_done) begin
                                 step_next  = STEP_RUN;
                                 step_enter = 1'b1;
                             end
                         end
                         default: begin
-                            if (acq_run && acq_failed && !forced_reg) begin
-                                restart        = 1'b1;
-                                restart_reason = `ALP_RSN_ACQ;
-                            end else if (energy_none && !forced_reg) begin
-                                if (!acq_run || acq_done) begin
+                            // A failed start waits, silent, for the end of the slave's transmission
+                            if (energy_none && !forced_reg) begin
+                                if (acq_done) begin
                                     state_next   = ST_W3;
                                     step_next    = STEP_RUN;
                                     window_enter = 1'b1;
@@ -449,7 +427,7 @@ module alp_seq_fsm (
 
             ST_W3: begin
                 if (!forced_reg) begin
-                    if (!master_path && energy_high_reg && energy_none) begin
+                    if (!master_path && ((energy_high_reg && energy_none) || (!energy_high_reg && w3_wait_over))) begin
                         restart        = 1'b1;
                         restart_reason = `ALP_RSN_ENERGY;
                     end else if (win_expired) begin
@@ -561,7 +539,6 @@ module alp_seq_fsm (
                 window_enter      = 1'b1;
                 restart           = 1'b0;
                 agc_set_next      = 1'b0;
-                search_start_next = 1'b0;
                 dsk_start_next    = 1'b0;
             end else if (restart_edge || force_edge) begin
                 restart        = 1'b1;
@@ -575,7 +552,6 @@ module alp_seq_fsm (
             step_next         = STEP_WAIT;
             window_enter      = 1'b1;
             agc_set_next      = 1'b0;
-            search_start_next = 1'b0;
             dsk_start_next    = 1'b0;
         end
     end
@@ -696,7 +672,6 @@ module alp_seq_fsm (
         if (!rst_n || window_enter) begin
             far_step_reg    <= 2'd0;
             frame_seen_reg  <= 1'b0;
-            search_seen_reg <= 1'b0;
             energy_low_reg  <= 1'b0;
             energy_high_reg <= 1'b0;
         end else begin
@@ -706,10 +681,6 @@ module alp_seq_fsm (
 
             if (far_flags_valid) begin
                 frame_seen_reg <= 1'b1;
-            end
-
-            if (tim_search_done && in_run && step_settled) begin
-                search_seen_reg <= 1'b1;
             end
 
             // See the far energy go away, then come back
@@ -739,7 +710,6 @@ module alp_seq_fsm (
             agc_clear_reg    <= 1'b0;
             held_load_reg    <= 1'b0;
             agc_set_reg      <= 1'b0;
-            search_start_reg <= 1'b0;
             dsk_start_reg    <= 1'b0;
             diag_snap_reg    <= 1'b0;
             ev_link_up_reg   <= 1'b0;
@@ -749,7 +719,6 @@ module alp_seq_fsm (
             agc_clear_reg    <= (enter_quiet && !attempt_held) || diag_enter;
             held_load_reg    <= enter_quiet && attempt_loaded;
             agc_set_reg      <= agc_set_next;
-            search_start_reg <= search_start_next;
             dsk_start_reg    <= dsk_start_next;
             diag_snap_reg    <= diag_snap_next;
             ev_link_up_reg   <= enter_link;
@@ -769,7 +738,6 @@ module alp_seq_fsm (
     assign agc_clear        = agc_clear_reg;
     assign agc_set          = agc_set_reg;
     assign held_load        = held_load_reg;
-    assign tim_search_start = search_start_reg;
     assign dsk_start        = dsk_start_reg;
     assign diag_snap_req    = diag_snap_reg;
     assign diag_ext         = diag_ext_reg;

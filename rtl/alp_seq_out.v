@@ -9,6 +9,7 @@ module alp_seq_out (
     input  wire [1:0]                  cfg_rx_pair,
     input  wire [1:0]                  cfg_diag_pair,
     input  wire [`ALP_GEARS*32-1:0]    cfg_gear,
+    input  wire [`ALP_GEARS*`ALP_MU_W-1:0] cfg_gear_ko,
     input  wire [`ALP_GEARS*4-1:0]     cfg_err_shift_gear,
     input  wire                        cfg_gear_manual,
     input  wire [`ALP_GEAR_W-1:0]      cfg_gear_force,
@@ -39,6 +40,7 @@ module alp_seq_out (
     output wire [`ALP_MU_W-1:0]        blw_mu,
     output wire [`ALP_MU_W-1:0]        tim_kp,
     output wire [`ALP_MU_W-1:0]        tim_ki,
+    output wire [`ALP_MU_W-1:0]        tim_ko,
     output wire [3:0]                  err_shift,
     output wire [`ALP_PAIRS-1:0]       rx_far_silent,
     output wire                        dc_hold,
@@ -114,12 +116,14 @@ module alp_seq_out (
     wire [23:0]   rx_word;
     wire [7:0]    gear_word_low  [0:`ALP_GEARS-1];
     wire [23:0]   gear_word_high [0:`ALP_GEARS-1];
+    wire [`ALP_MU_W-1:0] ko_word     [0:`ALP_GEARS-1];
 
     genvar g;
     generate
         for (g = 0; g < `ALP_GEARS; g = g + 1) begin : g_gear_word
             assign gear_word_low[g]  = cfg_gear[g*32 +: 8];
             assign gear_word_high[g] = cfg_gear[g*32+8 +: 24];
+            assign ko_word[g]        = cfg_gear_ko[g*`ALP_MU_W +: `ALP_MU_W];
         end
     endgenerate
 
@@ -139,6 +143,7 @@ module alp_seq_out (
     assign blw_mu  = rx_word[15:12];
     assign tim_kp  = rx_word[19:16];
     assign tim_ki  = rx_word[23:20];
+    assign tim_ko  = ko_word[rx_gear];
     assign gear    = gear_used;
 
     // Canceller error shift of the canceller gear
@@ -198,9 +203,10 @@ module alp_seq_out (
     assign agc_meas_echo = (master_path && state == ST_W1 && !held_attempt) ||
                            (!master_path && state == ST_W2 && measuring);
     assign agc_meas_far  = measuring && ((master_path && state == ST_W2) || (!master_path && state == ST_W1));
-    assign tim_loop_run  = !master_path &&
+    // A master in 100BASE-TX mode also runs its clock free, so only the slave role closes the loop
+    assign tim_loop_run  = !cfg_role_master &&
                            ((state == ST_W1 && in_run) || state == ST_W3 || state == ST_W4 ||
                             state == ST_READY || state == ST_LINK);
-    assign tim_loop_hold = !master_path && state == ST_W2;
+    assign tim_loop_hold = !cfg_role_master && state == ST_W2;
 
 endmodule

@@ -20,7 +20,6 @@
 `define ALP_SEQ_STEP_GAP     3'd1
 `define ALP_SEQ_STEP_MEAS    3'd2
 `define ALP_SEQ_STEP_SETTLE  3'd3
-`define ALP_SEQ_STEP_SEARCH  3'd4
 `define ALP_SEQ_STEP_RUN     3'd5
 `define ALP_SEQ_STEP_SNAP    3'd6
 

@@ -31,7 +31,7 @@ module alp_seq_timer (
     output wire                                   win_started,
     output wire                                   acq_over,
     output wire                                   step_expired,
-    output wire                                   step_settled,
+    output wire                                   w3_wait_over,
     output wire                                   clear_done,
     output wire [3:0]                             clear_count,
     output wire [`ALP_GEAR_W-1:0]                 gear_count
@@ -64,7 +64,6 @@ module alp_seq_timer (
     localparam [2:0] STEP_GAP = `ALP_SEQ_STEP_GAP;
     localparam [2:0] STEP_MEAS = `ALP_SEQ_STEP_MEAS;
     localparam [2:0] STEP_SETTLE = `ALP_SEQ_STEP_SETTLE;
-    localparam [2:0] STEP_SEARCH = `ALP_SEQ_STEP_SEARCH;
     localparam [2:0] STEP_SNAP = `ALP_SEQ_STEP_SNAP;
 
     reg [FRAME_W-1:0] prescale_reg;
@@ -139,7 +138,6 @@ module alp_seq_timer (
             STEP_GAP:    step_limit = GUARD;
             STEP_MEAS:   step_limit = (state == ST_W2 && !master_path) ? cfg_t_w2sub : far_time;
             STEP_SETTLE: step_limit = SETTLE_MIN;
-            STEP_SEARCH: step_limit = SETTLE_MIN;
             STEP_SNAP:   step_limit = cfg_t_ready;
             default:     step_limit = gear_time;
         endcase
@@ -164,7 +162,7 @@ module alp_seq_timer (
     assign win_started  = (win_count_reg != {WIN_W{1'b0}});
     assign acq_over     = (win_count_reg >= {2'b00, cfg_t_acq});
     assign step_expired = (step_count_reg >= step_limit);
-    assign step_settled = (step_count_reg >= SETTLE_MIN);
+    assign w3_wait_over = (win_count_reg >= {2'b00, GUARD} * 2);
     assign clear_done   = (clear_count_reg == CLEAR_DONE);
 
     // Count windows, steps and gears in units

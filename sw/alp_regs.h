@@ -245,7 +245,7 @@
 
 /* Equalizer acquisition: check, retries and the timing loops of the start */
 #define ALP_REG_ACQ_CTRL                0x0A8u
-#define ALP_ACQ_CTRL_RESET              0x005433A0u
+#define ALP_ACQ_CTRL_RESET              0x005633A0u
 #define ALP_ACQ_CTRL_RW_MASK            0x00FFFFF0u
 #define ALP_ACQ_CTRL_WINDOW_SHIFT       4
 #define ALP_ACQ_CTRL_WINDOW_MASK        0x000000F0u
@@ -273,7 +273,7 @@
 #define ALP_T_ACQ_T_W2WAIT_MASK         0xFFFF0000u
 
 #define ALP_REG_GEAR_KO                 0x0B4u
-#define ALP_GEAR_KO_RESET               0x00008765u
+#define ALP_GEAR_KO_RESET               0x00009876u
 #define ALP_GEAR_KO_RW_MASK             0x0000FFFFu
 #define ALP_GEAR_KO_KO0_SHIFT           0
 #define ALP_GEAR_KO_KO0_MASK            0x0000000Fu

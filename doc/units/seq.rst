@@ -37,9 +37,13 @@ Ports
    * - ``energy_det``, ``mse``, ``mse_valid``, ``clip_over``
      - in
      - energy detect, MSE windows and the clip-count overflow from alp_diag
-   * - ``agc_settled``, ``tim_search_done``
+   * - ``agc_settled``
      - in
-     - levels from alp_afe_ctl and alp_timing
+     - per pair, the AGC has settled, from alp_afe_ctl
+   * - ``tim_code_walking``
+     - in
+     - per pair, a retry walk of the pair's phase code is in progress, from
+       alp_timing
    * - ``dsk_done``, ``dsk_fail_skew``, ``dsk_fail_timeout``, ``marker_seen``,
        ``far_flags_valid``, ``far_ready``, ``far_short``, ``far_eot``
      - in
@@ -69,21 +73,26 @@ Ports
    * - ``coef_clear``, ``bank_cleared``
      - out
      - bank clears and their completion, one bit per bank
-   * - ``ec_mu`` to ``tim_ki``, ``err_shift``
+   * - ``ec_mu`` to ``tim_ki``, ``tim_ko``, ``err_shift``
      - out
-     - step exponents and canceller error shift of the gear in use
+     - step exponents, timing loop shifts and canceller error shift of the
+       gear in use
    * - ``agc_clear``, ``agc_meas_echo``, ``agc_meas_far``, ``agc_set``,
        ``blw_run``, ``held_load``
      - out
      - AGC and baseline-wander commands and the held-state load
-   * - ``tim_search_start``, ``tim_loop_run``, ``tim_loop_hold``,
-       ``tim_det_mask``
+   * - ``tim_loop_run``, ``tim_loop_hold``
      - out
-     - timing commands, and per pair, the detectors that the loop sums
-   * - ``blind``, ``ffe_hold``
+     - run or hold the common timing loop
+   * - ``tim_common_mask``, ``tim_offset_run``, ``tim_pair_start``,
+       ``tim_pair_retry``
      - out
-     - per pair, adapt the FFE and DFE on the blind error (alp_dfe), and hold
-       the FFE cursor tap (alp_ffe)
+     - per pair, the pair may join the common loop's sum, its offset loop
+       runs, its start (one clock) and its retry walk (one clock), to
+       alp_timing
+   * - ``ffe_hold``
+     - out
+     - per pair, hold the FFE cursor tap (alp_ffe)
    * - ``acq_status``
      - out
      - acquisition status to alp_regs (ACQ_STATUS)
@@ -141,6 +150,9 @@ between 16(*n* - 1) + 1 and 16 *n* clocks. A timer of 0 expires at once.
    * - ``cfg_t_w2wait``
      - the master's wait at the start of W2 for the slave's transmission
 
+The slave also restarts when no far energy has appeared two guards after its
+W3 entry (see Restarts).
+
 The guard is a fixed 64 units (1024 clocks). It covers the latency of the far
 end's energy detect, which is at most two energy windows of alp_diag (512 clocks)
 plus the receive pipeline to the slicer and three clocks.
@@ -178,13 +190,14 @@ cancellers are trained.
    * - W1
      - transmits training, measures its own echo power
      - silent, measures far-end power and sets a provisional PGA in four
-       steps, then starts the phase search of codes B to D and runs the timing
-       loop and trains the FFE and DFE
+       steps, then acquires pair A on the common timing loop and pairs B to
+       D on their offset loops (Equalizer acquisition)
      - master timer ``cfg_t_w1``, and the slave follows when no used pair has energy
    * - W2
      - silent, and once the far energy has gone away and come back on every pair,
        measures far-end power and sets its PGA for the sum in four steps,
-       runs the phase search, then trains the FFE and DFE
+       then acquires all four pairs on their offset loops and trains the FFE
+       and DFE
      - stays silent for the guard, then transmits with the loop frequency
        held, measures its own echo for ``cfg_t_w2sub`` with every update
        held, sets its PGA for the sum, then trains EC and NEXT with the far end
@@ -268,9 +281,9 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
    * - master W2
      - SILENT
      - off
-     - acquire after the phase search
-     - ``agc_meas_far``, four ``agc_set`` pulses, ``tim_search_start`` pulse,
-       ``dsk_start`` pulse, ``blw_run`` after the phase search
+     - acquire after the PGA setting
+     - ``agc_meas_far``, four ``agc_set`` pulses, ``dsk_start`` pulse,
+       ``blw_run`` after the PGA setting, the acquisition outputs
    * - master W3
      - TRAIN
      - acquire
@@ -286,8 +299,8 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
      - SILENT
      - off
      - acquire
-     - ``agc_meas_far``, four ``agc_set`` pulses, ``tim_search_start`` pulse,
-       ``tim_loop_run``, ``blw_run``, ``dsk_start`` pulse
+     - ``agc_meas_far``, four ``agc_set`` pulses, ``tim_loop_run``,
+       ``blw_run``, ``dsk_start`` pulse, the acquisition outputs
    * - slave W2
      - TRAIN after the guard
      - acquire after the sub-window
@@ -317,23 +330,20 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
      - track
      - ``rx_enable``, ``link_up``, ``gain_hold``
 
-The AGC measurement, the PGA setting and the phase search run in this order in a
-window. The far-end power is measured in four parts of ``cfg_t_w2sub`` / 4
+The AGC measurement, the PGA setting and the acquisition run in this order in
+a window. The far-end power is measured in four parts of ``cfg_t_w2sub`` / 4
 timer units (``ALP_SEQ_FAR_STEPS_LOG2``), each followed by a PGA step, so that
 a PGA that starts far off or clipping converges. The own echo is measured once
 for ``cfg_t_w2sub``. ``agc_set`` is one clock long and follows each measurement.
 The sequencer then waits for every used pair's ``agc_settled`` before it goes
-on. ``tim_search_start`` is one clock long. The master waits for
-``tim_search_done`` before W2 can end, and the slave before W1 can end. The
-adaptive classes of the slave W1 start when the provisional PGA has settled, and
-the master's equalizers in W2 when its phase search has ended.
-During a measurement step ``agc_mu`` is the AGC exponent of gear 0 (7 by
-default, a time constant of 128 clocks), so that each quarter of
-``cfg_t_w2sub`` covers four time constants. The master's echo measurement,
-which lasts the whole of W1, uses the tracking gear.
-``agc_settled`` and ``tim_search_done`` are levels, and the sequencer reads them
-only from the second timer unit after its command, so a level left over from
-the previous command is not taken for the new one.
+on. The adaptive classes of the slave's W1 and of the master's W2 start when
+the PGA has settled. During a measurement step ``agc_mu`` is the AGC exponent
+of gear 0 (7 by default, a time constant of 128 clocks), so that each quarter
+of ``cfg_t_w2sub`` covers four time constants. The master's echo measurement,
+which lasts the whole of W1, uses the tracking gear. ``agc_settled`` is a
+level, and the sequencer reads it only from the second timer unit after its
+command, so a level left over from the previous command is not taken for the
+new one.
 
 The gear counter restarts at every window entry and again when the window's
 adaptation starts after its AGC steps. It starts at gear 0, except in W4, where
@@ -360,6 +370,9 @@ word of the gear in use for each class:
    * - 27:24, 31:28
      - ``tim_kp``, ``tim_ki``
 
+``tim_ko`` is field *g* of ``cfg_gear_ko`` (bits 4 *g* + 3 : 4 *g*), where *g*
+is the receiver's gear, so it follows ``tim_kp``.
+
 The cancellers use the current gear while they acquire and gear 3 otherwise. The
 FFE, DFE, AGC, baseline-wander and timing steps follow the same rule for the
 receiver. Gear word *g* sits in bits 32 *g* + 31 : 32 *g* of ``cfg_gear``.
@@ -369,16 +382,16 @@ where *g* is the cancellers' gear, so it changes together with ``ec_mu``.
 Equalizer acquisition
 ---------------------
 
-With ``cfg_acq_en`` set, the equalizers of the slave in W1 and of the master in
-W2 start blind and every pair must pass an acquisition check before the
-window may end. ``alp_seq_acq`` runs the pairs, and the window state machine
-reads its ``done`` and ``failed`` levels. The steps run in the window's run
-step, after the AGC setting (and for the master after the phase search), and
-never in a held attempt, whose banks are already trained.
+The equalizers of the slave in W1 and of the master in W2 start
+decision-directed on the three-level slicer from the FFE cursor preset, and
+every pair must pass an acquisition check before the window may end.
+``alp_seq_acq`` runs the pairs in the window's run step, after the PGA
+setting, in every attempt. The window state machine reads its ``done`` and
+``failed`` levels.
 
-Each pair goes through the states below. A pair changes state only at the
-end of a check window of 2^``cfg_acq_log2`` clocks (4 to 15, smaller values act
-as 4), counted on a free-running counter shared by the pairs.
+Each pair goes through the states below. A pair changes state only at the end
+of a check window of 2^``cfg_acq_log2`` clocks (4 to 15, smaller values act as
+4), counted on a free-running counter shared by the pairs.
 
 .. list-table::
    :header-rows: 1
@@ -388,36 +401,26 @@ as 4), counted on a free-running counter shared by the pairs.
      - Leaves at a window end
    * - idle
      - no adaptation
-     - on a start, to clear
+     - on a start, to clear, or to training for a pair that keeps its held
+       state
    * - clear
-     - FFE and DFE banks cleared (the FFE loads its cursor preset)
-     - always, to lock for the lead pair of an ordered start with
-       ``cfg_acq_lock_windows`` above 0, otherwise to blind
-   * - lock
-     - no adaptation, the FFE stays at its preset while the timing loop
-       locks on it
-     - after ``cfg_acq_lock_windows`` windows, to blind
-   * - blind
-     - ``blind`` high, the FFE adapts with the step exponent
-       ``cfg_acq_blind_mu`` in place of ``ffe_mu``, the DFE holds
-     - to decision-directed when the window's error power is below
-       ``cfg_acq_switch``, or fails after ``cfg_acq_blind_windows`` windows
-   * - decision-directed
-     - FFE and DFE adapt on the slicer error
+     - FFE and DFE banks cleared (the FFE loads its cursor preset), and in a
+       held attempt the pair's echo and NEXT banks too, cursor held
+     - to training once ``tim_code_walking`` of the pair is low
+   * - training
+     - FFE and DFE adapt on the slicer error with the cursor held, the
+       pair's offset loop runs if it has one and started cleared
      - after ``cfg_acq_dd_windows`` windows (0 acts as 1), passes or fails on
        the last window
    * - passed
-     - FFE and DFE adapt on the slicer error
+     - FFE and DFE adapt, cursor free, offset loop held
      - stays until the acquisition ends
 
-The DFE holds while its pair is blind, because a DFE that adapts on the
-blind error can drive its own output to +-2 U through the feedback of its
-decisions, whatever its input, and then shows no blind error at all
-(``eq_blind`` showed this before the DFE was held). The blind error of a zero
-symbol is always about 2 U, so the FFE needs a much smaller step while blind
-than in the decision-directed acquisition gear. The pair slice selects
-``cfg_acq_blind_mu`` for a blind pair, because the gear's ``ffe_mu`` is shared
-by the pairs.
+``tim_pair_start`` pulses for one clock in the first clock of training. The
+FFE then still holds its preset (or its held coefficients), and alp_timing
+takes the pair's start code and its anchor reference in that clock.
+``ffe_hold`` is high on a pair in the clear and training states, so the cursor
+stays at its preset until the pair passes.
 
 The check of a window passes when the error power is below
 ``cfg_acq_check`` and the number of zero decisions *Z* over the window's
@@ -429,51 +432,64 @@ of the three-level slicer error: the magnitude in 1/16 slicer units (a one's
 complement magnitude of ``eq_err`` shifted right by 3), clamped at 31 and
 squared, compared with the threshold times the window length.
 
-The slave starts pair A alone (the receive pair in 100BASE-TX mode), with
-the timing loop on its detector. After the lock step the loop holds
-(``tim_loop_hold``) while pair A is blind or decision-directed, so the phase
-does not move under the adapting FFE, and runs again once pair A passes. When pair A passes, ``tim_search_start``
-starts the search of codes B to D while those pairs stay idle, and when
-``tim_search_done`` rises the pairs B to D start together at their codes.
-Each of them joins ``tim_det_mask`` when it passes. The master starts every
-pair at once. A pair that fails is cleared and started again, except that a
-failure of the slave's pair A stops every pair and starts pair A again,
-because the loop moves the clock under the others. Every failure at one window
-end counts as one retry. A failure after ``cfg_acq_retries`` retries stops
-every pair and raises ``failed``.
+The slave starts pair A alone (the receive pair in 100BASE-TX mode), with the
+common timing loop on its detector from its first symbol
+(``tim_common_mask`` holds pair A). Once pair A has passed, pairs B to D start
+together at their present codes, each with its offset loop
+(``tim_offset_run``). A pair joins ``tim_common_mask`` when it passes, and its
+offset loop is then held. The master starts every pair at once, each with its
+offset loop and no common loop, and holds each code once its pair passes.
+
+A pair that fails its check is cleared, ``tim_pair_retry`` pulses for it, and
+alp_timing walks its code to 32 codes (a quarter symbol) beyond its last
+start. The pair starts again once the walk has ended. A failure of the slave's
+pair A stops every pair, walks code A and starts pair A again, because the
+common loop moves the clock under the others. Every failure at one window end
+counts as one retry. A failure after ``cfg_acq_retries`` retries stops every
+pair and raises ``failed``.
+
+In a held attempt every pair keeps its code and its banks, goes straight
+into training with no offset loop, and only the check runs. A held pair that
+fails is retried as a cleared start. Its FFE, DFE, echo and NEXT banks are
+cleared, because they were trained at the code that the walk leaves, and its
+offset loop runs. A failure of the slave's pair A makes every pair a cleared
+start.
 
 The slave restarts with ``ALP_RSN_ACQ`` when ``failed`` rises, or when its
-window count reaches ``cfg_t_acq`` before every pair has passed. At that
-count the acquisition freezes: the FFE and DFE stop adapting until W1 ends,
-and the timing loop goes on in its current gear. The slave leaves W1, as
-before, when the master goes silent, and only with every pair passed and a
-valid frame seen. The master restarts with ``ALP_RSN_ACQ`` when ``failed``
-rises, or when the far end goes silent before every pair has passed. In the
-acquisition steps the gear counter stays in gear 0 until every pair has passed,
-and then steps on its timers as in any other run step, so the timing loop
-reaches its narrow gear after the acquisition.
+window count reaches ``cfg_t_acq`` before every pair has passed. At that count
+the acquisition freezes: the FFE and DFE stop adapting and the offset loops
+hold until W1 ends, and the common loop goes on in its current gear. The
+slave leaves W1 when the master goes silent, and only with every pair passed
+and a valid frame seen, so it never leaves W1 on the other pairs' frames
+alone. In the acquisition steps the gear counter stays in gear 0 until every
+pair has passed, and then steps on its timers as in any other run step, so the
+common loop reaches its narrow gear after the acquisition.
 
-The timers of both ends are set together. The slave's W1 starts the far
-end's energy-detect latency (at most the guard) after the master's, so
+A master whose acquisition fails, or whose far end goes silent before every
+pair has passed, stays silent in W2 until the slave's W2 transmission ends
+(no used pair has energy) and then restarts with ``ALP_RSN_ACQ``. Its W3 never
+starts, so the slave, which hears no master two guards after its W3 entry,
+restarts with ``ALP_RSN_ENERGY`` and listens after its quiet time.
+
+The timers of both ends are set together. The slave's W1 starts the far end's
+energy-detect latency (at most the guard) after the master's, so
 ``cfg_t_acq`` plus the guard must be below ``cfg_t_w1`` by the margin that the
-loop needs to settle. A slave that fails is silent through its quiet time
-and listens again. The master, in W2 with ``cfg_acq_en`` set, waits
-``cfg_t_w2wait`` for the far energy to go away and come back and then
-restarts with ``ALP_RSN_W2_TIMEOUT``. With ``cfg_t_w2wait`` above the guard and
-below the slave's quiet time plus its listening start, both ends are quiet
-before the master's next W1 and the slave listens when it starts.
+loop needs to settle. A slave that fails is silent through its quiet time and
+listens again. The master waits ``cfg_t_w2wait`` at the start of W2 for the far
+energy to go away and come back, and then restarts with
+``ALP_RSN_W2_TIMEOUT``. ``cfg_t_w2wait`` must exceed two guards plus the
+difference of the ends' W1 exits, because the slave is silent for a guard at
+the start of its W2, and must stay below the slave's quiet time plus its
+listening start, so that both ends are quiet before the master's next W1 and
+the slave listens when it starts. After a failed master start the master is
+quiet from the end of the slave's W2 plus its energy-detect latency, and the
+slave from two guards after that end, so the slave listens at most two guards
+after the master's next W1 has begun, and ``cfg_t_acq`` must leave room for
+that delay too.
 
-With ``cfg_acq_en`` and ``cfg_acq_hold`` set, ``ffe_hold`` is high on a pair of
-the slave from the clock in which it passes its check until link, and on every
-used pair after W1, so the FFE cursor tap keeps its trained value and the
-timing loop cannot walk the response along the taps. A cursor held at the
-preset from the start fails on the 100 m-class channel in the twin, whose
-trained cursor is about 40 % above the preset. ``tim_det_mask`` is
-the acquisition's mask in the acquisition steps and every used pair elsewhere.
-With ``cfg_acq_en`` clear, the equalizers start decision-directed on every pair
-when the run step begins, ``tim_det_mask`` is pair A until ``tim_search_done``
-and every pair after it (the receive pair in 100BASE-TX mode), and none of the
-above applies.
+``tim_common_mask`` is the acquisition's mask in the acquisition steps and
+every used pair elsewhere. ``tim_offset_run`` is low outside the acquisition
+steps.
 
 Coefficient clearing
 --------------------
@@ -570,19 +586,21 @@ quiet state. ``reason`` keeps its value until the next restart and reads
      - Cause
    * - ``ALP_RSN_ENERGY``
      - the slave hears no far end for ``cfg_t_w1`` after the quiet time, the
-       far energy in slave W3 goes away after it appeared or never appears, or
-       energy is lost in the ready state or in link
+       far energy in slave W3 goes away after it appeared or has not appeared
+       two guards after the W3 entry, or energy is lost in the ready state or
+       in link
    * - ``ALP_RSN_CLIP``
      - ``clip_over`` in link
    * - ``ALP_RSN_W1_TIMEOUT``
      - in slave W1, the far end is still on after ``cfg_t_w1`` plus the guard, or it
-       went silent before the PGA was set, the phase search was done and a valid
+       went silent before the PGA was set, every pair had passed and a valid
        frame was seen
    * - ``ALP_RSN_W2_TIMEOUT``
-     - the master W2 is not finished (far energy, PGA, phase search, far end
-       silent again) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus three guards, or
-       with ``cfg_acq_en`` set the far energy has not come back within
-       ``cfg_t_w2wait``, or the slave's PGA has not settled by the end of its W2
+     - the master W2 is not finished (far energy, PGA, acquisition, far end
+       silent again) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus three guards,
+       or the far energy has not gone away and come back within
+       ``cfg_t_w2wait``, or the slave's PGA has not settled by the end of its
+       W2
    * - ``ALP_RSN_READY_TIMEOUT``
      - the ready state ran for ``cfg_t_ready``
    * - ``ALP_RSN_SKEW``, ``ALP_RSN_MARKER``
@@ -596,8 +614,8 @@ quiet state. ``reason`` keeps its value until the next restart and reads
      - a rising edge of ``cfg_restart``, or a change of ``cfg_force_en``
    * - ``ALP_RSN_ACQ``
      - the acquisition check failed after its retries, the slave's budget
-       ``cfg_t_acq`` ran out, or the far end went silent before every pair
-       passed (Equalizer acquisition)
+       ``cfg_t_acq`` ran out, or, at the master, the slave's W2 transmission
+       ended before every pair passed (Equalizer acquisition)
 
 The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, because
 W3 and W4 have no wait of their own.
@@ -618,13 +636,13 @@ alp_timing, and the coefficients come from preloaded banks.
 
 An attempt is held when it starts from loaded state, or when
 ``cfg_retrain_held`` is set and the held state is valid. A held attempt clears
-only invalid banks, keeps the PGA and phase codes, and skips the AGC
-measurements, the PGA setting and the phase search. The windows keep their
-lengths, so the two ends stay in step.
+only invalid banks, keeps the PGA and phase codes, skips the AGC
+measurements and the PGA setting, and runs only the acquisition check. The
+windows keep their lengths, so the two ends stay in step.
 
 A held or loaded attempt that restarts before it reaches the link invalidates
 all held state. The next attempt clears every bank and runs the full gain
-setting, phase search and timers, so stale state is never tried twice. Loaded
+setting, acquisition and timers, so stale state is never tried twice. Loaded
 state is used again only after ``cfg_held_valid`` has been cleared and set by
 software.
 
@@ -649,11 +667,18 @@ slave sees the acknowledgement in time.
 ---------------
 
 With ``cfg_mode_100tx`` set (build T), the partner is a standard 100BASE-TX
-transmitter. The sequencer uses only pair ``cfg_rx_pair``. After the quiet state
-it listens for energy, then runs the slave W1 steps without the phase search and
-without the frame check for ``cfg_t_w1``, and enters the link with PCS data.
-``canc_off`` is high, the canceller banks are not cleared, and the link monitor
-watches MSE and energy only.
+transmitter, or another build T. The sequencer uses only pair
+``cfg_rx_pair``. After the quiet state it listens for energy, then runs the
+slave W1 steps without the frame check for ``cfg_t_w1``, and enters the link
+with PCS data. ``canc_off`` is high, the canceller banks are not cleared, and
+the link monitor watches MSE and energy only.
+
+The role applies in this mode too. In slave role (the default, against a
+standard transmitter) the receive pair acquires on the common loop, which
+steers code A, so the transmitter is loop-timed. In master role, against
+another build T in slave role, ``tim_loop_run`` stays low, the clock runs free,
+and the receive pair acquires with its offset loop, whose code is then held.
+Two loop-timed ends facing each other would have no frequency reference.
 
 Force mode
 ----------
@@ -777,8 +802,10 @@ end's flags, ``marker_seen`` and ``far_eot`` at the end of every complete
 training frame that the receiver can decode, counting frames from the start of
 the far end's training burst. Its MSE is low once the receiver has trained and
 the far end transmits, or when the far end is silent and the own echo is
-cancelled. It also answers ``agc_set``, ``tim_search_start``, ``dsk_start`` and
-``diag_snap_req``. Each end checks its outputs every clock against the window
+cancelled. It also answers ``agc_set``, ``tim_pair_retry`` (a walk of 32
+clocks), ``dsk_start`` and ``diag_snap_req``, and gives each pair training
+decisions, zero half the time, while the far end transmits and zero decisions
+otherwise or on a pair set to collapse. Each end checks its outputs every clock against the window
 table above, including ``rx_far_silent``, ``dc_hold``, ``gain_hold`` and
 ``err_shift``, that ``rx_far_silent`` is never high while the far end's signal is
 on the line, that the cancellers acquire with the far end on only in W4, that
@@ -794,7 +821,8 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_link``
      - both ends through W1 to W4 to the link in the window order, window
        lengths, four far-end measurement parts of ``cfg_t_w2sub`` / 4 and their
-       PGA steps per end, the slave's echo measurement, one search per end, every bank cleared, master
+       PGA steps per end, the slave's echo measurement, four pair starts and
+       no retry per end with offset loops at both ends, every bank cleared, master
        equalizers trained in W2 and held in W3, the tracking gear reached in
        W4, the first gear of W3 and W4, one end-of-training frame sent and
        received per end
@@ -809,7 +837,7 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - without the far end's end-of-training frame a bad MSE and a training
        frame leave the link up, and the end restarts with
        ``ALP_RSN_MARKER_STUCK`` after ``cfg_t_ready``
-   * - ``seq_timeout_energy``, ``seq_timeout_w1``, ``seq_timeout_search``,
+   * - ``seq_timeout_energy``, ``seq_timeout_w1``,
        ``seq_timeout_w2``, ``seq_timeout_ready``, ``seq_timeout_skew``,
        ``seq_timeout_marker``, ``seq_w3_energy``
      - every wait's timeout and its reason
@@ -833,8 +861,19 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - a failed held or loaded attempt is followed by a full attempt
    * - ``seq_case_marker_quiet``
      - the first end in link sees training frames and keeps the link
-   * - ``seq_case_slave_search``
-     - the slave searches codes B to D in W1 with the loop running
+   * - ``seq_case_slave_acq``
+     - the slave starts pair A alone on the running common loop, no offset
+       loop before pair A passed and none on pair A, a pair B that fails once
+       retried (five pair starts), every pair in the common mask after W1
+   * - ``seq_acq_fail_slave``
+     - a slave pair that never passes: ``ALP_RSN_ACQ`` after two retries, the
+       master's W2 wait ends with ``ALP_RSN_W2_TIMEOUT``, both ends then link
+       with full quiet times
+   * - ``seq_acq_fail_master``
+     - a master pair that never passes: the master stays silent until the
+       slave's W2 ends and restarts with ``ALP_RSN_ACQ`` within a guard of it,
+       the slave restarts with ``ALP_RSN_ENERGY`` within three guards of it,
+       and both link on the next attempt with one restart each
    * - ``seq_case_preload_reset``
      - full training after a reset, held training only from loaded state
    * - ``seq_case_short``, ``seq_case_short_one_side``
@@ -856,46 +895,61 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
 ``alp_seq_acq`` has its own testbench in ``dv/tests/unit/acq/``
 (``seq_acq``). A pair model answers each pair's state with decisions and
 errors of a chosen behaviour per attempt: good, collapsing to zero decisions,
-noisy, or a fixed error magnitude and zero count. The windows are 16 clocks.
+noisy, or a fixed error magnitude and zero count. A code model follows the
+pulses as alp_timing does: a start takes the present code, a retry walks one
+step per clock to the start code plus 32 with ``code_walking`` high, and an
+offset loop steps the code now and then. The windows are 16 clocks.
 
 .. list-table::
    :header-rows: 1
 
    * - Scenario of ``seq_acq``
      - What it checks
-   * - every pair good, slave order
-     - done without retry, exactly one search, pairs B to D only after the
-       search ended, every pair in the detector mask at the end
-   * - pair C collapses once
-     - pair C alone is cleared and started again, one retry, pair C outside
-       the detector mask until it passes, no passed pair cleared
-   * - pair A fails once
-     - every pair restarts, one retry, still one search
-   * - pair C never passes
-     - ``failed`` after exactly ``cfg_acq_retries`` + 1 attempts of pair C,
-       every pair idle after it
-   * - master start
-     - all pairs together, no search, the collapsed pair B retried alone
-   * - check limits
+   * - slave, every pair good
+     - done without retry, one start and one clear per pair, an offset loop
+       on B to D and never on A, the common mask 1111 at the end
+   * - slave, pair B fails once
+     - pair B alone retried, its second start 32 codes beyond its first,
+       pair B outside the common mask until it passes, no passed pair cleared
+   * - slave, pair A fails once
+     - pair A alone walks by 32 and starts again, B to D start once after it
+   * - slave, pair C never passes
+     - ``failed`` after exactly ``cfg_retries`` + 1 attempts of pair C, every
+       pair idle after it
+   * - slave, held retrain
+     - every pair passes with no clear, no offset loop, no walk and every code
+       unchanged
+   * - slave, held retrain, pair C fails once
+     - pair C alone cleared with its canceller banks, walked and started
+       again with its offset loop, no offset loop on the held pairs
+   * - master, pair B fails once
+     - all pairs together with offset loops, pair B retried alone 32 codes on
+   * - master, check limits
      - error powers 9 and 16 against a threshold of 16 and zero counts 20,
        16, 21 and 12 of 32 against a band of 4: pairs A and D pass, B and C
        are retried
-   * - freeze
-     - no adaptation and no state change while frozen, done after it
-   * - lock step
-     - pair A adapts exactly three windows after its clear, the loop holds
-       while pair A is blind or decision-directed and runs once it passed
-   * - receive pair alone
-     - the receive pair of 100BASE-TX mode as the only pair, no search
+   * - slave, freeze in the start of pairs B to D
+     - no adaptation, no offset loop and no state change while frozen, done
+       after it
+   * - 100BASE-TX slave and master, receive pair B alone
+     - the receive pair as the only pair, on the common loop in slave role
+       and on its offset loop in master role
 
-The bound checker ``dv/checkers/alp_seq_acq_check.sv`` asserts that a blind
-pair adapts unless frozen, that no pair adapts while cleared, that a passed
-pair is neither blind nor cleared, that nothing is active outside the
-acquisition, after a failure or on an unused pair, one-clock search starts
-only in an ordered start, a detector mask that always holds the lead pair and
-other pairs only once passed, ``loop_hold`` only while the lead pair trains,
-``done`` only with every used pair passed, and no other pair active before
-the lead pair passed.
+Every scenario also checks that no pair B to D runs before pair A passed in
+the slave, that no pair starts while its code walks, that no pair joins the
+common mask before it passes, and that the cursor is held from a pair's clear
+to its pass.
+
+The bound checker ``dv/checkers/alp_seq_acq_check.sv`` asserts that no pair
+adapts while cleared, that a passed pair is never cleared and its cursor is
+free, that the cursor is held while its pair is cleared, that canceller banks
+are cleared only with their pair in a held attempt, that nothing is active
+outside the acquisition, after a failure or on an unused pair, one-clock
+starts and retries, no start while the pair's code walks or in its retry
+clock, no offset loop on the lead pair of an ordered start, on a passed pair
+or while frozen, a common mask that holds the lead pair and other pairs only
+once passed, ``done`` only with every used pair passed, and no other pair
+active before the lead pair passed.
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a

@@ -9,56 +9,77 @@ module alp_seq_acq_check #(
     input wire [NP-1:0] lead_pair,
     input wire          run,
     input wire          all_pairs,
+    input wire          held,
     input wire          freeze,
+    input wire [NP-1:0] code_walking,
     input wire [NP-1:0] pair_adapt,
-    input wire [NP-1:0] pair_blind,
     input wire [NP-1:0] pair_clear,
-    input wire [NP-1:0] det_mask,
-    input wire          loop_hold,
+    input wire [NP-1:0] canc_clear,
+    input wire [NP-1:0] cursor_hold,
+    input wire [NP-1:0] pair_start,
+    input wire [NP-1:0] pair_retry,
+    input wire [NP-1:0] offset_run,
+    input wire [NP-1:0] common_mask,
     input wire [NP-1:0] passed,
-    input wire          search_start,
     input wire          done,
     input wire          failed
 );
 
-    // A blind pair adapts unless frozen, and a cleared pair never adapts
-    assert property (@(posedge clk) disable iff (!rst_n) (pair_blind & ~pair_adapt) == '0 || freeze)
-    else $error("acq check: blind pair 0x%0h without adaptation", pair_blind & ~pair_adapt);
-
+    // A cleared pair never adapts, and a passed pair is never cleared
     assert property (@(posedge clk) disable iff (!rst_n) (pair_clear & pair_adapt) == '0)
     else $error("acq check: pair adapts while it is cleared");
 
-    // A passed pair is neither blind nor cleared
-    assert property (@(posedge clk) disable iff (!rst_n) (passed & (pair_blind | pair_clear)) == '0)
-    else $error("acq check: passed pair blind or cleared");
+    assert property (@(posedge clk) disable iff (!rst_n) (passed & pair_clear) == '0)
+    else $error("acq check: passed pair cleared");
+
+    // The cancellers are cleared only with their pair, and only in a held attempt
+    assert property (@(posedge clk) disable iff (!rst_n) (canc_clear & ~(pair_clear & {NP{held}})) == '0)
+    else $error("acq check: canceller clear 0x%0h outside a held pair's clear", canc_clear);
+
+    // The cursor is held from a pair's clear until it passes
+    assert property (@(posedge clk) disable iff (!rst_n) (pair_clear & ~cursor_hold) == '0)
+    else $error("acq check: cursor free while its pair is cleared");
+
+    assert property (@(posedge clk) disable iff (!rst_n) (passed & cursor_hold) == '0)
+    else $error("acq check: cursor held after its pair passed");
 
     // Nothing runs outside the acquisition or after it failed
-    assert property (@(posedge clk) disable iff (!rst_n) $past(!run) |-> (pair_adapt | pair_clear | passed) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(!run) |-> (pair_adapt | pair_clear | passed | offset_run | pair_start | pair_retry) == '0)
     else $error("acq check: pair active after the acquisition ended");
 
-    assert property (@(posedge clk) disable iff (!rst_n) failed |-> (pair_adapt | pair_clear | passed) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) failed |-> (pair_adapt | pair_clear | passed | offset_run) == '0)
     else $error("acq check: pair active after the retries ran out");
 
     // Only used pairs take part
-    assert property (@(posedge clk) disable iff (!rst_n) ((pair_adapt | pair_clear | passed) & ~used_pairs) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((pair_adapt | pair_clear | passed | offset_run | pair_start | pair_retry) & ~used_pairs) == '0)
     else $error("acq check: unused pair active");
 
-    // The search start is one clock long, and the master never searches
-    assert property (@(posedge clk) disable iff (!rst_n) search_start |=> !search_start)
-    else $error("acq check: search start longer than one clock");
+    // Starts and retries are one-clock pulses, and a pair starts only when its code stands still
+    assert property (@(posedge clk) disable iff (!rst_n) (pair_start & $past(pair_start)) == '0)
+    else $error("acq check: pair start longer than one clock");
 
-    assert property (@(posedge clk) disable iff (!rst_n) search_start |-> !all_pairs)
-    else $error("acq check: search start in a start of all pairs");
+    assert property (@(posedge clk) disable iff (!rst_n) (pair_retry & $past(pair_retry)) == '0)
+    else $error("acq check: pair retry longer than one clock");
 
-    // The loop always includes the lead pair, and other pairs only once they passed
+    assert property (@(posedge clk) disable iff (!rst_n) (pair_start & (code_walking | pair_retry)) == '0)
+    else $error("acq check: pair started while its code walks");
+
+    // Only an offset pair runs its offset loop, never the lead pair of an ordered start, never when frozen
+    assert property (@(posedge clk) disable iff (!rst_n) (offset_run & lead_pair & {NP{!all_pairs}}) == '0)
+    else $error("acq check: offset loop on the lead pair");
+
+    assert property (@(posedge clk) disable iff (!rst_n) freeze |-> (offset_run | pair_adapt) == '0)
+    else $error("acq check: loop or adaptation while frozen");
+
+    assert property (@(posedge clk) disable iff (!rst_n) (offset_run & passed) == '0)
+    else $error("acq check: offset loop of a passed pair");
+
+    // The common loop always takes the lead pair of an ordered start, and other pairs only once they passed
     assert property (@(posedge clk) disable iff (!rst_n)
-        (det_mask & lead_pair) == lead_pair && (det_mask & ~lead_pair & ~passed) == '0)
-    else $error("acq check: detector mask 0x%0h with passed 0x%0h", det_mask, passed);
-
-    // The loop holds only while the lead pair of an ordered start adapts before its pass
-    assert property (@(posedge clk) disable iff (!rst_n)
-        loop_hold |-> (!all_pairs && (lead_pair & pair_adapt & ~passed) != '0) || freeze)
-    else $error("acq check: loop held without a training lead pair");
+        all_pairs || ((common_mask & lead_pair) == lead_pair && (common_mask & ~lead_pair & ~passed) == '0))
+    else $error("acq check: common mask 0x%0h with passed 0x%0h", common_mask, passed);
 
     // Done means every used pair passed
     assert property (@(posedge clk) disable iff (!rst_n) done |-> (run && (passed | ~used_pairs) == '1 && !failed))
@@ -66,7 +87,7 @@ module alp_seq_acq_check #(
 
     // In an ordered start, other pairs run only after the lead pair passed
     assert property (@(posedge clk) disable iff (!rst_n)
-        (!all_pairs && ((pair_adapt | pair_clear) & ~lead_pair) != '0) |-> (passed & lead_pair) != '0)
+        (!all_pairs && ((pair_adapt | pair_clear | offset_run) & ~lead_pair) != '0) |-> (passed & lead_pair) != '0)
     else $error("acq check: other pair started before the lead pair passed");
 
 endmodule
@@ -78,14 +99,18 @@ bind alp_seq_acq alp_seq_acq_check u_seq_acq_check (
     .lead_pair   (lead_pair),
     .run         (run),
     .all_pairs   (all_pairs),
+    .held        (held),
     .freeze      (freeze),
+    .code_walking(code_walking),
     .pair_adapt  (pair_adapt),
-    .pair_blind  (pair_blind),
     .pair_clear  (pair_clear),
-    .det_mask    (det_mask),
-    .loop_hold   (loop_hold),
+    .canc_clear  (canc_clear),
+    .cursor_hold (cursor_hold),
+    .pair_start  (pair_start),
+    .pair_retry  (pair_retry),
+    .offset_run  (offset_run),
+    .common_mask (common_mask),
     .passed      (passed),
-    .search_start(search_start),
     .done        (done),
     .failed      (failed)
 );

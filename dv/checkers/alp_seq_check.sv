@@ -34,7 +34,6 @@ module alp_seq_check (
     input wire                       agc_set,
     input wire                       agc_clear,
     input wire                       held_load,
-    input wire                       tim_search_start,
     input wire                       tim_loop_run,
     input wire                       tim_loop_hold,
     input wire                       dsk_start,
@@ -75,8 +74,6 @@ module alp_seq_check (
         else $error("alp_seq_check: agc_clear longer than one clock");
     assert property (@(posedge clk) disable iff (!rst_n) held_load |=> !held_load)
         else $error("alp_seq_check: held_load longer than one clock");
-    assert property (@(posedge clk) disable iff (!rst_n) tim_search_start |=> !tim_search_start)
-        else $error("alp_seq_check: tim_search_start longer than one clock");
     assert property (@(posedge clk) disable iff (!rst_n) dsk_start |=> !dsk_start)
         else $error("alp_seq_check: dsk_start longer than one clock");
     assert property (@(posedge clk) disable iff (!rst_n) diag_snap_req |=> !diag_snap_req)
@@ -103,8 +100,7 @@ module alp_seq_check (
         else $error("alp_seq_check: PCS data outside the link state");
     assert property (@(posedge clk) disable iff (!rst_n) !(agc_meas_echo && agc_meas_far))
         else $error("alp_seq_check: both AGC measurements at once");
-    // The loop holds while it runs only in the acquisition steps of the slave's W1
-    assert property (@(posedge clk) disable iff (!rst_n) !(tim_loop_run && tim_loop_hold) || state == ST_W1)
+    assert property (@(posedge clk) disable iff (!rst_n) !(tim_loop_run && tim_loop_hold))
         else $error("alp_seq_check: timing loop run and hold at once");
     assert property (@(posedge clk) disable iff (!rst_n) state <= ST_DIAG)
         else $error("alp_seq_check: illegal state %0d", state);
@@ -226,7 +222,6 @@ bind alp_seq alp_seq_check u_alp_seq_check (
     .agc_set         (agc_set),
     .agc_clear       (agc_clear),
     .held_load       (held_load),
-    .tim_search_start(tim_search_start),
     .tim_loop_run    (tim_loop_run),
     .tim_loop_hold   (tim_loop_hold),
     .dsk_start       (dsk_start),

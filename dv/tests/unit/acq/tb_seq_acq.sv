@@ -10,7 +10,8 @@ module tb_seq_acq;
     localparam int ERR_W = `ALP_EQERR_W;
     localparam int LOG2 = 4;
     localparam int WINDOW = 1 << LOG2;
-    localparam int WATCHDOG = 20000;
+    localparam int WALK = 32;
+    localparam int WATCHDOG = 40000;
 
     // Pair behaviour of one attempt
     typedef enum int {
@@ -23,58 +24,61 @@ module tb_seq_acq;
     logic clk = 1'b0;
     logic rst_n = 1'b0;
     logic [3:0] cfg_retries = 4'd2;
-    logic [3:0] cfg_blind_windows = 4'd4;
     logic [3:0] cfg_dd_windows = 4'd2;
-    logic [3:0] cfg_lock_windows = 4'd0;
     logic [NP-1:0] used_pairs = 4'b1111;
     logic [NP-1:0] lead_pair = 4'b0001;
     logic run = 1'b0;
     logic all_pairs = 1'b0;
+    logic held = 1'b0;
     logic freeze = 1'b0;
-    logic search_done = 1'b1;
+    logic [NP-1:0] code_walking = '0;
     logic [NP*2*SYM_W-1:0] dec_sym = '0;
     logic [NP*2*ERR_W-1:0] eq_err = '0;
 
     wire [NP-1:0] pair_adapt;
-    wire [NP-1:0] pair_blind;
     wire [NP-1:0] pair_clear;
-    wire [NP-1:0] det_mask;
-    wire loop_hold;
+    wire [NP-1:0] canc_clear;
+    wire [NP-1:0] cursor_hold;
+    wire [NP-1:0] pair_start;
+    wire [NP-1:0] pair_retry;
+    wire [NP-1:0] offset_run;
+    wire [NP-1:0] common_mask;
+    wire [NP-1:0] active;
     wire [NP-1:0] passed;
-    wire search_start;
     wire done;
     wire failed;
     wire [3:0] retries;
 
     alp_seq_acq dut (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .cfg_check_log2   (4'(LOG2)),
-        .cfg_zero_band    (4'd3),
-        .cfg_retries      (cfg_retries),
-        .cfg_blind_windows(cfg_blind_windows),
-        .cfg_dd_windows   (cfg_dd_windows),
-        .cfg_lock_windows (cfg_lock_windows),
-        .cfg_switch_thresh(10'd16),
-        .cfg_check_thresh (10'd16),
-        .used_pairs       (used_pairs),
-        .lead_pair        (lead_pair),
-        .run              (run),
-        .all_pairs        (all_pairs),
-        .freeze           (freeze),
-        .search_done      (search_done),
-        .dec_sym          (dec_sym),
-        .eq_err           (eq_err),
-        .pair_adapt       (pair_adapt),
-        .pair_blind       (pair_blind),
-        .pair_clear       (pair_clear),
-        .det_mask         (det_mask),
-        .loop_hold        (loop_hold),
-        .passed           (passed),
-        .search_start     (search_start),
-        .done             (done),
-        .failed           (failed),
-        .retries          (retries)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_check_log2  (4'(LOG2)),
+        .cfg_zero_band   (4'd3),
+        .cfg_retries     (cfg_retries),
+        .cfg_dd_windows  (cfg_dd_windows),
+        .cfg_check_thresh(10'd16),
+        .used_pairs      (used_pairs),
+        .lead_pair       (lead_pair),
+        .run             (run),
+        .all_pairs       (all_pairs),
+        .held            (held),
+        .freeze          (freeze),
+        .code_walking    (code_walking),
+        .dec_sym         (dec_sym),
+        .eq_err          (eq_err),
+        .pair_adapt      (pair_adapt),
+        .pair_clear      (pair_clear),
+        .canc_clear      (canc_clear),
+        .cursor_hold     (cursor_hold),
+        .pair_start      (pair_start),
+        .pair_retry      (pair_retry),
+        .offset_run      (offset_run),
+        .common_mask     (common_mask),
+        .active          (active),
+        .passed          (passed),
+        .done            (done),
+        .failed          (failed),
+        .retries         (retries)
     );
 
     always #8 clk = ~clk;
@@ -82,47 +86,75 @@ module tb_seq_acq;
     // Scenario state
     behaviour_t plan[NP][$];
     behaviour_t now_behaviour[NP];
+    int code[NP];
+    int start_code[NP];
+    int walk_target[NP];
+    int first_start_code[NP];
     int attempts[NP];
-    int blind_clocks[NP];
+    int clears[NP];
+    int canc_clears[NP];
+    int retry_pulses[NP];
+    int offset_clocks[NP];
     int fixed_magnitude[NP];
     int fixed_zeros[NP];
     int clears_after_pass[NP];
-    int search_starts;
     int errors;
     int cycle;
-    int search_delay;
-    int lock_clocks;
-    int search_count;
-    bit adapt_before_search;
     bit was_passed[NP];
+    bit others_before_lead;
+    bit start_while_walking;
+    bit mask_early;
+    bit hold_missing;
     logic [NP-1:0] clear_prev;
 
-    // Count attempts at each clear and pick the behaviour of the attempt
+    task automatic note(bit condition, string what);
+        if (!condition) begin
+            $display("tb_seq_acq: FAIL: [%0d] %s", cycle, what);
+            errors++;
+        end
+    endtask
+
+    // Model the codes of alp_timing: a start takes the present code, a retry walks one step per clock to
+    // the start code plus 32, and an offset loop moves the code now and then
     always @(posedge clk) begin
         cycle <= cycle + 1;
         if (cycle > WATCHDOG) $fatal(1, "FAIL: tb_seq_acq watchdog");
         clear_prev <= pair_clear;
         for (int p = 0; p < NP; p++) begin
-            if (pair_clear[p] && !clear_prev[p]) begin
-                if (was_passed[p]) clears_after_pass[p]++;
+            if (pair_retry[p]) begin
+                retry_pulses[p]++;
+                walk_target[p] = (start_code[p] + WALK) % 128;
+                code_walking[p] <= 1'b1;
+            end else if (code_walking[p]) begin
+                if (code[p] == walk_target[p]) begin
+                    code_walking[p] <= 1'b0;
+                    start_code[p] = code[p];
+                end else begin
+                    code[p] = (code[p] + 1) % 128;
+                end
+            end else if (offset_run[p] && cycle % 7 == 0) begin
+                code[p] = (code[p] + 1) % 128;
+            end
+            if (offset_run[p]) offset_clocks[p]++;
+            if (pair_start[p]) begin
+                if (code_walking[p]) start_while_walking = 1'b1;
+                if (attempts[p] == 0) first_start_code[p] = code[p];
+                start_code[p] = code[p];
                 attempts[p]++;
                 now_behaviour[p] = plan[p].size() > 0 ? plan[p].pop_front() : GOOD;
-                blind_clocks[p] = 0;
             end
-            if (pair_blind[p]) blind_clocks[p]++;
+            if (pair_clear[p] && !clear_prev[p]) begin
+                if (was_passed[p]) clears_after_pass[p]++;
+                clears[p]++;
+            end
+            if (canc_clear[p] && !clear_prev[p]) canc_clears[p]++;
             if (passed[p]) was_passed[p] = 1'b1;
+            if ((pair_clear[p] || (active[p] && !passed[p])) && !cursor_hold[p]) hold_missing = 1'b1;
         end
-        if (search_start) begin
-            search_starts++;
-            search_count <= search_delay;
+        if (!all_pairs && ((active | passed) & ~lead_pair) != '0 && (passed & lead_pair) == '0) begin
+            others_before_lead = 1'b1;
         end
-        if (search_count > 0) search_count <= search_count - 1;
-    end
-
-    // Finish the search a while after its start, with the done level low meanwhile
-    always @(posedge clk) begin
-        if (search_start) search_done <= 1'b0;
-        else if (search_count == 1) search_done <= 1'b1;
+        if (!all_pairs && (common_mask & ~lead_pair & ~passed) != '0) mask_early = 1'b1;
     end
 
     // Drive each pair's decisions and errors from its state and behaviour
@@ -139,7 +171,6 @@ module tb_seq_acq;
                 end else begin
                     case (now_behaviour[p])
                         GOOD: begin
-                            if (pair_blind[p] && blind_clocks[p] < 2 * WINDOW) e = 900;
                         end
                         COLLAPSE: begin
                             d = 0;
@@ -159,25 +190,27 @@ module tb_seq_acq;
         end
     end
 
-    // Search of codes B to D before the lead pair passed would be an order error
-    always @(posedge clk) begin
-        if (rst_n && !all_pairs && !search_done && ((pair_adapt | pair_clear) & ~lead_pair) != '0) begin
-            adapt_before_search <= 1'b1;
-        end
-    end
-
-    task automatic start_scenario(string name, bit master);
+    task automatic start_scenario(string name, bit master, bit held_attempt);
         $display("tb_seq_acq: %s", name);
         for (int p = 0; p < NP; p++) begin
             attempts[p] = 0;
+            clears[p] = 0;
+            canc_clears[p] = 0;
+            retry_pulses[p] = 0;
+            offset_clocks[p] = 0;
             clears_after_pass[p] = 0;
             was_passed[p] = 1'b0;
             now_behaviour[p] = GOOD;
+            code[p] = 16 * p + 3;
+            start_code[p] = code[p];
         end
-        search_starts = 0;
-        adapt_before_search = 1'b0;
+        others_before_lead = 1'b0;
+        start_while_walking = 1'b0;
+        mask_early = 1'b0;
+        hold_missing = 1'b0;
         @(negedge clk);
         all_pairs = master;
+        held = held_attempt;
         run = 1'b1;
     endtask
 
@@ -200,70 +233,101 @@ module tb_seq_acq;
                  waited, done, failed, passed, retries, attempts[0], attempts[1], attempts[2], attempts[3]);
     endtask
 
-    task automatic expect_true(bit condition, string what);
-        if (!condition) begin
-            $display("tb_seq_acq: FAIL: %s", what);
-            errors++;
-        end
+    task automatic check_order();
+        note(!others_before_lead, "pairs B to D ran before pair A passed");
+        note(!start_while_walking, "a pair started while its code walked");
+        note(!mask_early, "a pair joined the common loop before it passed");
+        note(!hold_missing, "the cursor was not held from a pair's clear to its pass");
     endtask
 
     initial begin
         errors = 0;
         cycle = 0;
-        search_delay = 5 * WINDOW + 3;
-        search_count = 0;
         repeat (4) @(negedge clk);
         rst_n = 1'b1;
         repeat (3) @(posedge clk);
 
-        // Slave order: lead pair, search, then the others
-        start_scenario("slave, every pair good", 1'b0);
+        // Slave: pair A with the common loop, then B to D with their offset loops
+        start_scenario("slave, every pair good", 1'b0, 1'b0);
         wait_outcome(3000);
-        expect_true(done && retries == 0, "the slave's start did not end with every pair passed");
-        expect_true(search_starts == 1, "not exactly one search");
-        expect_true(!adapt_before_search, "pairs B to D ran before the search ended");
-        expect_true(det_mask == 4'b1111, "the loop does not include every pair at the end");
-        expect_true(attempts[0] == 1 && attempts[1] == 1, "a good pair was started twice");
+        note(done && retries == 0, "the slave's start did not end with every pair passed");
+        note(attempts[0] == 1 && attempts[1] == 1 && attempts[2] == 1 && attempts[3] == 1,
+             "a good pair was started twice");
+        note(offset_clocks[0] == 0, "pair A ran an offset loop in slave role");
+        note(offset_clocks[1] > 0 && offset_clocks[2] > 0 && offset_clocks[3] > 0,
+             "pairs B to D ran no offset loop");
+        note(clears == '{1, 1, 1, 1} && canc_clears == '{0, 0, 0, 0}, "not one equalizer clear per pair");
+        note(common_mask == 4'b1111 && offset_run == '0, "the loops are not handed over at the end");
+        check_order();
         end_scenario();
 
-        // A pair C that collapses once is retried alone, with the loop kept on the others
-        plan[2].push_back(COLLAPSE);
-        start_scenario("slave, pair C collapses once", 1'b0);
-        while (!(passed[1] && passed[3]) && cycle < WATCHDOG) @(posedge clk);
-        expect_true(!det_mask[2], "pair C is in the loop before it passed");
-        wait_outcome(3000);
-        expect_true(done && retries == 1, "pair C's retry did not end with every pair passed");
-        expect_true(attempts[2] == 2 && attempts[0] == 1 && attempts[1] == 1 && attempts[3] == 1,
-                    "the retry of pair C restarted other pairs");
-        expect_true(clears_after_pass[0] == 0 && clears_after_pass[1] == 0, "a passed pair was cleared");
-        end_scenario();
-
-        // A lead pair that fails restarts every pair
-        plan[0].push_back(NOISY);
-        start_scenario("slave, pair A fails once", 1'b0);
-        wait_outcome(4000);
-        expect_true(done && retries == 1, "pair A's retry did not end with every pair passed");
-        expect_true(attempts[0] == 2 && search_starts == 1, "pair A was not restarted before the search");
-        expect_true(!adapt_before_search, "pairs B to D ran before the search ended");
-        end_scenario();
-
-        // A pair that fails every attempt uses up the retries
-        for (int k = 0; k < 8; k++) plan[2].push_back(COLLAPSE);
-        start_scenario("slave, pair C never passes", 1'b0);
-        wait_outcome(6000);
-        expect_true(failed && !done, "the retries did not run out");
-        expect_true(attempts[2] == int'(cfg_retries) + 1, "pair C did not get exactly the retries");
-        @(posedge clk);
-        expect_true(pair_adapt == '0 && passed == '0, "pairs still active after the failure");
-        end_scenario();
-
-        // The master starts every pair at once, without a search
+        // A pair B that fails is retried alone, 32 codes beyond its last start
         plan[1].push_back(COLLAPSE);
-        start_scenario("master, pair B collapses once", 1'b1);
+        start_scenario("slave, pair B fails once", 1'b0, 1'b0);
+        while (!(passed[2] && passed[3]) && cycle < WATCHDOG) @(posedge clk);
+        note(!common_mask[1], "pair B is in the common loop before it passed");
         wait_outcome(3000);
-        expect_true(done && retries == 1 && search_starts == 0, "the master's start did not end as expected");
-        expect_true(attempts[0] == 1 && attempts[1] == 2 && attempts[2] == 1 && attempts[3] == 1,
-                    "the master's retry restarted other pairs");
+        note(done && retries == 1, "pair B's retry did not end with every pair passed");
+        note(attempts == '{1, 2, 1, 1} && retry_pulses == '{0, 1, 0, 0}, "the retry of pair B touched other pairs");
+        note(start_code[1] == (first_start_code[1] + WALK) % 128, "pair B did not restart 32 codes on");
+        $display("tb_seq_acq: pair B started at codes %0d and %0d", first_start_code[1], start_code[1]);
+        note(clears_after_pass == '{0, 0, 0, 0}, "a passed pair was cleared");
+        check_order();
+        end_scenario();
+
+        // A pair A that fails clears every pair and walks code A by 32
+        plan[0].push_back(NOISY);
+        start_scenario("slave, pair A fails once", 1'b0, 1'b0);
+        wait_outcome(4000);
+        note(done && retries == 1, "pair A's retry did not end with every pair passed");
+        note(attempts == '{2, 1, 1, 1} && retry_pulses == '{1, 0, 0, 0}, "pair A's retry was not a restart of pair A");
+        $display("tb_seq_acq: pair A started at codes %0d and %0d", first_start_code[0], start_code[0]);
+        note(start_code[0] == (first_start_code[0] + WALK) % 128, "code A did not move by 32");
+        check_order();
+        end_scenario();
+
+        // A pair that fails every attempt uses up the retries, and the sequencer restarts on failed
+        for (int k = 0; k < 8; k++) plan[2].push_back(COLLAPSE);
+        start_scenario("slave, pair C never passes", 1'b0, 1'b0);
+        wait_outcome(6000);
+        note(failed && !done, "the retries did not run out");
+        note(attempts[2] == int'(cfg_retries) + 1 && retries == cfg_retries, "pair C did not get exactly the retries");
+        @(posedge clk);
+        note(pair_adapt == '0 && passed == '0 && active == '0 && offset_run == '0, "pairs still active after the failure");
+        end_scenario();
+
+        // A held retrain keeps every code and runs only the check
+        start_scenario("slave, held retrain", 1'b0, 1'b1);
+        wait_outcome(3000);
+        note(done && retries == 0, "the held start did not pass");
+        note(clears == '{0, 0, 0, 0} && canc_clears == '{0, 0, 0, 0}, "a held pair was cleared");
+        note(offset_clocks == '{0, 0, 0, 0} && retry_pulses == '{0, 0, 0, 0}, "a held code moved");
+        note(attempts == '{1, 1, 1, 1}, "a held pair did not run its check once");
+        for (int p = 0; p < NP; p++) note(code[p] == 16 * p + 3, "a held code changed");
+        check_order();
+        end_scenario();
+
+        // A held pair that fails is retried as in a cleared start, with its cancellers cleared too
+        plan[2].push_back(COLLAPSE);
+        start_scenario("slave, held retrain, pair C fails once", 1'b0, 1'b1);
+        wait_outcome(3000);
+        note(done && retries == 1, "the held pair C did not pass on its retry");
+        note(clears == '{0, 0, 1, 0} && canc_clears == '{0, 0, 1, 0}, "pair C alone must be cleared with its cancellers");
+        note(retry_pulses == '{0, 0, 1, 0} && offset_clocks[2] > 0, "pair C's retry did not walk and run its offset loop");
+        note(offset_clocks[1] == 0 && offset_clocks[3] == 0, "a held pair ran its offset loop");
+        check_order();
+        end_scenario();
+
+        // The master starts every pair at once with its offset loop and retries a failed pair alone
+        plan[1].push_back(COLLAPSE);
+        start_scenario("master, pair B fails once", 1'b1, 1'b0);
+        wait_outcome(3000);
+        note(done && retries == 1, "the master's start did not end as expected");
+        note(attempts == '{1, 2, 1, 1} && retry_pulses == '{0, 1, 0, 0}, "the master's retry restarted other pairs");
+        note(offset_clocks[0] > 0 && offset_clocks[1] > 0 && offset_clocks[2] > 0 && offset_clocks[3] > 0,
+             "a master pair ran no offset loop");
+        note(start_code[1] == (first_start_code[1] + WALK) % 128, "master pair B did not restart 32 codes on");
+        note(common_mask == passed, "the master's common mask is not its passed pairs");
         end_scenario();
 
         // Check arithmetic at its limits: power m^2 against 16, zeros within 16 +- 4 of 32
@@ -274,68 +338,44 @@ module tb_seq_acq;
         for (int k = 0; k < 4; k++) plan[2].push_back(FIXED);
         fixed_magnitude = '{3, 4, 0, 0};
         fixed_zeros = '{20, 16, 21, 12};
-        start_scenario("master, check limits", 1'b1);
+        start_scenario("master, check limits", 1'b1, 1'b0);
         repeat (20 * WINDOW) @(posedge clk);
         $display("tb_seq_acq: passed %b, retries %0d", passed, retries);
-        expect_true(passed == 4'b1001, "pairs A and D must pass and B and C fail");
-        expect_true(retries >= 2, "pairs B and C were not retried");
+        note(passed == 4'b1001, "pairs A and D must pass and B and C fail");
+        note(retries >= 2, "pairs B and C were not retried");
         end_scenario();
 
-        // Freeze stops adaptation and holds the states
+        // Freeze stops adaptation and the offset loops and holds the states
         @(negedge clk);
         cfg_retries = 4'd2;
-        start_scenario("slave, freeze in the blind start", 1'b0);
-        while (!pair_blind[0] && cycle < WATCHDOG) @(posedge clk);
+        start_scenario("slave, freeze in the start of pairs B to D", 1'b0, 1'b0);
+        while (!offset_run[1] && cycle < WATCHDOG) @(posedge clk);
         @(negedge clk);
         freeze = 1'b1;
         repeat (6 * WINDOW) @(posedge clk);
-        expect_true(pair_adapt == '0 && pair_blind == 4'b0001 && retries == 0, "freeze did not hold the states");
+        note(pair_adapt == '0 && offset_run == '0 && active == 4'b1110 && passed == 4'b0001 && retries == 0,
+             "freeze did not hold the states");
         @(negedge clk);
         freeze = 1'b0;
         wait_outcome(3000);
-        expect_true(done, "no done after the freeze ended");
+        note(done, "no done after the freeze ended");
         end_scenario();
 
-        // The lead pair first lets the loop lock on its preset, and the loop holds while it trains
-        @(negedge clk);
-        cfg_lock_windows = 4'd3;
-        start_scenario("slave, lock step of three windows", 1'b0);
-        while (!pair_clear[0] && cycle < WATCHDOG) @(posedge clk);
-        while (pair_clear[0] && cycle < WATCHDOG) @(posedge clk);
-        lock_clocks = 0;
-        while (!pair_adapt[0] && cycle < WATCHDOG) begin
-            @(posedge clk);
-            if (loop_hold && !pair_adapt[0]) begin
-                $display("tb_seq_acq: FAIL: loop held in the lock step");
-                errors++;
-            end
-            lock_clocks++;
-        end
-        $display("tb_seq_acq: pair A adapts %0d clocks after its clear, loop_hold %0b", lock_clocks, loop_hold);
-        expect_true(lock_clocks >= 3 * WINDOW - 1 && lock_clocks <= 3 * WINDOW + 1, "the lock step is not three windows");
-        expect_true(loop_hold && pair_blind[0], "the loop does not hold while pair A trains");
-        while (!passed[0] && cycle < WATCHDOG) begin
-            @(posedge clk);
-            if (!loop_hold && !passed[0]) begin
-                $display("tb_seq_acq: FAIL: loop not held while pair A trains, state %0d", dut.pair_state_reg[2:0]);
-                errors++;
-            end
-        end
-        @(posedge clk);
-        expect_true(!loop_hold, "the loop still holds after pair A passed");
-        wait_outcome(3000);
-        expect_true(done, "no done after the lock step");
-        end_scenario();
-        @(negedge clk);
-        cfg_lock_windows = 4'd0;
-
-        // 100BASE-TX: the receive pair alone
+        // 100BASE-TX slave: the receive pair alone, on the common loop
         @(negedge clk);
         used_pairs = 4'b0010;
         lead_pair = 4'b0010;
-        start_scenario("receive pair B alone", 1'b0);
+        start_scenario("100BASE-TX slave, receive pair B alone", 1'b0, 1'b0);
         wait_outcome(3000);
-        expect_true(done && search_starts == 0 && det_mask == 4'b0010, "the receive pair's start failed");
+        note(done && common_mask == 4'b0010 && offset_clocks == '{0, 0, 0, 0}, "the receive pair's start failed");
+        note(attempts == '{0, 1, 0, 0}, "a pair other than the receive pair started");
+        end_scenario();
+
+        // 100BASE-TX master: the receive code found once by its offset loop
+        start_scenario("100BASE-TX master, receive pair B alone", 1'b1, 1'b0);
+        wait_outcome(3000);
+        note(done && offset_clocks[1] > 0 && offset_clocks[0] == 0 && offset_run == '0,
+             "the master's receive pair did not find its code by its offset loop");
         end_scenario();
 
         if (errors == 0) begin

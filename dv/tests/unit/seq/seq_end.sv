@@ -52,6 +52,7 @@ module seq_end #(
     reg  [15:0]               cfg_t_w3 = 16'd200;
     reg  [15:0]               cfg_t_w4 = 16'd200;
     reg  [15:0]               cfg_t_ready = 16'd400;
+    reg  [15:0]               cfg_t_w2wait = 16'd192;
     reg  [127:0]              cfg_gear = {32'h4444_4444, 32'h3333_3333, 32'h2222_2222, 32'h1111_1111};
     reg  [47:0]               cfg_gear_timer = {16'd16, 16'd16, 16'd16};
     reg  [15:0]               cfg_err_shift_gear = {4'd7, 4'd6, 4'd5, 4'd4};
@@ -75,12 +76,11 @@ module seq_end #(
     reg                       inject_skew = 1'b0;
     reg                       inject_dsk_timeout = 1'b0;
     reg                       inject_marker = 1'b0;
-    reg                       search_never = 1'b0;
+    reg  [NP-1:0]             acq_collapse = '0;
     reg                       diag_never = 1'b0;
     reg                       diag_abort = 1'b0;
     reg                       mse_force_bad = 1'b0;
     integer                   mse_good_delay = 0;
-    integer                   search_clks = 500;
     integer                   late_marker_clks = 0;
 
     // Model state
@@ -89,7 +89,9 @@ module seq_end #(
     reg                       mse_valid;
     reg                       clip_over;
     reg  [NP-1:0]             agc_settled;
-    reg                       tim_search_done;
+    reg  [NP-1:0]             tim_code_walking;
+    reg  [NP*2*3-1:0]         dec_sym;
+    reg  [NP*2*`ALP_EQERR_W-1:0] eq_err;
     reg                       dsk_done;
     reg                       dsk_fail_skew;
     reg                       dsk_fail_timeout;
@@ -128,7 +130,13 @@ module seq_end #(
     wire                      agc_set;
     wire                      blw_run;
     wire                      held_load;
-    wire                      tim_search_start;
+    wire [NP-1:0]             ffe_hold;
+    wire [NP-1:0]             tim_common_mask;
+    wire [NP-1:0]             tim_offset_run;
+    wire [NP-1:0]             tim_pair_start;
+    wire [NP-1:0]             tim_pair_retry;
+    wire [3:0]                tim_ko;
+    wire [15:0]               acq_status;
     wire                      tim_loop_run;
     wire                      tim_loop_hold;
     wire                      dsk_start;
@@ -188,26 +196,22 @@ module seq_end #(
         .cfg_diag_ext_pair(cfg_diag_ext_pair),
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
-        .cfg_acq_en       (1'b0),
-        .cfg_acq_hold     (1'b1),
         .cfg_acq_log2     (4'd4),
         .cfg_acq_zero_band(4'd3),
         .cfg_acq_retries  (4'd2),
-        .cfg_acq_blind_windows(4'd8),
         .cfg_acq_dd_windows(4'd4),
-        .cfg_acq_lock_windows(4'd4),
-        .cfg_acq_switch   (10'd16),
         .cfg_acq_check    (10'd16),
+        .cfg_gear_ko      (16'h8765),
         .cfg_t_acq        (16'd180),
-        .cfg_t_w2wait     (16'd64),
-        .dec_sym          ('0),
-        .eq_err           ('0),
+        .cfg_t_w2wait     (cfg_t_w2wait),
+        .dec_sym          (dec_sym),
+        .eq_err           (eq_err),
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
         .clip_over        (clip_over),
         .agc_settled      (agc_settled),
-        .tim_search_done  (tim_search_done),
+        .tim_code_walking (tim_code_walking),
         .dsk_done         (dsk_done),
         .dsk_fail_skew    (dsk_fail_skew),
         .dsk_fail_timeout (dsk_fail_timeout),
@@ -219,10 +223,12 @@ module seq_end #(
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
         .scan_done        (scan_done),
-        .blind            (),
-        .ffe_hold         (),
-        .tim_det_mask     (),
-        .acq_status       (),
+        .ffe_hold         (ffe_hold),
+        .tim_common_mask  (tim_common_mask),
+        .tim_offset_run   (tim_offset_run),
+        .tim_pair_start   (tim_pair_start),
+        .tim_pair_retry   (tim_pair_retry),
+        .acq_status       (acq_status),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
@@ -244,6 +250,7 @@ module seq_end #(
         .blw_mu           (blw_mu),
         .tim_kp           (tim_kp),
         .tim_ki           (tim_ki),
+        .tim_ko           (tim_ko),
         .err_shift        (err_shift),
         .agc_clear        (agc_clear),
         .agc_meas_echo    (agc_meas_echo),
@@ -253,7 +260,6 @@ module seq_end #(
         .dc_hold          (dc_hold),
         .gain_hold        (gain_hold),
         .held_load        (held_load),
-        .tim_search_start (tim_search_start),
         .tim_loop_run     (tim_loop_run),
         .tim_loop_hold    (tim_loop_hold),
         .dsk_start        (dsk_start),
@@ -411,9 +417,9 @@ module seq_end #(
         end
     end
 
-    // AGC, phase search and deskew responses
+    // AGC, code walk and deskew responses
     integer settle_count = 0;
-    integer search_count = 0;
+    integer walk_count [0:NP-1];
     integer dsk_frames = 0;
     reg     dsk_running = 1'b0;
 
@@ -422,11 +428,11 @@ module seq_end #(
         dsk_fail_timeout <= 1'b0;
         if (!rst_n) begin
             agc_settled     <= {NP{1'b1}};
-            tim_search_done <= 1'b0;
+            tim_code_walking <= '0;
             dsk_done        <= 1'b0;
             dsk_running     <= 1'b0;
             settle_count    <= 0;
-            search_count    <= 0;
+            for (int p = 0; p < NP; p++) walk_count[p] <= 0;
         end else begin
             if (agc_set) begin
                 agc_settled  <= {NP{1'b0}};
@@ -438,14 +444,17 @@ module seq_end #(
                 agc_settled  <= {NP{1'b1}};
             end
 
-            if (tim_search_start) begin
-                tim_search_done <= 1'b0;
-                search_count    <= search_never ? -1 : search_clks;
-            end else if (search_count > 1) begin
-                search_count <= search_count - 1;
-            end else if (search_count == 1) begin
-                search_count    <= 0;
-                tim_search_done <= 1'b1;
+            // A retry walks the code 32 steps, one per clock
+            for (int p = 0; p < NP; p++) begin
+                if (tim_pair_retry[p]) begin
+                    walk_count[p]       <= 32;
+                    tim_code_walking[p] <= 1'b1;
+                end else if (walk_count[p] > 1) begin
+                    walk_count[p] <= walk_count[p] - 1;
+                end else if (walk_count[p] == 1) begin
+                    walk_count[p]       <= 0;
+                    tim_code_walking[p] <= 1'b0;
+                end
             end
 
             if (dsk_start) begin
@@ -496,6 +505,20 @@ module seq_end #(
         end
     end
 
+    // Decisions for the acquisition check: training symbols, zero half the time, with no error while the far
+    // end transmits, and zero decisions on a silent line or on a pair set to collapse
+    always @(negedge clk) begin
+        for (int p = 0; p < NP; p++) begin
+            for (int k = 0; k < 2; k++) begin
+                int d;
+                d = (k == 0) ? 0 : ((cycle % 4 < 2) ? 2 : -2);
+                if (!far_on || acq_collapse[p]) d = 0;
+                dec_sym[(2*p+k)*3+:3] = 3'(d);
+                eq_err[(2*p+k)*`ALP_EQERR_W+:`ALP_EQERR_W] = '0;
+            end
+        end
+    end
+
     // Bank valid bits as alp_coef_ctl keeps them
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -529,7 +552,9 @@ module seq_end #(
     integer agc_set_count = 0;
     integer agc_clear_count = 0;
     integer meas_clks = 0;
-    integer search_starts = 0;
+    integer acq_starts = 0;
+    integer acq_retries = 0;
+    integer acq_offset_clks = 0;
     integer held_loads = 0;
     integer clear_banks = 0;
     integer short_flag_clks = 0;
@@ -583,7 +608,9 @@ module seq_end #(
         if (agc_set) agc_set_count <= agc_set_count + 1;
         if (agc_clear) agc_clear_count <= agc_clear_count + 1;
         if (agc_meas_echo || agc_meas_far) meas_clks <= meas_clks + 1;
-        if (tim_search_start) search_starts <= search_starts + 1;
+        acq_starts  <= acq_starts + $countones(tim_pair_start);
+        acq_retries <= acq_retries + $countones(tim_pair_retry);
+        if (tim_offset_run != 0) acq_offset_clks <= acq_offset_clks + 1;
         if (held_load) held_loads <= held_loads + 1;
         if (|bank_cleared) clear_banks <= clear_banks + $countones(bank_cleared);
         if (tx_short_flag) short_flag_clks <= short_flag_clks + 1;
@@ -676,17 +703,17 @@ module seq_end #(
         if (state == S_W4 && gear == 2'd3 && ec_adapt != 0 && ffe_adapt != 0) gear3_w4_clks <= gear3_w4_clks + 1;
     end
 
-    // Master W2 of a full attempt: far power measured, then the phase search
+    // Master W2 of a full attempt: far power measured before the equalizers start
     reg w2_measured = 1'b0;
-    reg w2_searched = 1'b0;
+    reg w2_set = 1'b0;
 
     always @(posedge clk) begin
         if (!rst_n || state != S_W2) begin
             w2_measured <= 1'b0;
-            w2_searched <= 1'b0;
+            w2_set      <= 1'b0;
         end else begin
             if (agc_meas_far) w2_measured <= 1'b1;
-            if (tim_search_start) w2_searched <= 1'b1;
+            if (agc_set && w2_measured) w2_set <= 1'b1;
         end
     end
 
@@ -783,7 +810,8 @@ module seq_end #(
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR canceller adapt %b in state %0d", cycle, NAME, ec_adapt, state);
             end
-            if ((ffe_adapt != 0) != exp_rx || (dfe_adapt != 0) != exp_rx || blw_run != exp_rx) begin
+            if ((ffe_adapt != 0) != exp_rx || (dfe_adapt != 0) != exp_rx || ffe_adapt != dfe_adapt ||
+                (blw_run != exp_rx && !((master && state == S_W2) || (!master && state == S_W1)))) begin
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR receiver adapt %b in state %0d", cycle, NAME, ffe_adapt, state);
             end
@@ -795,10 +823,9 @@ module seq_end #(
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR dc_hold %0d in state %0d", cycle, NAME, dc_hold, state);
             end
-            if (master && state == S_W2 && ffe_adapt != 0 &&
-                (w2_measured && (!w2_searched || !tim_search_done || search_count != 0))) begin
+            if (master && state == S_W2 && ffe_adapt != 0 && !u_seq.held_attempt && !w2_set) begin
                 control_errors = control_errors + 1;
-                $display("[%0d] %s: ERROR master equalizers adapt before the phase search ended", cycle, NAME);
+                $display("[%0d] %s: ERROR master equalizers adapt before the PGA was set", cycle, NAME);
             end
             if (canc_window && ec_adapt != 0 && ffe_adapt != 0) begin
                 control_errors = control_errors + 1;

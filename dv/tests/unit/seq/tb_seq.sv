@@ -227,8 +227,11 @@ module tb_seq;
             expect_equal("slave restarts", u_s.restarts, 0);
             if (u_m.path != " 1 3 4 5 6 7 8") fail($sformatf("master path%s", u_m.path));
             if (u_s.path != " 1 2 3 4 5 6 7 8") fail($sformatf("slave path%s", u_s.path));
-            expect_equal("master search starts", u_m.search_starts, 1);
-            expect_equal("slave search starts", u_s.search_starts, 1);
+            expect_equal("master pair starts", u_m.acq_starts, 4);
+            expect_equal("slave pair starts", u_s.acq_starts, 4);
+            expect_equal("master retries", u_m.acq_retries, 0);
+            expect_equal("slave retries", u_s.acq_retries, 0);
+            if (u_m.acq_offset_clks == 0 || u_s.acq_offset_clks == 0) fail("an end ran no offset loop");
             expect_equal("master PGA settings", u_m.agc_set_count, 4);
             expect_equal("slave PGA settings", u_s.agc_set_count, 5);
             expect_equal("master banks cleared", u_m.clear_banks, `ALP_FILTERS);
@@ -436,18 +439,60 @@ module tb_seq;
         end
     endtask
 
-    // Slave phase search never finishes
-    task automatic test_timeout_search;
+    // Slave pair C never passes its check: the retries run out and the slave restarts with its reason,
+    // then both ends restart in step and link once the pair acquires
+    task automatic test_acq_fail_slave;
         begin
-            u_s.search_never = 1'b1;
+            u_s.acq_collapse = 4'b0100;
             start_both();
             wait_restart_s(30000);
-            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_W1_TIMEOUT);
-            expect_equal("slave search starts", u_s.search_starts, 1);
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ACQ);
+            expect_equal("slave retries", u_s.acq_retries, 2);
+            expect_equal("slave pair C starts", u_s.acq_starts, 6);
+            u_s.acq_collapse = 4'b0000;
+            wait_restart_m(40000);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
+            wait_both_link(120000);
+            expect_equal("master quiet errors", u_m.quiet_errors, 0);
+            expect_equal("slave quiet errors", u_s.quiet_errors, 0);
         end
     endtask
 
-    // Slave absent: master waits in W2
+    // Master pair B never passes in W2: the master stays silent until the slave's W2 transmission ends,
+    // then restarts, and the slave, hearing no master in its W3, restarts on lost energy
+    task automatic test_acq_fail_master;
+        integer slave_w2_end;
+        integer master_restart;
+        integer slave_restart;
+        begin
+            u_m.acq_collapse = 4'b0010;
+            start_both();
+            wait_state_s(S_W2, 40000);
+            while (u_s.state == S_W2) @(posedge clk);
+            slave_w2_end = u_m.cycle;
+            if (u_m.restarts != 0) fail("master restarted before the slave's W2 transmission ended");
+            if (u_m.tx_mode != 2'd0) fail("master not silent after its failed start");
+            wait_restart_m(5000);
+            master_restart = u_m.cycle;
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_ACQ);
+            expect_equal("master retries", u_m.acq_retries, 2);
+            wait_restart_s(5000);
+            slave_restart = u_s.cycle;
+            expect_equal("slave reason", u_s.last_reason, `ALP_RSN_ENERGY);
+            $display("[%0d] slave W2 ended at %0d, master restarted at %0d, slave at %0d", u_m.cycle, slave_w2_end,
+                     master_restart, slave_restart);
+            if (master_restart - slave_w2_end > 64 * 16) fail("master restart later than a guard after the slave's W2");
+            if (slave_restart - slave_w2_end > 3 * 64 * 16) fail("slave restart later than three guards after its W2");
+            u_m.acq_collapse = 4'b0000;
+            wait_both_link(120000);
+            expect_equal("master quiet errors", u_m.quiet_errors, 0);
+            expect_equal("slave quiet errors", u_s.quiet_errors, 0);
+            expect_equal("master restarts", u_m.restarts, 1);
+            expect_equal("slave restarts", u_s.restarts, 1);
+        end
+    endtask
+
+    // Slave absent: master waits in W2 for the slave's transmission
     task automatic test_timeout_w2;
         begin
             u_m.cfg_role_master = 1'b1;
@@ -457,8 +502,7 @@ module tb_seq;
             u_m.cfg_link_en = 1'b1;
             wait_restart_m(40000);
             expect_equal("master reason", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
-            expect_equal("master W2 length in units", (u_m.state_length[S_W2] + 15) / 16,
-                         u_m.cfg_t_w2sub + u_m.cfg_t_w2 + 3 * 64);
+            expect_equal("master W2 length in units", (u_m.state_length[S_W2] + 15) / 16, u_m.cfg_t_w2wait);
             wait_state_m(S_W1, 5000);
         end
     endtask
@@ -611,16 +655,16 @@ module tb_seq;
     task automatic test_case_held_fail;
         integer clears;
         integer meas;
-        integer searches;
+        integer offsets;
         begin
             u_m.cfg_retrain_held = 1'b1;
             u_s.cfg_retrain_held = 1'b1;
             start_both();
             wait_both_link(60000);
             hold_link(4000);
-            clears   = u_m.clear_banks;
-            meas     = u_m.meas_clks;
-            searches = u_m.search_starts;
+            clears  = u_m.clear_banks;
+            meas    = u_m.meas_clks;
+            offsets = u_m.acq_offset_clks;
 
             // Held attempt fails with the slave gone
             u_s.cfg_link_en = 1'b0;
@@ -630,7 +674,7 @@ module tb_seq;
             wait_restart_m(40000);
             expect_equal("failed held reason", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
             expect_equal("held attempt measures nothing", u_m.meas_clks, meas);
-            expect_equal("held attempt skips the search", u_m.search_starts, searches);
+            expect_equal("held attempt runs no offset loop", u_m.acq_offset_clks, offsets);
 
             // Next attempt runs in full
             u_s.cfg_link_en = 1'b1;
@@ -638,7 +682,7 @@ module tb_seq;
             expect_equal("full attempt clears every bank", u_m.clear_banks, clears + `ALP_FILTERS);
             wait_both_link(80000);
             if (u_m.meas_clks <= meas) fail("full attempt did not measure");
-            expect_equal("full attempt searches", u_m.search_starts, searches + 1);
+            if (u_m.acq_offset_clks <= offsets) fail("full attempt ran no offset loop");
             expect_equal("full timers W3", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
         end
     endtask
@@ -658,27 +702,40 @@ module tb_seq;
         end
     endtask
 
-    // Case 4: slave phase search during W1 with the loop on pair A
-    task automatic test_case_slave_search;
+    // Case 4: slave W1 runs pair A on the common loop, then B to D on their offset loops, and retries a
+    // pair B that fails once from 32 codes on
+    task automatic test_case_slave_acq;
         integer count;
-        reg     search_seen;
-        reg     loop_seen;
+        reg     lead_alone;
+        reg     offset_early;
+        reg     offset_lead;
+        reg     collapse_done;
         begin
-            u_s.search_clks = 2500;
+            u_s.acq_collapse = 4'b0010;
             start_both();
             wait_state_s(S_W1, 20000);
             count = 0;
-            search_seen = 1'b0;
-            loop_seen = 1'b0;
+            lead_alone = 1'b0;
+            offset_early = 1'b0;
+            offset_lead = 1'b0;
+            collapse_done = 1'b0;
             while (u_s.state == S_W1 && count < 20000) begin
-                if (u_s.tim_search_start) search_seen = 1'b1;
-                if (search_seen && u_s.tim_loop_run) loop_seen = 1'b1;
+                if (u_s.tim_loop_run && u_s.tim_pair_start[0]) lead_alone = (u_s.tim_common_mask == 4'b0001);
+                if (u_s.tim_offset_run != 0 && u_s.acq_status[0] == 1'b0) offset_early = 1'b1;
+                if (u_s.tim_offset_run[0]) offset_lead = 1'b1;
+                if (u_s.tim_pair_retry[1] && !collapse_done) begin
+                    collapse_done = 1'b1;
+                    u_s.acq_collapse = 4'b0000;
+                end
                 @(posedge clk);
                 count = count + 1;
             end
-            if (!search_seen) fail("slave W1 did not start the phase search");
-            if (!loop_seen) fail("slave loop did not run with the search");
-            if (!u_s.tim_search_done) fail("slave left W1 start_count the search ended");
+            if (!lead_alone) fail("slave pair A did not start alone on the running common loop");
+            if (offset_early) fail("an offset loop ran before pair A passed");
+            if (offset_lead) fail("pair A ran an offset loop");
+            expect_equal("slave retries", u_s.acq_retries, 1);
+            expect_equal("slave pair starts", u_s.acq_starts, 5);
+            expect_equal("slave common mask after W1", u_s.tim_common_mask, 4'b1111);
             wait_both_link(60000);
         end
     endtask
@@ -686,7 +743,8 @@ module tb_seq;
     // Case 5: after a reset, held state is used only when software loaded it
     task automatic test_case_preload_reset;
         integer meas;
-        integer searches;
+        integer offsets;
+        integer retries;
         integer clears;
         begin
             u_m.cfg_retrain_held = 1'b1;
@@ -696,19 +754,20 @@ module tb_seq;
 
             // Reset without loaded state: full attempt
             meas = u_m.meas_clks;
-            searches = u_m.search_starts;
+            offsets = u_m.acq_offset_clks;
             clears = u_m.clear_banks;
             reset_m();
             wait_both_link(80000);
             if (u_m.meas_clks <= meas) fail("attempt after reset did not measure");
-            expect_equal("search after reset", u_m.search_starts, searches + 1);
+            if (u_m.acq_offset_clks <= offsets) fail("attempt after reset ran no offset loop");
             expect_equal("banks cleared after reset", u_m.clear_banks, clears + `ALP_FILTERS);
 
             // Reset with software-loaded state and preloaded banks
             u_m.cfg_use_loaded = 1'b1;
             u_m.cfg_held_valid = 1'b1;
             meas = u_m.meas_clks;
-            searches = u_m.search_starts;
+            offsets = u_m.acq_offset_clks;
+            retries = u_m.acq_retries;
             clears = u_m.clear_banks;
             u_m.rst_n = 1'b0;
             repeat (4) @(posedge clk);
@@ -718,7 +777,8 @@ module tb_seq;
             release u_m.bank_valid;
             expect_equal("held loads", u_m.held_loads, 1);
             expect_equal("loaded attempt measures nothing", u_m.meas_clks, meas);
-            expect_equal("loaded attempt skips the search", u_m.search_starts, searches);
+            expect_equal("loaded attempt runs no offset loop", u_m.acq_offset_clks, offsets);
+            expect_equal("loaded attempt retries no code", u_m.acq_retries, retries);
             expect_equal("loaded attempt clears nothing", u_m.clear_banks, clears);
         end
     endtask
@@ -1026,7 +1086,8 @@ module tb_seq;
             "ready_slave_last": test_ready(1'b0);
             "timeout_energy":  test_timeout_energy();
             "timeout_w1":      test_timeout_w1();
-            "timeout_search":  test_timeout_search();
+            "acq_fail_slave":  test_acq_fail_slave();
+            "acq_fail_master": test_acq_fail_master();
             "timeout_w2":      test_timeout_w2();
             "timeout_ready":   test_timeout_ready();
             "timeout_skew":    test_timeout_deskew(1'b1);
@@ -1040,7 +1101,7 @@ module tb_seq;
             "quiet":           test_quiet();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
-            "case_slave_search": test_case_slave_search();
+            "case_slave_acq": test_case_slave_acq();
             "case_preload_reset": test_case_preload_reset();
             "case_loaded_fail": test_case_loaded_fail();
             "case_short":      test_case_short(1'b1);
