@@ -354,8 +354,8 @@ Second reading
        and phase they were trained at.
      - high
      - PGA codes, phase codes, fine gains and loop frequency are readable and
-       loadable with a held-valid bit, and gain setting and phase search are
-       skipped only when these are held or loaded.
+       loadable with a held-valid bit, and the gain setting is skipped and
+       every phase code kept only when these are held or loaded.
      - ``seq_case_preload_reset``, ``regs_header_g``
    * - R6
      - The ends cannot agree on short retrain timers before the windows that

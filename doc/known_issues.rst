@@ -398,6 +398,15 @@ Weaknesses
 * The slave's preset is scaled by r_max only through FFE_INIT.INIT, which
   software must write as the needed cursor times r_max together with
   FINE_INIT as 1024 / r_max. The core does not check that the two agree.
+* The reset value of FFE_INIT.INIT (2.25) is too small for the held-cursor
+  start on the 100 m-class channel. With it, ``top_b2b_long_100m`` (0 ppm,
+  slave at the best phase) did not link within 557,056 clocks: the slave
+  restarted on its acquisition (``ALP_RSN_ACQ``) or its W1 timeout in every
+  attempt. With INIT at 3.15 (0x1933, the 1.4 times 2.25 at which the
+  twin's cursor settles on ``long_100m``) both ends passed their checks
+  without a retry, so the back-to-back test lines write FFE_INIT 0x21933.
+  The reset value is left at 2.25, because the cable diagnostic's readings
+  scale with it and its tests were not run with another value.
 * After a failed master start the slave restarts two guards after its W3
   entry and listens again after its quiet time, so it enters its next W1 up
   to about 100 timer units (1,600 clocks) after the master's next W1 began.

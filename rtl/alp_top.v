@@ -108,9 +108,11 @@ module alp_top #(
     wire [`ALP_TIMER_W-1:0]           cfg_t_acq;
     wire [`ALP_TIMER_W-1:0]           cfg_t_w2wait;
     wire [`ALP_GEARS*`ALP_MU_W-1:0]   cfg_gear_ko;
-    wire [NP-1:0]                     acq_blind;
     wire [NP-1:0]                     ffe_hold;
-    wire [NP-1:0]                     tim_det_mask;
+    wire [NP-1:0]                     tim_common_mask;
+    wire [NP-1:0]                     tim_offset_run;
+    wire [NP-1:0]                     tim_pair_start;
+    wire [NP-1:0]                     tim_pair_retry;
     wire [15:0]                       acq_status;
     wire                              cfg_diag_start;
     wire                              op_start;
@@ -158,6 +160,7 @@ module alp_top #(
     wire [`ALP_MU_W-1:0]              blw_mu;
     wire [`ALP_MU_W-1:0]              tim_kp;
     wire [`ALP_MU_W-1:0]              tim_ki;
+    wire [`ALP_MU_W-1:0]              tim_ko;
     wire                              agc_clear;
     wire                              agc_meas_echo;
     wire                              agc_meas_far;
@@ -169,7 +172,6 @@ module alp_top #(
     wire [3:0]                        canc_err_shift;
     wire                              blw_run;
     wire                              held_load;
-    wire                              tim_search_start;
     wire                              tim_loop_run;
     wire                              tim_loop_hold;
     wire                              dsk_start;
@@ -202,7 +204,8 @@ module alp_top #(
     wire [NP*`ALP_SAT_W-1:0]          pair_sat;
     wire [`ALP_SAT_W-1:0]             sat_event;
     wire                              tim_sat;
-    wire                              tim_search_done;
+    wire [NP-1:0]                     tim_code_walking;
+    wire [NP*`ALP_TILT_W-1:0]         ffe_tilt;
     wire [`ALP_FREQ_W-1:0]            loop_freq;
     wire [3:0]                        tx_illegal_inc;
     wire [NP*`ALP_MSE_W-1:0]          mse;
@@ -311,9 +314,10 @@ module alp_top #(
                 .dc_hold          (dc_hold),
                 .gain_hold        (gain_hold),
                 .far_silent       (rx_far_silent[p]),
-                .blind            (acq_blind[p]),
+                // The acquisition has no blind start, so the slice's blind path is held off
+                .blind            (1'b0),
                 .ffe_hold         (ffe_hold[p]),
-                .blind_mu         (4'd6),
+                .blind_mu         ({`ALP_MU_W{1'b0}}),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),
@@ -340,6 +344,7 @@ module alp_top #(
                 .dec_soft         (dec_soft[p*2*`ALP_SOFT_W +: 2*`ALP_SOFT_W]),
                 .eq_err           (eq_err[p*2*`ALP_EQERR_W +: 2*`ALP_EQERR_W]),
                 .fine_gain        (fine_gain[p*`ALP_FINE_W +: `ALP_FINE_W]),
+                .ffe_tilt         (ffe_tilt[p*`ALP_TILT_W +: `ALP_TILT_W]),
                 .clip_inc         (clip_inc[p*2 +: 2]),
                 .agc_settled      (agc_settled[p]),
                 .sat_event        (pair_sat[p*`ALP_SAT_W +: `ALP_SAT_W])
@@ -362,22 +367,26 @@ module alp_top #(
         .rst_n            (core_rst_n),
         .cfg_role_master  (cfg_role_master),
         .cfg_mode_100tx   (cfg_mode_100tx),
-        .cfg_t_dwell      (16'h0100),
-        .ffe_x            (ffe_x),
+        .cfg_rx_pair      (cfg_rx_pair),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
+        .ffe_tilt         (ffe_tilt),
         .kp               (tim_kp),
         .ki               (tim_ki),
-        .search_start     (tim_search_start),
+        .ko               (tim_ko),
+        .ka               (cfg_tim_ka),
         .loop_run         (tim_loop_run),
         .loop_hold        (tim_loop_hold),
-        .det_mask         (tim_det_mask),
+        .common_mask      (tim_common_mask),
+        .offset_run       (tim_offset_run),
+        .pair_start       (tim_pair_start),
+        .pair_retry       (tim_pair_retry),
         .energy_det       (energy_det),
         .held_load        (held_load),
         .held_phase       (cfg_held_phase),
         .held_freq        (cfg_held_freq),
-        .search_done      (tim_search_done),
         .phase_code       (afe_phase_code),
+        .code_walking     (tim_code_walking),
         .loop_freq        (loop_freq),
         .sat_event        (tim_sat)
     );
@@ -481,25 +490,21 @@ module alp_top #(
         .cfg_diag_ext_pair(cfg_diag_ext_pair),
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
-        .cfg_acq_en       (1'b0),
-        .cfg_acq_hold     (1'b1),
         .cfg_acq_log2     (cfg_acq_log2),
         .cfg_acq_zero_band(cfg_acq_zero_band),
         .cfg_acq_retries  (cfg_acq_retries),
-        .cfg_acq_blind_windows(4'd8),
         .cfg_acq_dd_windows(cfg_acq_dd_windows),
-        .cfg_acq_switch   (10'd230),
         .cfg_acq_check    (cfg_acq_check),
+        .cfg_gear_ko      (cfg_gear_ko),
         .cfg_t_acq        (cfg_t_acq),
         .cfg_t_w2wait     (cfg_t_w2wait),
-        .cfg_acq_lock_windows(4'd4),
         .dec_sym          (dec_sym),
         .eq_err           (eq_err),
         .energy_det       (energy_det),
         .mse              (mse),
         .mse_valid        (mse_valid),
         .agc_settled      (agc_settled),
-        .tim_search_done  (tim_search_done),
+        .tim_code_walking (tim_code_walking),
         .dsk_done         (dsk_done),
         .dsk_fail_skew    (dsk_fail_skew),
         .dsk_fail_timeout (dsk_fail_timeout),
@@ -512,9 +517,11 @@ module alp_top #(
         .bank_valid       (bank_valid),
         .diag_done        (diag_done),
         .scan_done        (scan_done),
-        .blind            (acq_blind),
         .ffe_hold         (ffe_hold),
-        .tim_det_mask     (tim_det_mask),
+        .tim_common_mask  (tim_common_mask),
+        .tim_offset_run   (tim_offset_run),
+        .tim_pair_start   (tim_pair_start),
+        .tim_pair_retry   (tim_pair_retry),
         .acq_status       (acq_status),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
@@ -536,6 +543,7 @@ module alp_top #(
         .blw_mu           (blw_mu),
         .tim_kp           (tim_kp),
         .tim_ki           (tim_ki),
+        .tim_ko           (tim_ko),
         .agc_clear        (agc_clear),
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
@@ -546,7 +554,6 @@ module alp_top #(
         .gain_hold        (gain_hold),
         .err_shift        (canc_err_shift),
         .held_load        (held_load),
-        .tim_search_start (tim_search_start),
         .tim_loop_run     (tim_loop_run),
         .tim_loop_hold    (tim_loop_hold),
         .dsk_start        (dsk_start),

@@ -15,3 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_tx.v" -match "*cfg_mode_100tx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_deskew.v" -match "*cfg_mode_100tx*"
 // alp_top.v: energy detect in alp_diag reads ffe_x, after the echo is cancelled, so rx_dc of the pair slices has no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_top.v" -match "*'rx_dc'*"
+// alp_top.v: the timing loops take their phase from the detectors, so ffe_x of the pair slices has no reader at the top
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_top.v" -match "*'ffe_x'*"

@@ -1,5 +1,11 @@
 // Back-to-back link tests
 
+// Acquisition registers
+localparam logic [11:0] REG_ACQ_CTRL = 12'h0A8;
+localparam logic [11:0] REG_ACQ_THRESH = 12'h0AC;
+localparam logic [11:0] REG_T_ACQ = 12'h0B0;
+localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
+
 localparam longint LINK_BUDGET_CLOCKS = (longint'(1) << 19) + 32768;
 localparam longint LINK_TARGET_SYMBOLS = longint'(1) << 20;
 localparam int DATA_CLOCKS = 34000;
@@ -62,6 +68,8 @@ endtask
 task automatic wait_link(input longint budget, output bit reached, output longint clocks);
   logic [31:0] master_status;
   logic [31:0] slave_status;
+  logic [31:0] master_acq;
+  logic [31:0] slave_acq;
   longint start;
   longint last_report;
   start = cycles[MASTER];
@@ -75,9 +83,12 @@ task automatic wait_link(input longint budget, output bit reached, output longin
       last_report = cycles[MASTER];
       reg_read(MASTER, REG_STATUS, master_status);
       reg_read(SLAVE, REG_STATUS, slave_status);
-      $display("%s: clock %0d, master state %0d gear %0d reason %0d, slave state %0d gear %0d reason %0d",
+      reg_read(MASTER, REG_ACQ_STATUS, master_acq);
+      reg_read(SLAVE, REG_ACQ_STATUS, slave_acq);
+      $display("%s: clock %0d, master state %0d gear %0d reason %0d acq 0x%04x, slave state %0d gear %0d reason %0d acq 0x%04x",
                test_name, cycles[MASTER] - start, master_status[4:0], master_status[9:8],
-               master_status[15:12], slave_status[4:0], slave_status[9:8], slave_status[15:12]);
+               master_status[15:12], master_acq[15:0], slave_status[4:0], slave_status[9:8], slave_status[15:12],
+               slave_acq[15:0]);
     end
   end
   clocks = cycles[MASTER] - start;
@@ -261,10 +272,6 @@ task automatic test_b2b_ready_order(input int last);
 endtask
 
 // Link from a free-running slave, link-up counted across restarts
-localparam logic [11:0] REG_ACQ_CTRL = 12'h0A8;
-localparam logic [11:0] REG_ACQ_THRESH = 12'h0AC;
-localparam logic [11:0] REG_T_ACQ = 12'h0B0;
-localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
 localparam logic [31:0] ACQ_THRESH_RESET = 32'h0000_001A;
 
 task automatic report_acq(input string phase);
