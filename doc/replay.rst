@@ -52,9 +52,11 @@ Field                       Port                    Meaning
 The control inputs of every pair slice are recorded whenever one of them
 changes: ``grp_phase``, the adapt, clear and hold inputs, the step exponents,
 the AGC commands, ``far_silent``, ``five_level``, ``err_shift``, the held values,
-the ``cfg_*`` inputs, the coefficient transfer selects, and last ``blind``,
-``ffe_hold`` and ``blind_mu``. The log header names them in the order of the
-record. A log written before these three existed is replayed with them at 0.
+the ``cfg_*`` inputs, the coefficient transfer selects, and last ``ffe_hold``.
+The log header names them in the order of the record. A log written before
+``ffe_hold`` existed is replayed with it at 0. Logs written while the pair
+slice still had the blind controls ``blind`` and ``blind_mu`` carry them after
+the transfer selects, and the replay reads past them, as if they were 0.
 
 The coefficient writes are not visible at any unit port, because the lanes
 write their banks from internal write registers. The log therefore takes the
@@ -146,12 +148,9 @@ Replay through the model
 reference model, one batch row per pair, each end on its own clocks. Each
 unit takes its inputs from the log (``ffe_x`` and ``eq_err`` for the FFE,
 ``y`` and both estimates for the DFE, ``canc_err`` for the cancellers), so the
-first mismatch names the unit that differs. In a clock with ``blind`` set, the
-FFE and the DFE adapt on the blind error, which the replay forms from the
-logged ``eq_err`` and ``dec_sym`` as *Equalizers* defines it, and the FFE
-takes ``blind_mu`` as its step exponent, as the pair slice selects it. With
-``ffe_hold`` set the FFE keeps its cursor tap. The self-test sets both on some
-pairs for part of its run. With ``--chained`` the units feed
+first mismatch names the unit that differs. With ``ffe_hold`` set the FFE
+keeps its cursor tap. The self-test sets it on some pairs for part of its run,
+and it also replays a log with the earlier blind controls held at 0. With ``--chained`` the units feed
 each other as in the design, and only the ADC samples, the symbol lines, the
 fine gain and the controls come from the log. The lines are rebuilt from the
 logged line heads, including those of the clocks in reset, because the lines

@@ -59,7 +59,7 @@
 `define ALP_FFE_C_W          14
 `define ALP_FFE_LANES        (`ALP_FFE_TAPS / `ALP_GROUPS)
 `define ALP_DFE_TAPS         16
-`define ALP_DFE_C_W          12
+`define ALP_DFE_C_W          16
 `define ALP_DFE_LANES        (`ALP_DFE_TAPS / `ALP_GROUPS)
 // Slicer domain: one PAM-5 level step is 2^ALP_LEVEL_SHIFT units
 `define ALP_EQ_W             12

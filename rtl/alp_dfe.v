@@ -1,6 +1,7 @@
 // Subtraction point, DFE and slicer
 
 `include "alp_defines.vh"
+`include "alp_dfe_taper.vh"
 
 module alp_dfe #(
     parameter integer BUILD_T = 0
@@ -14,7 +15,6 @@ module alp_dfe #(
     input  wire                      adapt,
     input  wire                      clear,
     input  wire                      far_silent,
-    input  wire                      blind,
     input  wire [               1:0] five_level,
     input  wire [               3:0] err_shift,
     input  wire                      cfg_mode_100tx,
@@ -29,7 +29,6 @@ module alp_dfe #(
     output wire [  2*`ALP_SYM_W-1:0] dec_sym,
     output wire [ 2*`ALP_SOFT_W-1:0] dec_soft,
     output wire [2*`ALP_EQERR_W-1:0] eq_err,
-    output wire [2*`ALP_EQERR_W-1:0] adapt_err,
     output wire [ 2*`ALP_CERR_W-1:0] canc_err,
     output wire                      sat_event
 );
@@ -46,60 +45,98 @@ module alp_dfe #(
     localparam integer SOFT_W = `ALP_SOFT_W;
     localparam integer WORD_W = `ALP_COEF_W;
     localparam integer LEVEL_SHIFT = `ALP_LEVEL_SHIFT;
+    localparam integer C_FRAC = `ALP_DFE_C_FRAC;
+    localparam [8*LANES-1:0] LANE_WIDTHS = `ALP_DFE_SEG_WIDTHS;
+
+    // Used width of the taps of lane l, which are taps 4l to 4l + 3
+    function automatic integer lane_width;
+        input integer lane;
+        begin
+            lane_width = $signed({24'd0, LANE_WIDTHS[8*lane+:8]});
+        end
+    endfunction
+
+    // Offset of lane l in the packed write and capture registers
+    function automatic integer lane_offset;
+        input integer lane;
+        integer j;
+        begin
+            lane_offset = 0;
+            for (j = 0; j < lane; j = j + 1) begin
+                lane_offset = lane_offset + lane_width(j);
+            end
+        end
+    endfunction
+
+    // Widths per tap for the feedback trees
+    function automatic [8*TAPS-1:0] tap_widths;
+        input integer taps;
+        integer j;
+        begin
+            tap_widths = {(8 * TAPS) {1'b0}};
+            for (j = 0; j < taps; j = j + 1) begin
+                tap_widths[8*j+:8] = LANE_WIDTHS[8*(j/`ALP_GROUPS)+:8];
+            end
+        end
+    endfunction
+
+    localparam integer BANK_W = lane_offset(LANES);
+    localparam [8*TAPS-1:0] TAP_WIDTHS = tap_widths(TAPS);
     localparam integer U_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W);
     localparam integer SUM_W = C_W + $clog2(TAPS) + 1;
-    localparam integer ZQ_W = ((U_W > SUM_W) ? U_W : SUM_W) + 1;
+    localparam integer ZQ_W = ((U_W + C_FRAC > SUM_W) ? (U_W + C_FRAC) : SUM_W) + 1;
+    localparam integer ZQ_Q_W = ZQ_W - C_FRAC;
     localparam integer FRAC = 2;
     localparam integer SOFT_SHIFT = FRAC + 2;
     localparam integer HISTORY = TAPS + 1;
     localparam integer LFSR_W = 16;
     localparam [LFSR_W-1:0] LFSR_SEED = 16'h1D0F;
-    localparam integer DITHER_W = LFSR_W + 1;
-    localparam integer STEP_W = ERR_W + 2;
-    localparam [ERR_W-LEVEL_SHIFT-1:0] BLIND_HIGH = 2;
-    localparam [ERR_W-LEVEL_SHIFT-1:0] BLIND_LOW = {{(ERR_W - LEVEL_SHIFT - 2) {1'b1}}, 2'b10};
+    localparam integer Q_W = ERR_W + C_FRAC;
+    localparam integer DITHER_W = ((Q_W > LFSR_W - 1) ? Q_W : (LFSR_W - 1)) + 1;
+    localparam integer STEP_W = Q_W + 2;
 
     // Feedback and slicer
-    wire [ HISTORY*SYM_W-1:0] history;
-    wire [          ZQ_W-1:0] zq_even;
-    wire [          ZQ_W-1:0] zq_odd;
-    wire [               1:0] three_level;
-    wire [               1:0] z_saturated;
-    wire [      2*CERR_W-1:0] canc_err_next;
-    reg  [      2*CERR_W-1:0] canc_err_reg;
+    wire [     HISTORY*SYM_W-1:0] history;
+    wire [            ZQ_Q_W-1:0] zq_even;
+    wire [            ZQ_Q_W-1:0] zq_odd;
+    wire [                   1:0] three_level;
+    wire [                   1:0] z_saturated;
+    wire [          2*CERR_W-1:0] canc_err_next;
+    reg  [          2*CERR_W-1:0] canc_err_reg;
 
     // Coefficients and lanes
-    wire [      TAPS*C_W-1:0] coef;
-    wire [     LANES*C_W-1:0] read_data;
-    wire [     LANES*C_W-1:0] write_next;
-    wire [         LANES-1:0] lane_saturated;
-    reg  [     LANES*C_W-1:0] write_data_reg;
-    wire [   `ALP_GROUPS-1:0] group_write;
-    wire                      preload;
-    wire                      capture;
-    wire                      write_any;
-    wire                      adapt_only;
+    wire [          TAPS*C_W-1:0] coef;
+    wire [`ALP_GROUPS*BANK_W-1:0] bank_coef;
+    wire [            BANK_W-1:0] read_data;
+    wire [            BANK_W-1:0] write_next;
+    wire [             LANES-1:0] lane_saturated;
+    reg  [            BANK_W-1:0] write_data_reg;
+    wire [       `ALP_GROUPS-1:0] group_write;
+    wire                          preload;
+    wire                          capture;
+    wire                          write_any;
+    wire                          adapt_only;
 
     // Step scaling
-    reg  [        LFSR_W-1:0] lfsr_reg;
-    wire [         ERR_W-1:0] error_slot;
-    wire [      DITHER_W-1:0] dither;
-    wire [      DITHER_W-1:0] dithered;
-    wire [      DITHER_W-1:0] scaled;
-    wire [DITHER_W-ERR_W-1:0] unused_scaled_high;
-    wire [        STEP_W-1:0] step_single;
-    wire [        STEP_W-1:0] step_single_neg;
-    wire [        STEP_W-1:0] step_double;
-    wire [        STEP_W-1:0] step_double_neg;
+    reg  [            LFSR_W-1:0] lfsr_reg;
+    wire [             ERR_W-1:0] error_slot;
+    wire [          DITHER_W-1:0] dither;
+    wire [          DITHER_W-1:0] dithered;
+    wire [          DITHER_W-1:0] scaled;
+    wire [      DITHER_W-Q_W-1:0] unused_scaled_high;
+    wire [            STEP_W-1:0] step_single;
+    wire [            STEP_W-1:0] step_single_neg;
+    wire [            STEP_W-1:0] step_double;
+    wire [            STEP_W-1:0] step_double_neg;
 
     // Status and capture
-    reg  [   `ALP_GROUPS-1:0] group_loaded_reg;
-    reg  [               1:0] loaded_reg;
-    wire                      loaded;
-    reg                       sat_reg;
-    reg                       cap_valid_reg;
-    reg  [  `ALP_GROUP_W-1:0] cap_group_reg;
-    reg  [     LANES*C_W-1:0] cap_data_reg;
+    reg  [       `ALP_GROUPS-1:0] group_loaded_reg;
+    reg  [                   1:0] loaded_reg;
+    wire                          loaded;
+    reg                           sat_reg;
+    reg                           cap_valid_reg;
+    reg  [      `ALP_GROUP_W-1:0] cap_group_reg;
+    reg  [            BANK_W-1:0] cap_data_reg;
 
     genvar k;
     genvar l;
@@ -128,6 +165,8 @@ module alp_dfe #(
         .TAPS       (TAPS),
         .HISTORY    (HISTORY),
         .C_W        (C_W),
+        .TAP_WIDTHS (TAP_WIDTHS),
+        .C_FRAC     (C_FRAC),
         .Y_W        (Y_W),
         .E_W        (E_W),
         .LEVEL_SHIFT(LEVEL_SHIFT),
@@ -153,13 +192,13 @@ module alp_dfe #(
     // Form soft values, slicer errors and canceller errors
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_output
-            wire        [  ZQ_W-1:0] zq;
+            wire        [ZQ_Q_W-1:0] zq;
             wire        [ SYM_W-1:0] decision;
             wire        [   Z_W-1:0] z;
             wire        [SOFT_W-1:0] soft_value;
             wire                     soft_saturated;
-            wire signed [  ZQ_W-1:0] residual;
-            wire signed [  ZQ_W-1:0] shifted;
+            wire signed [ZQ_Q_W-1:0] residual;
+            wire signed [ZQ_Q_W-1:0] shifted;
             wire        [CERR_W-1:0] canc_value;
             wire                     canc_saturated;
 
@@ -167,19 +206,19 @@ module alp_dfe #(
             assign decision = history[(1-k)*SYM_W+:SYM_W];
 
             alp_ffe_clamp #(
-                .IN_W (ZQ_W - FRAC),
+                .IN_W (ZQ_Q_W - FRAC),
                 .OUT_W(Z_W)
             ) u_z_clamp (
-                .value    (zq[ZQ_W-1:FRAC]),
+                .value    (zq[ZQ_Q_W-1:FRAC]),
                 .clamped  (z),
                 .saturated(z_saturated[k])
             );
 
             alp_ffe_clamp #(
-                .IN_W (ZQ_W - SOFT_SHIFT),
+                .IN_W (ZQ_Q_W - SOFT_SHIFT),
                 .OUT_W(SOFT_W)
             ) u_soft_clamp (
-                .value    (zq[ZQ_W-1:SOFT_SHIFT]),
+                .value    (zq[ZQ_Q_W-1:SOFT_SHIFT]),
                 .clamped  (soft_value),
                 .saturated(soft_saturated)
             );
@@ -191,20 +230,14 @@ module alp_dfe #(
                 z[Z_W-1:LEVEL_SHIFT] - {{(ERR_W - LEVEL_SHIFT - SYM_W) {decision[SYM_W-1]}}, decision};
             assign eq_err[k*ERR_W+:LEVEL_SHIFT] = z[LEVEL_SHIFT-1:0];
 
-            // Take the blind target 2 sgn(z), with sgn(0) = +1. The difference always fits ERR_W bits.
-            assign adapt_err[k*ERR_W+LEVEL_SHIFT+:ERR_W-LEVEL_SHIFT] = blind ?
-                z[Z_W-1:LEVEL_SHIFT] - (z[Z_W-1] ? BLIND_LOW : BLIND_HIGH) :
-                eq_err[k*ERR_W+LEVEL_SHIFT+:ERR_W-LEVEL_SHIFT];
-            assign adapt_err[k*ERR_W+:LEVEL_SHIFT] = z[LEVEL_SHIFT-1:0];
-
             // Take the level off the exact slicer input, then shift and saturate
-            assign residual[ZQ_W-1:LEVEL_SHIFT+FRAC] =
-                zq[ZQ_W-1:LEVEL_SHIFT+FRAC] - {{(ZQ_W - LEVEL_SHIFT - FRAC - SYM_W) {decision[SYM_W-1]}}, decision};
+            assign residual[ZQ_Q_W-1:LEVEL_SHIFT+FRAC] =
+                zq[ZQ_Q_W-1:LEVEL_SHIFT+FRAC] - {{(ZQ_Q_W - LEVEL_SHIFT - FRAC - SYM_W) {decision[SYM_W-1]}}, decision};
             assign residual[LEVEL_SHIFT+FRAC-1:0] = zq[LEVEL_SHIFT+FRAC-1:0];
             assign shifted = residual >>> err_shift;
 
             alp_ffe_clamp #(
-                .IN_W (ZQ_W),
+                .IN_W (ZQ_Q_W),
                 .OUT_W(CERR_W)
             ) u_canc_clamp (
                 .value    ($unsigned(shifted)),
@@ -226,17 +259,37 @@ module alp_dfe #(
 
     assign canc_err = canc_err_reg;
 
-    // Coefficient bank
-    alp_coef_bank #(
-        .TAPS (TAPS),
-        .WIDTH(C_W)
-    ) u_bank (
-        .clk        (clk),
-        .test_enable(1'b0),
-        .group_write(group_write),
-        .write_data (write_data_reg),
-        .coef       (coef)
-    );
+    // Coefficient banks, one per lane at the lane's used width
+    generate
+        for (l = 0; l < LANES; l = l + 1) begin : g_bank
+            localparam integer W = lane_width(l);
+            localparam integer OFFSET = lane_offset(l);
+
+            wire [`ALP_GROUPS*W-1:0] lane_coef;
+
+            assign bank_coef[`ALP_GROUPS*OFFSET+:`ALP_GROUPS*W] = lane_coef;
+
+            alp_coef_bank #(
+                .TAPS (`ALP_GROUPS),
+                .WIDTH(W)
+            ) u_bank (
+                .clk        (clk),
+                .test_enable(1'b0),
+                .group_write(group_write),
+                .write_data (write_data_reg[OFFSET+:W]),
+                .coef       (lane_coef)
+            );
+
+            // Sign-extend taps 4l to 4l + 3 to the full width
+            for (k = 0; k < `ALP_GROUPS; k = k + 1) begin : g_tap
+                if (W < C_W) begin : g_narrow
+                    assign coef[(l*`ALP_GROUPS+k)*C_W+:C_W] = {{(C_W - W) {lane_coef[k*W+W-1]}}, lane_coef[k*W+:W]};
+                end else begin : g_full
+                    assign coef[(l*`ALP_GROUPS+k)*C_W+:C_W] = lane_coef[k*W+:W];
+                end
+            end
+        end
+    endgenerate
 
     // Decode the slot. Writes are held off in reset, so the bank keeps its values.
     assign preload    = op_sel & op_preload;
@@ -250,13 +303,13 @@ module alp_dfe #(
         end
     endgenerate
 
-    // Scale the error of this slot with dither
-    assign error_slot = grp_phase[0] ? adapt_err[2*ERR_W-1:ERR_W] : adapt_err[ERR_W-1:0];
-    assign dither = {2'b00, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
-    assign dithered = {{(DITHER_W - ERR_W) {error_slot[ERR_W-1]}}, error_slot} + dither;
+    // Scale the error of this slot with dither, in coefficient LSBs
+    assign error_slot = grp_phase[0] ? eq_err[2*ERR_W-1:ERR_W] : eq_err[ERR_W-1:0];
+    assign dither = {{(DITHER_W - LFSR_W + 1) {1'b0}}, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
+    assign dithered = {{(DITHER_W - ERR_W - C_FRAC) {error_slot[ERR_W-1]}}, error_slot, {C_FRAC{1'b0}}} + dither;
     assign scaled = $unsigned($signed(dithered) >>> mu);
-    assign unused_scaled_high = scaled[DITHER_W-1:ERR_W];
-    assign step_single = {{(STEP_W - ERR_W) {scaled[ERR_W-1]}}, scaled[ERR_W-1:0]};
+    assign unused_scaled_high = scaled[DITHER_W-1:Q_W];
+    assign step_single = {{(STEP_W - Q_W) {scaled[Q_W-1]}}, scaled[Q_W-1:0]};
     assign step_single_neg = -step_single;
     assign step_double = {step_single[STEP_W-2:0], 1'b0};
     assign step_double_neg = {step_single_neg[STEP_W-2:0], 1'b0};
@@ -273,22 +326,26 @@ module alp_dfe #(
     // Update lanes
     generate
         for (l = 0; l < LANES; l = l + 1) begin : g_lane
-            wire        [   C_W-1:0] read_value;
-            wire signed [   C_W-1:0] adapted;
-            wire        [   C_W-1:0] preload_value;
+            localparam integer W = lane_width(l);
+            localparam integer OFFSET = lane_offset(l);
+
+            wire        [     W-1:0] read_value;
+            wire signed [     W-1:0] adapted;
+            wire        [     W-1:0] preload_value;
             wire                     preload_saturated;
             wire        [ SYM_W-1:0] decision;
             reg         [STEP_W-1:0] step;
             wire                     adapt_saturated;
-            reg         [   C_W-1:0] group_value;
+
+            reg         [     W-1:0] group_value;
 
             // Read tap 4l + g
             always @(*) begin
                 case (grp_phase)
-                    2'd0: group_value = coef[(4*l)*C_W+:C_W];
-                    2'd1: group_value = coef[(4*l+1)*C_W+:C_W];
-                    2'd2: group_value = coef[(4*l+2)*C_W+:C_W];
-                    default: group_value = coef[(4*l+3)*C_W+:C_W];
+                    2'd0: group_value = bank_coef[`ALP_GROUPS*OFFSET+:W];
+                    2'd1: group_value = bank_coef[`ALP_GROUPS*OFFSET+W+:W];
+                    2'd2: group_value = bank_coef[`ALP_GROUPS*OFFSET+2*W+:W];
+                    default: group_value = bank_coef[`ALP_GROUPS*OFFSET+3*W+:W];
                 endcase
             end
 
@@ -308,9 +365,9 @@ module alp_dfe #(
             end
 
             alp_sat_add #(
-                .A_W  (C_W),
+                .A_W  (W),
                 .B_W  (STEP_W),
-                .OUT_W(C_W)
+                .OUT_W(W)
             ) u_adapt (
                 .a        ($signed(read_value)),
                 .b        ($signed(step)),
@@ -320,7 +377,7 @@ module alp_dfe #(
 
             alp_ffe_clamp #(
                 .IN_W (WORD_W),
-                .OUT_W(C_W)
+                .OUT_W(W)
             ) u_preload_clamp (
                 .value    (pre_data[l*WORD_W+:WORD_W]),
                 .clamped  (preload_value),
@@ -332,9 +389,9 @@ module alp_dfe #(
             assign unused_preload_saturated = preload_saturated;
 
             // Pick by slot priority
-            assign write_next[l*C_W+:C_W] = preload ? preload_value : clear ? {C_W{1'b0}} : $unsigned(adapted);
+            assign write_next[OFFSET+:W] = preload ? preload_value : clear ? {W{1'b0}} : $unsigned(adapted);
             assign lane_saturated[l] = adapt_saturated;
-            assign read_data[l*C_W+:C_W] = read_value;
+            assign read_data[OFFSET+:W] = read_value;
         end
     endgenerate
 
@@ -379,9 +436,18 @@ module alp_dfe #(
     generate
         for (l = 0; l < `ALP_XFER_LANES; l = l + 1) begin : g_capture
             if (l < LANES) begin : g_used
-                assign cap_data[l*WORD_W+:WORD_W] = cap_valid_reg ?
-                    {{(WORD_W - C_W) {cap_data_reg[l*C_W+C_W-1]}}, cap_data_reg[l*C_W+:C_W]} :
-                    {WORD_W{1'b0}};
+                localparam integer W = lane_width(l);
+                localparam integer OFFSET = lane_offset(l);
+
+                wire [WORD_W-1:0] word;
+
+                if (W < WORD_W) begin : g_narrow
+                    assign word = {{(WORD_W - W) {cap_data_reg[OFFSET+W-1]}}, cap_data_reg[OFFSET+:W]};
+                end else begin : g_full
+                    assign word = cap_data_reg[OFFSET+:W];
+                end
+
+                assign cap_data[l*WORD_W+:WORD_W] = cap_valid_reg ? word : {WORD_W{1'b0}};
             end else begin : g_unused
                 assign cap_data[l*WORD_W+:WORD_W] = {WORD_W{1'b0}};
             end

@@ -3,34 +3,34 @@
 module alp_dfe_core #(
     parameter integer TAPS        = 16,
     parameter integer HISTORY     = 17,
-    parameter integer C_W         = 12,
+    parameter integer C_W         = 16,
+    parameter         TAP_WIDTHS  = {16{8'd16}},
+    parameter integer C_FRAC      = 4,
     parameter integer Y_W         = 14,
     parameter integer E_W         = 16,
     parameter integer LEVEL_SHIFT = 7,
-    parameter integer ZQ_W        = 18
+    parameter integer ZQ_W        = 22
 ) (
-    input  wire                 clk,
-    input  wire [      Y_W-1:0] y_even,
-    input  wire [      Y_W-1:0] y_odd,
-    input  wire [      E_W-1:0] ec_even,
-    input  wire [      E_W-1:0] ec_odd,
-    input  wire [      E_W-1:0] next_even,
-    input  wire [      E_W-1:0] next_odd,
-    input  wire                 silent,
-    input  wire [          1:0] three_level,
-    input  wire [ TAPS*C_W-1:0] coef,
-    output wire [HISTORY*3-1:0] history,
-    output wire [     ZQ_W-1:0] zq_even,
-    output wire [     ZQ_W-1:0] zq_odd
+    input  wire                   clk,
+    input  wire [        Y_W-1:0] y_even,
+    input  wire [        Y_W-1:0] y_odd,
+    input  wire [        E_W-1:0] ec_even,
+    input  wire [        E_W-1:0] ec_odd,
+    input  wire [        E_W-1:0] next_even,
+    input  wire [        E_W-1:0] next_odd,
+    input  wire                   silent,
+    input  wire [            1:0] three_level,
+    input  wire [   TAPS*C_W-1:0] coef,
+    output wire [  HISTORY*3-1:0] history,
+    output wire [ZQ_W-C_FRAC-1:0] zq_even,
+    output wire [ZQ_W-C_FRAC-1:0] zq_odd
 );
 
     localparam integer SYM_W = 3;
     localparam integer ROW_W = C_W + 1;
     localparam integer R_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W) + 2;
     localparam integer U_W = R_W - 2;
-    localparam integer EVEN_ROWS = TAPS - 2;
-    localparam integer ODD_ROWS = TAPS - 3;
-    localparam integer Q_SHIFT = LEVEL_SHIFT + 1;
+    localparam integer Q_SHIFT = LEVEL_SHIFT + 1 + C_FRAC;
     localparam integer Q_W = ZQ_W - Q_SHIFT;
     localparam integer CANDIDATES = 5;
     localparam [SYM_W-1:0] SYM_PLUS2 = 3'd2;
@@ -39,15 +39,37 @@ module alp_dfe_core #(
     localparam [SYM_W-1:0] SYM_MINUS1 = 3'b111;
     localparam [SYM_W-1:0] SYM_MINUS2 = 3'b110;
 
+    // Used width of tap k, 8 bits per tap with tap 0 lowest
+    function automatic integer tap_width;
+        input integer tap;
+        begin
+            tap_width = $signed({24'd0, TAP_WIDTHS[8*tap+:8]});
+        end
+    endfunction
+
+    // Sum of the sign offsets 2^W of taps first to TAPS - 1
+    function automatic integer row_offsets;
+        input integer first;
+        integer j;
+        begin
+            row_offsets = 0;
+            for (j = first; j < TAPS; j = j + 1) begin
+                row_offsets = row_offsets + (1 << tap_width(j));
+            end
+        end
+    endfunction
+
     // Sign-extension constants of the rows with their top bit inverted
-    localparam integer EVEN_BIAS_VALUE = -((1 << (U_W - 1)) + EVEN_ROWS * (1 << C_W));
-    localparam integer ODD_BIAS_VALUE = -((1 << (U_W - 1)) + ODD_ROWS * (1 << C_W));
-    localparam integer ONE_ROW_VALUE = -(1 << C_W);
-    localparam integer TWO_ROW_VALUE = -(2 << C_W);
+    localparam integer EVEN_BIAS_VALUE = -((1 << (U_W + C_FRAC - 1)) + row_offsets(2));
+    localparam integer ODD_BIAS_VALUE = -((1 << (U_W + C_FRAC - 1)) + row_offsets(3));
+    localparam integer ONE_ROW_VALUE = -(1 << tap_width(1));
+    localparam integer TWO_ROW_VALUE = -((1 << tap_width(1)) + (1 << tap_width(2)));
     localparam [ZQ_W-1:0] EVEN_BIAS = EVEN_BIAS_VALUE[ZQ_W-1:0];
     localparam [ZQ_W-1:0] ODD_BIAS = ODD_BIAS_VALUE[ZQ_W-1:0];
     localparam [ZQ_W-1:0] ONE_ROW_BIAS = ONE_ROW_VALUE[ZQ_W-1:0];
     localparam [ZQ_W-1:0] TWO_ROW_BIAS = TWO_ROW_VALUE[ZQ_W-1:0];
+    localparam integer FIRST_ROW_VALUE = -(1 << tap_width(0));
+    localparam [ZQ_W-1:0] FIRST_ROW_BIAS = FIRST_ROW_VALUE[ZQ_W-1:0];
 
     reg     [             U_W-1:0] u_even_reg;
     reg     [             U_W-1:0] u_odd_reg;
@@ -58,8 +80,8 @@ module alp_dfe_core #(
     reg                            silent_b_reg;
     reg     [                 1:0] three_b_reg;
     reg     [   HISTORY*SYM_W-1:0] history_reg;
-    reg     [            ZQ_W-1:0] zq_even_reg;
-    reg     [            ZQ_W-1:0] zq_odd_reg;
+    reg     [     ZQ_W-C_FRAC-1:0] zq_even_reg;
+    reg     [     ZQ_W-C_FRAC-1:0] zq_odd_reg;
 
     wire    [             R_W-1:0] r_even;
     wire    [             R_W-1:0] r_odd;
@@ -106,11 +128,15 @@ module alp_dfe_core #(
         end
     endfunction
 
-    // Row as an unsigned term with its sign bit inverted
+    // Row of a tap of used width w as an unsigned term, its sign bit w inverted. The coefficient
+    // is sign-extended from w bits, so the bits above w are copies and drop out.
     function automatic [ZQ_W-1:0] row_term;
         input [ROW_W:0] row;
+        input integer w;
+        reg [ZQ_W-1:0] extended;
         begin
-            row_term = {{(ZQ_W - ROW_W) {1'b0}}, ~row[ROW_W-1], row[ROW_W-2:0]};
+            extended = {{(ZQ_W - ROW_W) {row[ROW_W-1]}}, row[ROW_W-1:0]};
+            row_term = (extended & ~({ZQ_W{1'b1}} << (w + 1))) ^ ({{(ZQ_W - 1) {1'b0}}, 1'b1} << w);
         end
     endfunction
 
@@ -156,7 +182,7 @@ module alp_dfe_core #(
 
     wire unused_fraction;
 
-    assign unused_fraction = ^{r_even[1:0], r_odd[1:0]};
+    assign unused_fraction = ^{r_even[1:0], r_odd[1:0], even_zq[C_FRAC-1:0], odd_zq[C_FRAC-1:0]};
 
     always @(posedge clk) begin
         u_even_reg   <= r_even[R_W-1:2];
@@ -168,19 +194,19 @@ module alp_dfe_core #(
     // Sum u and the taps whose decisions are two clocks old as one tree
     always @(*) begin : sum_even
         reg [ROW_W:0] row;
-        s_even = EVEN_BIAS + {{(ZQ_W - U_W) {1'b0}}, ~u_even_reg[U_W-1], u_even_reg[U_W-2:0]};
+        s_even = EVEN_BIAS + {{(ZQ_W - U_W - C_FRAC) {1'b0}}, ~u_even_reg[U_W-1], u_even_reg[U_W-2:0], {C_FRAC{1'b0}}};
         for (k = 2; k < TAPS; k = k + 1) begin
             row    = feedback_row(coef[k*C_W+:C_W], history_reg[(k-2)*SYM_W+:SYM_W], silent_a_reg);
-            s_even = s_even + row_term(row) + row_carry(row);
+            s_even = s_even + row_term(row, tap_width(k)) + row_carry(row);
         end
     end
 
     always @(*) begin : sum_odd
         reg [ROW_W:0] row;
-        s_odd = ODD_BIAS + {{(ZQ_W - U_W) {1'b0}}, ~u_odd_reg[U_W-1], u_odd_reg[U_W-2:0]};
+        s_odd = ODD_BIAS + {{(ZQ_W - U_W - C_FRAC) {1'b0}}, ~u_odd_reg[U_W-1], u_odd_reg[U_W-2:0], {C_FRAC{1'b0}}};
         for (k = 3; k < TAPS; k = k + 1) begin
             row   = feedback_row(coef[k*C_W+:C_W], history_reg[(k-3)*SYM_W+:SYM_W], silent_a_reg);
-            s_odd = s_odd + row_term(row) + row_carry(row);
+            s_odd = s_odd + row_term(row, tap_width(k)) + row_carry(row);
         end
     end
 
@@ -195,11 +221,11 @@ module alp_dfe_core #(
     assign even_b1_row = feedback_row(coef[C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
     assign odd_b1_row  = feedback_row(coef[C_W+:C_W], history_reg[0+:SYM_W], silent_b_reg);
     assign odd_b2_row  = feedback_row(coef[2*C_W+:C_W], history_reg[SYM_W+:SYM_W], silent_b_reg);
-    assign base_even   = s_even_reg + ONE_ROW_BIAS + row_term(even_b1_row) + row_carry(even_b1_row);
+    assign base_even   = s_even_reg + ONE_ROW_BIAS + row_term(even_b1_row, tap_width(1)) + row_carry(even_b1_row);
 
     always @(*) begin
-        base_odd = s_odd_reg + TWO_ROW_BIAS + row_term(odd_b1_row) + row_carry(odd_b1_row);
-        base_odd = base_odd + row_term(odd_b2_row) + row_carry(odd_b2_row);
+        base_odd = s_odd_reg + TWO_ROW_BIAS + row_term(odd_b1_row, tap_width(1)) + row_carry(odd_b1_row);
+        base_odd = base_odd + row_term(odd_b2_row, tap_width(2)) + row_carry(odd_b2_row);
     end
 
     // Form the five candidates, one per value of the previous decision
@@ -278,13 +304,13 @@ module alp_dfe_core #(
     // Add the selected first tap to the even base again, which keeps the wide candidates out of the
     // selection. The odd selection comes late, so its slicer input is the selected candidate itself.
     assign even_b0_row = feedback_row(coef[0+:C_W], history_reg[0+:SYM_W], silent_b_reg);
-    assign even_zq = base_even + ONE_ROW_BIAS + row_term(even_b0_row) + row_carry(even_b0_row);
+    assign even_zq = base_even + FIRST_ROW_BIAS + row_term(even_b0_row, tap_width(0)) + row_carry(even_b0_row);
 
     // Shift both decisions in, the odd one newest
     always @(posedge clk) begin
         history_reg <= {history_reg[(HISTORY-2)*SYM_W-1:0], even_dec, odd_dec};
-        zq_even_reg <= even_zq;
-        zq_odd_reg  <= odd_zq;
+        zq_even_reg <= even_zq[ZQ_W-1:C_FRAC];
+        zq_odd_reg  <= odd_zq[ZQ_W-1:C_FRAC];
     end
 
     assign history = history_reg;

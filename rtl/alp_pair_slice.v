@@ -39,9 +39,7 @@ module alp_pair_slice #(
     input  wire                                         dc_hold,
     input  wire                                         gain_hold,
     input  wire                                         far_silent,
-    input  wire                                         blind,
     input  wire                                         ffe_hold,
-    input  wire [`ALP_MU_W-1:0]                         blind_mu,
     input  wire [1:0]                                   five_level,
     input  wire [3:0]                                   err_shift,
     input  wire                                         held_load,
@@ -85,12 +83,6 @@ module alp_pair_slice #(
     wire [2*`ALP_CANC_W-1:0]  next_est;
     wire [2*`ALP_CERR_W-1:0]  canc_err;
     wire [2*`ALP_FFE_Y_W-1:0] ffe_y;
-    wire [2*`ALP_EQERR_W-1:0] adapt_err;
-    wire [`ALP_MU_W-1:0]      ffe_step;
-
-    // Take the blind step while the pair adapts on the blind error
-    assign ffe_step = blind ? blind_mu : ffe_mu;
-
     wire                      ec_cap_valid;
     wire [`ALP_GROUP_W-1:0]   ec_cap_group;
     wire [`ALP_XFER_W-1:0]    ec_cap_data;
@@ -221,8 +213,8 @@ module alp_pair_slice #(
         .clk        (clk),
         .rst_n      (rst_n),
         .x          (ffe_x),
-        .eq_err     (adapt_err),
-        .mu         (ffe_step),
+        .eq_err     (eq_err),
+        .mu         (ffe_mu),
         .adapt      (ffe_adapt),
         .clear      (coef_clear[4]),
         .hold_cursor(ffe_hold),
@@ -254,7 +246,6 @@ module alp_pair_slice #(
         .adapt         (dfe_adapt),
         .clear         (coef_clear[5]),
         .far_silent    (far_silent),
-        .blind         (blind),
         .five_level    (five_level),
         .err_shift     (err_shift),
         .cfg_mode_100tx(cfg_mode_100tx),
@@ -269,7 +260,6 @@ module alp_pair_slice #(
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
-        .adapt_err     (adapt_err),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );

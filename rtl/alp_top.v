@@ -111,10 +111,11 @@ module alp_top #(
     wire [`ALP_ACQ_THRESH_W-1:0]      cfg_acq_check;
     wire [`ALP_TIMER_W-1:0]           cfg_t_acq;
     wire [`ALP_TIMER_W-1:0]           cfg_t_w2wait;
-    wire [`ALP_MU_W-1:0]              cfg_acq_blind_mu;
     wire [3:0]                        cfg_acq_lock_windows;
-    wire [NP-1:0]                     acq_blind;
     wire [NP-1:0]                     ffe_hold;
+    wire [NP-1:0]                     acq_blind;
+    wire [`ALP_MU_W-1:0]              cfg_acq_blind_mu;
+    wire                              unused_blind;
     wire [NP-1:0]                     tim_det_mask;
     wire [15:0]                       acq_status;
     wire                              cfg_diag_start;
@@ -268,6 +269,9 @@ module alp_top #(
         .illegal_inc       (tx_illegal_inc)
     );
 
+    // The equalizers have no blind error, so the sequencer's blind controls go nowhere
+    assign unused_blind = ^{acq_blind, cfg_acq_blind_mu};
+
     // Pair slices
     // Start the master's fine gain at 1.0, because it sets its PGA before any filter trains
     wire [`ALP_FINE_W-1:0] afe_fine_init;
@@ -316,9 +320,7 @@ module alp_top #(
                 .dc_hold          (dc_hold),
                 .gain_hold        (gain_hold),
                 .far_silent       (rx_far_silent[p]),
-                .blind            (acq_blind[p]),
                 .ffe_hold         (ffe_hold[p]),
-                .blind_mu         (cfg_acq_blind_mu),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),

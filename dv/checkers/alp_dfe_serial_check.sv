@@ -1,6 +1,7 @@
 // Serial DFE checker
 
 `include "alp_defines.vh"
+`include "alp_dfe_taper.vh"
 
 module alp_dfe_serial_check (
     input wire                                  clk,
@@ -33,6 +34,7 @@ module alp_dfe_serial_check (
     localparam int SYM_W = `ALP_SYM_W;
     localparam int CERR_W = `ALP_CERR_W;
     localparam int LEVEL = 1 << `ALP_LEVEL_SHIFT;
+    localparam int C_FRAC = `ALP_DFE_C_FRAC;
 
     // Taps whose decision is older than the previous clock are summed a clock early
     localparam int EVEN_NEAR = 2;
@@ -122,7 +124,7 @@ module alp_dfe_serial_check (
         for (int k = 0; k < TAPS; k++) start_legal &= legal(start_history[k]);
         for (int k = 0; k < TAPS; k++) next_history[k] = start_history[k];
         for (int s = 0; s < 2; s++) begin
-            acc = stage_b_reg[s].u;
+            acc = stage_b_reg[s].u <<< C_FRAC;
             if (!stage_b_reg[s].silent) begin
                 for (int k = 0; k < TAPS; k++) begin
                     coef_value = (k < ((s == 0) ? EVEN_NEAR : ODD_NEAR)) ? longint'($signed(coef[k*C_W+:C_W])) :
@@ -130,8 +132,8 @@ module alp_dfe_serial_check (
                     acc -= coef_value * longint'(next_history[k]);
                 end
             end
-            serial_zq[s]  = acc;
-            serial_dec[s] = stage_b_reg[s].silent ? 0 : slice(clamp(acc >>> 2, Z_W), stage_b_reg[s].three);
+            serial_zq[s]  = acc >>> C_FRAC;
+            serial_dec[s] = stage_b_reg[s].silent ? 0 : slice(clamp(serial_zq[s] >>> 2, Z_W), stage_b_reg[s].three);
             for (int k = TAPS - 1; k > 0; k--) next_history[k] = next_history[k-1];
             next_history[0] = serial_dec[s];
         end

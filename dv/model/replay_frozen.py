@@ -30,6 +30,10 @@ EC_TAPER = (13, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5)
 NEXT_TAPER = (7, 6, 6, 5, 5)
 # State bits below the used LSB that the echo filter reads before it rounds its sum
 EC_FINE = 1
+# DFE coefficient bits below the quarter slicer unit and used widths of taps 0-3, 4-7, 8-11 and 12-15, from the
+# equalizer page, for logs with 16-bit DFE coefficients
+DFE_C_FRAC = 4
+DFE_TAPER = (16, 12, 12, 12)
 
 
 def sat(value, bits):
@@ -64,6 +68,7 @@ class Formats:
         self.revised = self.y_w != 12
         self.ffe_c_w = defines.get("FFE_C_W", 14)
         self.dfe_c_w = defines.get("DFE_C_W", 12)
+        self.dfe_frac = DFE_C_FRAC if self.dfe_c_w == 16 else 0
         self.canc_w = defines.get("CANC_W", 16)
         self.cerr_w = defines.get("CERR_W", 6)
         self.eq_w = defines.get("EQ_W", 12)
@@ -111,7 +116,8 @@ class Formats:
         elif filter_index < FILT_DFE:
             taps, width = self.ffe_taps, self.ffe_c_w
         else:
-            taps, width = self.dfe_taps, self.dfe_c_w
+            taps = self.dfe_taps
+            width = np.repeat(DFE_TAPER, 4)[:taps] if self.dfe_frac else self.dfe_c_w
         state = np.zeros(96, dtype=np.int64)
         state[:taps] = sat(words[:taps], width)
         return state
@@ -232,7 +238,7 @@ class FrozenCheck:
             five = log.control_timeline(end, pair, "five_level")
             five = delayed(np.stack([five & 1, (five >> 1) & 1], 1).reshape(-1), lat) != 0
             u = ((4 * y_in) - ec_in - nx_in) >> 2
-            z_q = np.where(silent, u, u - past)
+            z_q = np.where(silent, u, ((u << fm.dfe_frac) - past) >> fm.dfe_frac)
         else:
             mode_100tx = np.repeat(log.control_timeline(end, pair, "cfg_mode_100tx"), 2) != 0
             silent = np.zeros_like(dec, dtype=bool)

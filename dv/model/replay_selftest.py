@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from alphard_model.afe import AfeRx  # noqa: E402
-from alphard_model.equalizer import DFE_SEED, FFE_SEED  # noqa: E402
+from alphard_model.equalizer import DFE_SEED, FFE_SEED, dfe_preload  # noqa: E402
 from alphard_model.pairslice import Controls, PairSlice  # noqa: E402
 from replay_probe import ENDS, PAIRS, ProbeError, ProbeWriter  # noqa: E402
 from replay_top import WIDTHS, replay_log  # noqa: E402
@@ -25,7 +25,9 @@ CONTROLS = ["ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coe
             "blw_run", "dc_hold", "gain_hold", "far_silent", "five_level", "err_shift", "held_load", "held_pga",
             "held_fine", "cfg_loopback", "cfg_mode_100tx", "cfg_agc_target", "cfg_fine_init",
             "cfg_pga_manual_en", "cfg_pga_manual", "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot",
-            "op_preload", "blind", "ffe_hold", "blind_mu"]
+            "op_preload", "ffe_hold"]
+# Controls of logs written before the blind start was removed
+EARLIER_CONTROLS = CONTROLS[:-1] + ["blind", "ffe_hold", "blind_mu"]
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CLOCKS = 1000
 # Power-up reset length of each end, so the ends run with different group phases
@@ -68,10 +70,8 @@ def controls_of(step, pair, snapshot, preload):
     values["dc_hold"] = int(step < 300)
     values.update(blw_run=int(step >= 350), blw_mu=2)
 
-    # Adapt some pairs on the blind error for a while, and hold the cursor of others
-    values["blind"] = int(20 <= step < 150 and pair in (0, 2))
+    # Hold the cursor of some pairs for a while
     values["ffe_hold"] = int(100 <= step < 300 and pair in (1, 2))
-    values["blind_mu"] = 10
     if snapshot is not None and snapshot[0] == pair:
         values.update(op_sel=snapshot[1], op_snapshot=1)
     if preload is not None and preload[0] == pair:
@@ -82,8 +82,9 @@ def controls_of(step, pair, snapshot, preload):
 class EndWriter:
     """One end of the model with its own reset, snapshots and preloads, logging what the probes would."""
 
-    def __init__(self, end, writer, rng, fault):
+    def __init__(self, end, writer, rng, fault, controls):
         self.end = end
+        self.controls = controls
         self.writer = writer
         self.rng = rng
         self.fault = fault
@@ -129,7 +130,7 @@ class EndWriter:
                                                           dc_hold=1, far_silent=1) for _ in range(PAIRS)]
         for pair in range(PAIRS):
             if values[pair] != self.previous[pair]:
-                self.writer.control(self.end, clock, pair, [values[pair][name] for name in CONTROLS])
+                self.writer.control(self.end, clock, pair, [values[pair].get(name, 0) for name in self.controls])
                 self.previous[pair] = values[pair]
 
         # Give the model new arrays every clock, because its pipelines keep the ones it was given
@@ -140,9 +141,7 @@ class EndWriter:
         ctl.eq_clear = column("coef_clear") != 0
         ctl.ffe_adapt = column("ffe_adapt") != 0
         ctl.dfe_adapt = column("dfe_adapt") != 0
-        ctl.blind = column("blind") != 0
         ctl.ffe_hold = column("ffe_hold") != 0
-        ctl.blind_mu = column("blind_mu").astype(np.int64)
         ctl.dc_hold = column("dc_hold") != 0
         ctl.far_silent = column("far_silent") != 0
         five = column("five_level")
@@ -188,7 +187,7 @@ class EndWriter:
         if select & 0x10:
             model.ffe.coef[pair, np.arange(group, 12, 4)] = np.clip(words[:3], -8192, 8191)
         if select & 0x20:
-            model.dfe.coef[pair, np.arange(group, 16, 4)] = np.clip(words[:4], -2048, 2047)
+            model.dfe.coef[pair, np.arange(group, 16, 4)] = dfe_preload(words[:4], np.arange(group, 16, 4))
 
     def capture(self, clock, group, snapshot, ffe_before, dfe_before, ec_read):
         """Capture words of a snapshot slot, shown in the next clock."""
@@ -242,11 +241,11 @@ class EndWriter:
                                                 seen=1), pairs)
 
 
-def write_log(path, fault=None, seed=3):
+def write_log(path, fault=None, seed=3, controls=CONTROLS):
     """Both ends of the model, their own outputs logged; return the clock of the fault, if one was placed."""
     rng = np.random.default_rng(seed)
-    writer = ProbeWriter(path, END_FIELDS, PAIR_FIELDS, CONTROLS, WIDTHS)
-    ends = [EndWriter(end, writer, rng, fault) for end in range(ENDS)]
+    writer = ProbeWriter(path, END_FIELDS, PAIR_FIELDS, controls, WIDTHS)
+    ends = [EndWriter(end, writer, rng, fault, controls) for end in range(ENDS)]
     for clock in range(CLOCKS):
         for end in ends:
             end.clock(clock)
@@ -271,6 +270,13 @@ def main():
         write_log(clean)
         cases = replay(clean, args.chained)
         print(f"replay self-test: clean log: {len(cases)} mismatches", flush=True)
+        failures += len(cases) != 0
+
+        # Replay a log with the blind controls of earlier designs, which stay at 0
+        earlier = os.path.join(scratch, "earlier.bin.gz")
+        write_log(earlier, controls=EARLIER_CONTROLS)
+        cases = replay(earlier, args.chained)
+        print(f"replay self-test: log with the earlier blind controls: {len(cases)} mismatches", flush=True)
         failures += len(cases) != 0
 
         # Place one fault per log and expect the replay to name it

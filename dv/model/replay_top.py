@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from alphard_model.afe import BLW_GAIN, BLW_GAIN_100TX, AfeRx  # noqa: E402
 from alphard_model.canceller import CancellerUnit  # noqa: E402
-from alphard_model.equalizer import DFE_SEED, FFE_SEED, Dfe, Ffe, adapt_error  # noqa: E402
+from alphard_model.equalizer import DFE_SEED, FFE_SEED, Dfe, Ffe, dfe_preload  # noqa: E402
 from alphard_model.fixed import lfsr17_step  # noqa: E402
 from replay_probe import ENDS, PAIRS, ProbeError, ProbeLog  # noqa: E402
 
@@ -31,10 +31,10 @@ RESET_SETTLE = 16
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CONTROLS = ("ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coef_clear", "ec_mu", "next_mu",
             "ffe_mu", "dfe_mu", "blw_run", "blw_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
-            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "blind", "ffe_hold",
-            "blind_mu")
-# Controls that logs of earlier designs lack, taken as 0 there
-OPTIONAL_CONTROLS = ("blind", "ffe_hold", "blind_mu")
+            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "ffe_hold")
+# Controls that logs of earlier designs lack, taken as 0 there. Logs that still carry the blind controls of the
+# removed blind start are replayed without them.
+OPTIONAL_CONTROLS = ("ffe_hold",)
 # Bits of coef_clear and op_sel in a pair slice, in filter index order
 SEL_EC, SEL_NEXT, SEL_FFE, SEL_DFE = 0x1, 0xE, 0x10, 0x20
 ALL_BANKS = 0x3F
@@ -172,7 +172,7 @@ class EndReplay:
             for k in range(3):
                 self.next.coef[pair, k] = words[4 + 3 * pair + k][:NEXT_TAPS]
             self.ffe.coef[pair] = np.clip(words[16 + pair][:FFE_TAPS], -8192, 8191)
-            self.dfe.coef[pair] = np.clip(words[20 + pair][:DFE_TAPS], -2048, 2047)
+            self.dfe.coef[pair] = dfe_preload(words[20 + pair][:DFE_TAPS], np.arange(DFE_TAPS))
         return True
 
     def compare_from(self):
@@ -235,11 +235,8 @@ class EndReplay:
         expected["ffe_x"] = ffe_x
         self.set_ffe_clear(index)
         ffe_in = ffe_x if self.chained else logged["ffe_x"]
-        # Adapt on the blind error where the pair's blind control is set
-        blind = ctl("blind") != 0
-        err_in = adapt_error(err, dec, blind) if self.chained else adapt_error(logged["eq_err"], logged["dec_sym"], blind)
-        ffe_mu = np.where(blind, ctl("blind_mu"), ctl("ffe_mu"))
-        y = self.ffe.clock(ffe_in, err_in, ffe_mu, group, adapt=write & (ctl("ffe_adapt") != 0),
+        err_in = err if self.chained else logged["eq_err"]
+        y = self.ffe.clock(ffe_in, err_in, ctl("ffe_mu"), group, adapt=write & (ctl("ffe_adapt") != 0),
                            clear=write & ((clear & SEL_FFE) != 0), hold=ctl("ffe_hold") != 0)
         expected["y"] = y
 
@@ -251,7 +248,7 @@ class EndReplay:
         else:
             dfe_in = (logged["y"], logged["ec_est"], logged["next_est"])
         self.dfe.clock(*dfe_in, ctl("far_silent") != 0, five, ctl("err_shift"), ctl("dfe_mu"), group,
-                       adapt=write & (ctl("dfe_adapt") != 0), clear=write & ((clear & SEL_DFE) != 0), blind=blind)
+                       adapt=write & (ctl("dfe_adapt") != 0), clear=write & ((clear & SEL_DFE) != 0))
         self.dither = lfsr17_step(self.dither, 4)
         self.apply_preload(index, preload)
 
@@ -325,7 +322,7 @@ class EndReplay:
                 self.ffe.coef[pair, taps] = np.clip(words[: len(taps)], -8192, 8191)
             if select & SEL_DFE:
                 taps = np.arange(group, DFE_TAPS, GROUPS)
-                self.dfe.coef[pair, taps] = np.clip(words[: len(taps)], -2048, 2047)
+                self.dfe.coef[pair, taps] = dfe_preload(words[: len(taps)], taps)
 
     def check_capture(self, index, group):
         """Captured words of a snapshot slot against the model's banks.

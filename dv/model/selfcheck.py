@@ -81,7 +81,7 @@ def check_dfe(rng):
         label = "five" if five else "three"
         for trial in range(10):
             u = full_scale_samples(rng, 400, -32768, 32767)
-            coef = full_scale_samples(rng, 16, -2048, 2047)
+            coef = full_scale_samples(rng, 16, -32768, 32767)
             history = list(2 * rng.integers(-1, 2, size=18) if not five else rng.integers(-2, 3, size=18))
             serial_d, serial_z = dfe_serial(u, coef, history, five)
             unrolled_d, unrolled_z = dfe_unrolled(u, coef, history, five)
@@ -96,7 +96,7 @@ def check_dfe_clocked(rng):
     """The clocked DFE with frozen taps equals the serial DFE on y minus the estimates, three clocks late."""
     for five in (True, False):
         dfe = Dfe(1)
-        coef = rng.integers(-600, 600, size=16)
+        coef = rng.integers(-9600, 9600, size=16)
         dfe.coef[0] = coef
         clocks = 300
         y = full_scale_samples(rng, 2 * clocks, -1600, 1600)

@@ -35,9 +35,9 @@ QUANTITIES = (
     ("FFE coefficient", False, dict(ffe_c_extra=12)),
     ("canceller", False, dict(exact_units="canceller")),
     ("canceller error", False, dict(cerr_extra=6)),
-    ("DFE coefficient", False, dict(dfe_extra=12)),
+    ("DFE coefficient", False, dict(dfe_extra=8)),
     ("all of these", False, dict(exact_units="afe,canceller", ffe_x_frac=10, ffe_c_extra=12, cerr_extra=6,
-                                 dfe_extra=12)),
+                                 dfe_extra=8)),
 )
 
 
@@ -171,7 +171,7 @@ def main():
 
     # Check the echo target with the taper
     if not args.no_taper_run:
-        label, results = run((False, expand(ec_widths, 96), expand(next_widths, 40), 2, "proposed formats"))
+        label, results = run((False, expand(ec_widths, 96), expand(next_widths, 40), 0, "proposed formats"))
         runs[label] = results
         figures = [value for result in results if result["case"] == "long_100m"
                    for value in result["echo master W3 end"][:4] + result["echo slave W2 end"][4:]]

@@ -3,6 +3,8 @@
 module alp_dfe_formal #(
     parameter integer TAPS        = 4,
     parameter integer C_W         = 4,
+    parameter         TAP_WIDTHS  = {8'd3, 8'd4, 8'd4, 8'd4},
+    parameter integer C_FRAC      = 2,
     parameter integer Y_W         = 5,
     parameter integer E_W         = 6,
     parameter integer LEVEL_SHIFT = 2
@@ -22,15 +24,17 @@ module alp_dfe_formal #(
     localparam integer SYM_W = 3;
     localparam integer ACC_W = 16;
     localparam integer U_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W);
-    localparam integer ZQ_W = ((U_W > C_W + $clog2(TAPS) + 1) ? U_W : (C_W + $clog2(TAPS) + 1)) + 1;
+    localparam integer SUM_W = C_W + $clog2(TAPS) + 1;
+    localparam integer ZQ_W = ((U_W + C_FRAC > SUM_W) ? (U_W + C_FRAC) : SUM_W) + 1;
+    localparam integer ZQ_Q_W = ZQ_W - C_FRAC;
     localparam integer HALF = 1 << (LEVEL_SHIFT + 1);
     localparam integer EVEN_NEAR = 2;
     localparam integer ODD_NEAR = 3;
     localparam [1:0] ARMED = 2'd3;
 
     wire       [TAPS*SYM_W-1:0] history;
-    wire       [      ZQ_W-1:0] zq_even;
-    wire       [      ZQ_W-1:0] zq_odd;
+    wire       [    ZQ_Q_W-1:0] zq_even;
+    wire       [    ZQ_Q_W-1:0] zq_odd;
 
     reg        [           1:0] count_reg;
     reg signed [     ACC_W-1:0] u_a_reg            [0:1];
@@ -40,7 +44,7 @@ module alp_dfe_formal #(
     reg        [           1:0] three_b_reg;
     reg        [  TAPS*C_W-1:0] coef_prev_reg;
     reg        [TAPS*SYM_W-1:0] serial_history_reg;
-    reg        [      ZQ_W-1:0] serial_zq_reg      [0:1];
+    reg        [    ZQ_Q_W-1:0] serial_zq_reg      [0:1];
 
     reg        [TAPS*SYM_W-1:0] serial_history;
     reg signed [     ACC_W-1:0] serial_zq          [0:1];
@@ -54,6 +58,8 @@ module alp_dfe_formal #(
         .TAPS       (TAPS),
         .HISTORY    (TAPS),
         .C_W        (C_W),
+        .TAP_WIDTHS (TAP_WIDTHS),
+        .C_FRAC     (C_FRAC),
         .Y_W        (Y_W),
         .E_W        (E_W),
         .LEVEL_SHIFT(LEVEL_SHIFT),
@@ -140,23 +146,23 @@ module alp_dfe_formal #(
 
         serial_history = (count_reg == ARMED) ? serial_history_reg : history;
         for (s = 0; s < 2; s = s + 1) begin
-            acc = u_b_reg[s];
+            acc = u_b_reg[s] <<< C_FRAC;
             for (k = TAPS - 1; k >= 0; k = k - 1) begin
                 coef_value = (k < ((s == 0) ? EVEN_NEAR : ODD_NEAR)) ? coef[k*C_W+:C_W] : coef_prev_reg[k*C_W+:C_W];
                 if (!silent_reg[1]) begin
                     acc = acc - symbol_product(coef_value, serial_history[k*SYM_W+:SYM_W]);
                 end
             end
-            serial_zq[s]   = acc;
-            serial_dec[s]  = silent_reg[1] ? 3'd0 : slice(acc, three_b_reg[s]);
+            serial_zq[s]   = acc >>> C_FRAC;
+            serial_dec[s]  = silent_reg[1] ? 3'd0 : slice(serial_zq[s], three_b_reg[s]);
             serial_history = {serial_history[(TAPS-1)*SYM_W-1:0], serial_dec[s]};
         end
     end
 
     always @(posedge clk) begin
         serial_history_reg <= serial_history;
-        serial_zq_reg[0]   <= serial_zq[0][ZQ_W-1:0];
-        serial_zq_reg[1]   <= serial_zq[1][ZQ_W-1:0];
+        serial_zq_reg[0]   <= serial_zq[0][ZQ_Q_W-1:0];
+        serial_zq_reg[1]   <= serial_zq[1][ZQ_Q_W-1:0];
         if (count_reg != ARMED) begin
             count_reg <= count_reg + 2'd1;
         end
@@ -166,6 +172,13 @@ module alp_dfe_formal #(
         legal = 1'b1;
         for (k = 0; k < TAPS; k = k + 1) begin
             legal = legal & symbol_legal(history[k*SYM_W+:SYM_W]);
+        end
+    end
+
+    // Keep every tap within its used width, as the banks do
+    always @(*) begin
+        for (k = 0; k < TAPS; k = k + 1) begin
+            assume ($signed(coef[k*C_W+:C_W]) == ($signed(coef[k*C_W+:C_W] << (C_W - TAP_WIDTHS[8*k+:8])) >>> (C_W - TAP_WIDTHS[8*k+:8])));
         end
     end
 

@@ -11,7 +11,10 @@ Y_BITS = 14
 FFE_LAT = 3
 EQ_BITS = 12
 DFE_TAPS = 16
-DFE_C_BITS = 12
+DFE_C_BITS = 16
+# DFE coefficient bits below the quarter slicer unit, and the used bits of taps 0-3, 4-7, 8-11 and 12-15
+DFE_C_FRAC = 4
+DFE_LANE_BITS = (16, 12, 12, 12)
 DFE_LAT = 3
 CANC_ERR_LAT = 4
 LEVEL_SHIFT = 7
@@ -66,30 +69,25 @@ def slice_symbol(z, five):
     return np.where(five, five_level, three_level)
 
 
-def blind_error(err, dec):
-    """Reduced-constellation error z - 2 U sgn(z) from the slicer error and decision on the ports, sgn(0) = +1."""
-    z = err + (1 << LEVEL_SHIFT) * dec
-    return z - np.where(z >= 0, 2 << LEVEL_SHIFT, -(2 << LEVEL_SHIFT))
+def dfe_tap_bits(extra=0):
+    """Used bits of every DFE tap, with extra bits below the specified LSB for the format study."""
+    return np.repeat(np.asarray(DFE_LANE_BITS, dtype=np.int64), DFE_TAPS // GROUPS) + extra
 
 
-def adapt_error(err, dec, blind):
-    """Error on which the FFE and DFE adapt: the blind error in the rows where blind is set."""
-    blind = np.asarray(blind, dtype=bool)
-    if not blind.any():
-        return err
-    if blind.ndim == 1:
-        blind = blind[:, None]
-    return np.where(blind, blind_error(err, dec), err)
+def dfe_preload(words, taps):
+    """Preload words of the given DFE taps, saturated to the used bits of each tap."""
+    return sat(np.asarray(words, dtype=np.int64), dfe_tap_bits()[taps])
 
 
 def dfe_serial(u, coef, history, five=True):
-    """Serial DFE over DFE inputs u (quarter slicer units) with fixed taps; history holds d[n-1], d[n-2], ..."""
+    """Serial DFE over DFE inputs u (quarter slicer units) with fixed taps in coefficient LSBs; history holds d[n-1],
+    d[n-2], ..."""
     decisions = list(history)
     slicer = np.zeros(u.size, dtype=np.int64)
     out = np.zeros(u.size, dtype=np.int64)
     for n in range(u.size):
         feedback = int(np.dot(coef, decisions[:DFE_TAPS]))
-        slicer[n] = sat((int(u[n]) - feedback) >> 2, EQ_BITS)
+        slicer[n] = sat(((int(u[n]) << DFE_C_FRAC) - feedback) >> (DFE_C_FRAC + 2), EQ_BITS)
         out[n] = slice_symbol(slicer[n], five)
         decisions.insert(0, int(out[n]))
     return out, slicer
@@ -107,10 +105,11 @@ def dfe_unrolled(u, coef, history, five=True):
         past_odd = np.dot(coef[1:], decisions[0:DFE_TAPS - 1])
 
         # Slice five candidates per symbol
-        cand_even = sat((int(u[n]) - past_even - coef[0] * candidates_d) >> 2, EQ_BITS)
+        shift = DFE_C_FRAC + 2
+        cand_even = sat(((int(u[n]) << DFE_C_FRAC) - past_even - coef[0] * candidates_d) >> shift, EQ_BITS)
         dec_even = slice_symbol(cand_even, five)
         z_even, d_even = cand_even[int(decisions[0]) + 2], dec_even[int(decisions[0]) + 2]
-        cand_odd = sat((int(u[n + 1]) - past_odd - coef[0] * candidates_d) >> 2, EQ_BITS)
+        cand_odd = sat(((int(u[n + 1]) << DFE_C_FRAC) - past_odd - coef[0] * candidates_d) >> shift, EQ_BITS)
         dec_odd = slice_symbol(cand_odd, five)
         z_odd, d_odd = cand_odd[d_even + 2], dec_odd[d_even + 2]
         slicer[n], out[n], slicer[n + 1], out[n + 1] = z_even, d_even, z_odd, d_odd
@@ -228,13 +227,14 @@ class Dfe:
     def __init__(self, batch, exact=False, extra=0, cerr_extra=0):
         self.batch = batch
         self.exact = exact
-        # Coefficient bits below the quarter slicer unit, 0 in the specified format
+        # Coefficient bits below the quarter slicer unit: the format's, and extra ones for the format study
         self.extra = extra
+        self.frac = DFE_C_FRAC + extra
 
         # Canceller error bits below its LSB, unsaturated unless 0 as specified
         self.cerr_extra = cerr_extra
         self.cerr_bits = CERR_BITS if cerr_extra == 0 else 48
-        self.coef_bits = DFE_C_BITS + extra
+        self.coef_bits = dfe_tap_bits(extra)
         dtype = np.float64 if exact else np.int64
         self.coef = np.zeros((batch, DFE_TAPS), dtype=dtype)
         self.coef_before = self.coef.copy()
@@ -262,10 +262,10 @@ class Dfe:
         silent = far_silent.any()
         if silent:
             feedback = np.where(far_silent, 0, feedback)
-        if self.extra and not self.exact:
-            z_q = ((u << self.extra) - feedback) >> self.extra
-        else:
+        if self.exact:
             z_q = u - feedback
+        else:
+            z_q = ((u << self.frac) - feedback) >> self.frac
         if self.exact:
             z = z_q / 4
             d = slice_symbol(np.floor(z).astype(np.int64), five)
@@ -276,19 +276,13 @@ class Dfe:
             d = np.where(far_silent, 0, d)
         return z_q, z, d
 
-    def adapt_error(self, blind=False):
-        """Error on which the FFE and DFE adapt in this clock, from the port values."""
-        dec, _, err = self.out
-        return adapt_error(err, dec, per_row(blind, self.batch, bool))
-
-    def clock(self, y, ec_est, next_est, far_silent, five_level, err_shift, mu, group, adapt=True, clear=False,
-              blind=False):
+    def clock(self, y, ec_est, next_est, far_silent, five_level, err_shift, mu, group, adapt=True, clear=False):
         """y, ec_est, next_est: (batch, 2) inputs of this clock; far_silent per row; five_level (batch, 2).
 
         Returns (dec_sym, dec_soft, eq_err, canc_err) on the ports in this clock.
         """
         ports = self.outputs()
-        adapt_err = self.adapt_error(blind)
+        eq_err = ports[2]
         history = self.decisions
         far_silent = per_row(far_silent, self.batch, bool)
         five = np.asarray(five_level, dtype=bool)
@@ -330,12 +324,12 @@ class Dfe:
         # Update one group with the error on the port, from the decisions before this clock's slice
         self.coef_before = self.coef.copy()
         lanes = self.lanes_of_group[group]
-        error = adapt_err[:, group & 1]
-        q = dithered_step(error if self.exact else error << self.extra, mu, self.lfsr.value, self.exact)
+        error = eq_err[:, group & 1]
+        q = dithered_step(error if self.exact else error << self.frac, mu, self.lfsr.value, self.exact)
         state = self.coef[:, lanes]
         adapted = state + history[:, self.back_of_group[group]] * q[:, None]
         if not self.exact:
-            adapted = sat(adapted, self.coef_bits)
+            adapted = sat(adapted, self.coef_bits[lanes][None, :])
         adapt = per_row(adapt, self.batch, bool)
         clear = per_row(clear, self.batch, bool)
         if clear.any():

@@ -23,9 +23,9 @@ class Controls:
         self.blw_run = np.zeros(rows, dtype=bool)
         self.blw_mu = np.zeros(rows, dtype=np.int64)
         self.blw_gain = np.full(rows, BLW_GAIN, dtype=np.int64)
-        for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu", "blind_mu"):
+        for name in ("ec_mu", "next_mu", "ffe_mu", "dfe_mu"):
             setattr(self, name, np.zeros(rows, dtype=np.int64))
-        for name in ("canc_adapt", "canc_clear", "ffe_adapt", "dfe_adapt", "eq_clear", "blind", "ffe_hold"):
+        for name in ("canc_adapt", "canc_clear", "ffe_adapt", "dfe_adapt", "eq_clear", "ffe_hold"):
             setattr(self, name, np.zeros(rows, dtype=bool))
 
 
@@ -71,11 +71,9 @@ class PairSlice:
             # Round the double-precision AFE output into the FFE input format
             scale = 1 << self.ffe_x_frac
             ffe_x = sat(np.floor(ffe_x * scale + 0.5).astype(np.int64), ADC_BITS + self.ffe_x_frac)
-        ffe_mu = np.where(ctl.blind, ctl.blind_mu, ctl.ffe_mu)
-        y = self.ffe.clock(ffe_x, self.dfe.adapt_error(ctl.blind), ffe_mu, self.group, ctl.ffe_adapt,
-                           ctl.eq_clear, ctl.ffe_hold)
+        y = self.ffe.clock(ffe_x, err, ctl.ffe_mu, self.group, ctl.ffe_adapt, ctl.eq_clear, ctl.ffe_hold)
         self.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, self.group,
-                       ctl.dfe_adapt, ctl.eq_clear, ctl.blind)
+                       ctl.dfe_adapt, ctl.eq_clear)
         self.dither = lfsr17_step(self.dither, 4)
         self.group = (self.group + 1) % 4
         return dict(rx_dc=rx_dc, ffe_x=ffe_x, y=y, ec_est=ec_est, next_est=next_est, dec_sym=dec, dec_soft=soft,

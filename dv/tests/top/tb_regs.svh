@@ -1,5 +1,7 @@
 // Register map test
 
+`include "alp_dfe_taper.vh"
+
 typedef struct {
   logic [11:0] address;
   logic [31:0] reset_value;
@@ -127,6 +129,16 @@ function automatic logic [15:0] saturate_word(input logic [15:0] word, input int
 endfunction
 
 // Preload a filter, snapshot it and read the words back
+// Used width of tap k of a bank: the DFE banks keep fewer bits on taps 4 to 15
+function automatic int tap_width(input int filter, input int k, input int width);
+  logic [8*`ALP_DFE_LANES-1:0] dfe_widths;
+  dfe_widths = `ALP_DFE_SEG_WIDTHS;
+  if (filter >= 20 && filter < 24) begin
+    return int'(dfe_widths[8*(k/4)+:8]);
+  end
+  return width;
+endfunction
+
 task automatic preload_and_check(input int e, input int filter, input int taps, input int width);
   logic [15:0] words[96];
   logic [31:0] status;
@@ -161,7 +173,7 @@ task automatic preload_and_check(input int e, input int filter, input int taps, 
                                           filter, status));
   reg_write(e, REG_COEF_ADDR, 32'd0);
   for (int k = 0; k < 96; k++) begin
-    expected = (k < taps) ? saturate_word(words[k], width) : 16'h0;
+    expected = (k < taps) ? saturate_word(words[k], tap_width(filter, k, width)) : 16'h0;
     reg_expect(e, REG_COEF_DATA, {16'h0, expected}, 32'hFFFFFFFF, 1'b0);
   end
   $display("%s: filter %0d preloaded and read back through a snapshot", test_name, filter);

@@ -63,7 +63,6 @@ module tb_dfe_serial;
         .adapt         (adapt),
         .clear         (clear),
         .far_silent    (far_silent),
-        .blind         (1'b0),
         .five_level    (five_level),
         .err_shift     (err_shift),
         .cfg_mode_100tx(mode_100tx),
@@ -78,7 +77,6 @@ module tb_dfe_serial;
         .dec_sym       (dec_sym[0+:2*`ALP_SYM_W]),
         .dec_soft      (dec_soft[0+:2*`ALP_SOFT_W]),
         .eq_err        (eq_err[0+:2*`ALP_EQERR_W]),
-        .adapt_err     (),
         .canc_err      (canc_err[0+:2*`ALP_CERR_W]),
         .sat_event     (sat_event[0])
     );
@@ -96,7 +94,6 @@ module tb_dfe_serial;
         .adapt         (adapt),
         .clear         (clear),
         .far_silent    (far_silent),
-        .blind         (1'b0),
         .five_level    (five_level),
         .err_shift     (err_shift),
         .cfg_mode_100tx(mode_100tx),
@@ -111,7 +108,6 @@ module tb_dfe_serial;
         .dec_sym       (dec_sym[2*`ALP_SYM_W+:2*`ALP_SYM_W]),
         .dec_soft      (dec_soft[2*`ALP_SOFT_W+:2*`ALP_SOFT_W]),
         .eq_err        (eq_err[2*`ALP_EQERR_W+:2*`ALP_EQERR_W]),
-        .adapt_err     (),
         .canc_err      (canc_err[2*`ALP_CERR_W+:2*`ALP_CERR_W]),
         .sat_event     (sat_event[1])
     );
@@ -250,7 +246,7 @@ module tb_dfe_serial;
         join
 
         $display("tb_dfe_serial: random coefficients, five levels, random inputs");
-        for (int k = 0; k < TAPS; k++) words[k] = random_range(-2048, 2047);
+        for (int k = 0; k < TAPS; k++) words[k] = random_range(-32768, 32767);
         preload(words);
         drive(CLOCKS_PER_PHASE, 0, 1'b0, 1'b0);
         drive(CLOCKS_PER_PHASE, 1, 1'b0, 1'b0);
@@ -279,19 +275,19 @@ module tb_dfe_serial;
         five_level <= 2'b11;
 
         $display("tb_dfe_serial: extreme coefficients and inputs");
-        for (int k = 0; k < TAPS; k++) words[k] = ($urandom_range(1) != 0) ? 2047 : -2048;
+        for (int k = 0; k < TAPS; k++) words[k] = ($urandom_range(1) != 0) ? 32767 : -32768;
         preload(words);
         drive(CLOCKS_PER_PHASE, 2, 1'b0, 1'b0);
         drive(CLOCKS_PER_PHASE, 0, 1'b1, 1'b0, 32, 8);
-        for (int k = 0; k < TAPS; k++) words[k] = -2048;
+        for (int k = 0; k < TAPS; k++) words[k] = -32768;
         preload(words);
         drive(CLOCKS_PER_PHASE, 2, 1'b1, 1'b0, 32, 8);
-        for (int k = 0; k < TAPS; k++) words[k] = 2047;
+        for (int k = 0; k < TAPS; k++) words[k] = 32767;
         preload(words);
         drive(CLOCKS_PER_PHASE, 2, 1'b1, 1'b0, 32, 8);
 
         $display("tb_dfe_serial: small coefficients, adapting at full step");
-        for (int k = 0; k < TAPS; k++) words[k] = random_range(-64, 64);
+        for (int k = 0; k < TAPS; k++) words[k] = random_range(-1024, 1024);
         preload(words);
         mu <= 4'd0;
         drive(CLOCKS_PER_PHASE, 1, 1'b1, 1'b1);

@@ -88,7 +88,6 @@ module tb_eq_adapt;
         .adapt         (adapt),
         .clear         (clear),
         .far_silent    (1'b0),
-        .blind         (1'b0),
         .five_level    (2'b11),
         .err_shift     (4'd0),
         .cfg_mode_100tx(1'b0),
@@ -103,7 +102,6 @@ module tb_eq_adapt;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
-        .adapt_err     (),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );

@@ -2,13 +2,15 @@
 
 `timescale 1ns / 1ps
 `include "alp_defines.vh"
+`include "alp_dfe_taper.vh"
 
 module tb_eq_lanes;
 
     localparam int FFE_TAPS = `ALP_FFE_TAPS;
     localparam int DFE_TAPS = `ALP_DFE_TAPS;
     localparam int FFE_C_W = `ALP_FFE_C_W;
-    localparam int DFE_C_W = `ALP_DFE_C_W;
+    localparam int DFE_C_FRAC = `ALP_DFE_C_FRAC;
+    localparam bit [8*`ALP_DFE_LANES-1:0] DFE_LANE_WIDTHS = `ALP_DFE_SEG_WIDTHS;
     localparam int X_W = `ALP_FFE_X_W;
     localparam int FFE_Y_W = `ALP_FFE_Y_W;
     localparam int FFE_ERR_LAT = `ALP_FFE_LAT + `ALP_DFE_LAT;
@@ -114,7 +116,6 @@ module tb_eq_lanes;
         .adapt         (dfe_adapt),
         .clear         (dfe_clear),
         .far_silent    (far_silent),
-        .blind         (1'b0),
         .five_level    (five_level),
         .err_shift     (4'd4),
         .cfg_mode_100tx(1'b0),
@@ -129,7 +130,6 @@ module tb_eq_lanes;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (dfe_err),
-        .adapt_err     (),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );
@@ -250,18 +250,19 @@ module tb_eq_lanes;
 
         // Update the DFE group
         error_dfe = (g % 2 != 0) ? int'($signed(dfe_err[2*ERR_W-1:ERR_W])) : int'($signed(dfe_err[ERR_W-1:0]));
-        q_dfe = scaled_error(error_dfe, dfe_lfsr, int'(dfe_mu));
+        q_dfe = scaled_error(error_dfe <<< DFE_C_FRAC, dfe_lfsr, int'(dfe_mu));
         for (int l = 0; l < 4; l++) begin
             int k = 4 * l + g;
+            int width = int'(DFE_LANE_WIDTHS[8*l+:8]);
             int m = (g % 2 != 0) ? 2 * clock_index - 1 : 2 * clock_index - 2;
             if (!rst_n) begin
                 continue;
             end else if (dfe_sel && op_preload) begin
-                dfe_coef[k] = saturate(longint'($signed(pre_data[l*WORD_W+:WORD_W])), DFE_C_W);
+                dfe_coef[k] = saturate(longint'($signed(pre_data[l*WORD_W+:WORD_W])), width);
             end else if (dfe_clear) begin
                 dfe_coef[k] = 0;
             end else if (dfe_adapt) begin
-                dfe_coef[k] = saturate(dfe_coef[k] + decision[m-1-k] * q_dfe, DFE_C_W);
+                dfe_coef[k] = saturate(dfe_coef[k] + decision[m-1-k] * q_dfe, width);
                 updates++;
             end
         end

@@ -1,9 +1,9 @@
-// Blind equalizer start and held cursor on a synthetic ISI channel
+// Held FFE cursor in a decision-directed start on a synthetic ISI channel
 
 `timescale 1ns / 1ps
 `include "alp_defines.vh"
 
-module tb_eq_blind;
+module tb_eq_hold;
 
     localparam int X_W = `ALP_FFE_X_W;
     localparam int C_W = `ALP_FFE_C_W;
@@ -17,11 +17,9 @@ module tb_eq_blind;
     localparam int TRACK_CLOCKS = 30000;
     localparam int MEASURE_CLOCKS = 8192;
     localparam int MAX_DELAY = 24;
-    // About 0.45 of the cursor that gives the slicer levels, where a decision-directed start collapses
-    localparam int CURSOR_PRESET = 1843;
-    localparam int BLIND_CLOCKS = 40000;
-    localparam int HOLD_CLOCKS = 16384;
-    localparam int BLIND_MU = 5;
+    // The cursor that puts the training levels at the slicer levels
+    localparam int CURSOR_PRESET = 4096;
+    localparam int HOLD_CLOCKS = 40000;
     localparam int WATCHDOG = 200000;
 
     // Precursor, cursor and three postcursors
@@ -35,11 +33,8 @@ module tb_eq_blind;
     logic adapt = 1'b0;
     logic clear = 1'b0;
     logic [`ALP_GROUP_W-1:0] grp_phase = '0;
-    logic blind = 1'b0;
     logic dfe_adapt = 1'b0;
     logic hold = 1'b0;
-    wire [2*ERR_W-1:0] adapt_err;
-    int err_mismatches = 0;
     int hold_changes = 0;
     longint zero_count = 0;
     logic [C_W-1:0] cursor_held;
@@ -69,7 +64,7 @@ module tb_eq_blind;
         .clk        (clk),
         .rst_n      (rst_n),
         .x          (x),
-        .eq_err     (adapt_err),
+        .eq_err     (eq_err),
         .mu         (ffe_mu),
         .adapt      (adapt),
         .clear      (clear),
@@ -100,7 +95,6 @@ module tb_eq_blind;
         .adapt         (dfe_adapt),
         .clear         (clear),
         .far_silent    (1'b0),
-        .blind         (blind),
         .five_level    (2'b00),
         .err_shift     (4'd0),
         .cfg_mode_100tx(1'b0),
@@ -115,7 +109,6 @@ module tb_eq_blind;
         .dec_sym       (dec_sym),
         .dec_soft      (dec_soft),
         .eq_err        (eq_err),
-        .adapt_err     (adapt_err),
         .canc_err      (canc_err),
         .sat_event     (dfe_sat)
     );
@@ -126,8 +119,8 @@ module tb_eq_blind;
     always @(posedge clk) begin
         cycles <= cycles + 1;
         if (cycles > WATCHDOG) begin
-            $display("tb_eq_blind: watchdog expired");
-            $display("tb_eq_blind: FAIL");
+            $display("tb_eq_hold: watchdog expired");
+            $display("tb_eq_hold: FAIL");
             $fatal(1);
         end
     end
@@ -169,24 +162,11 @@ module tb_eq_blind;
             decisions.push_back(int'($signed(dec_sym[2*SYM_W-1:SYM_W])));
             for (int s = 0; s < 2; s++) begin
                 int d;
-                int z;
-                int expected;
                 e = int'($signed(eq_err[s*ERR_W+:ERR_W]));
                 d = int'($signed(dec_sym[s*SYM_W+:SYM_W]));
                 error_energy += longint'(e * e);
                 error_count++;
                 if (d == 0) zero_count++;
-
-                // Expect the blind error z - 2 U sgn(z), sgn(0) = +1, on the adaptation port
-                z = e + 128 * d;
-                expected = blind ? z - (z >= 0 ? 256 : -256) : e;
-                if (int'($signed(adapt_err[s*ERR_W+:ERR_W])) != expected) begin
-                    if (err_mismatches < 5) begin
-                        $display("tb_eq_blind: clock %0d symbol %0d adapt_err %0d, expected %0d", cycles, s,
-                                 $signed(adapt_err[s*ERR_W+:ERR_W]), expected);
-                    end
-                    err_mismatches++;
-                end
             end
             if (hold && u_ffe.coef[3*C_W+:C_W] != cursor_held) hold_changes++;
         end
@@ -197,7 +177,7 @@ module tb_eq_blind;
         error_count  = 0;
         zero_count   = 0;
         repeat (clocks) @(posedge clk);
-        $display("tb_eq_blind: %s, clock %0d: MSE %0.1f, zero share %0.3f", phase, cycles,
+        $display("tb_eq_hold: %s, clock %0d: MSE %0.1f, zero share %0.3f", phase, cycles,
                  real'(error_energy) / real'(error_count), real'(zero_count) / real'(error_count));
     endtask
 
@@ -225,62 +205,52 @@ module tb_eq_blind;
         int  delay;
         int  symbol_errors;
         int  errors;
-        int  blind_mu;
         logic [C_W-1:0] neighbour;
 
         errors = 0;
-        $display("tb_eq_blind: reset");
+        $display("tb_eq_hold: reset");
         repeat (8) @(posedge clk);
         rst_n <= 1'b1;
         symbols.delete();
         decisions.delete();
 
-        $display("tb_eq_blind: clear, FFE cursor %0d at tap 3, three-level slicer", CURSOR_PRESET);
+        $display("tb_eq_hold: clear, FFE cursor %0d at tap 3, three-level slicer", CURSOR_PRESET);
         clear <= 1'b1;
         repeat (4) @(posedge clk);
         clear <= 1'b0;
         run_window(1024, "before adaptation");
 
-        if (!$value$plusargs("blind_mu=%d", blind_mu)) blind_mu = BLIND_MU;
-        $display("tb_eq_blind: blind start of the FFE alone, step exponent %0d", blind_mu);
-        ffe_mu <= 4'(blind_mu);
-        blind <= !$test$plusargs("no_blind");
-        adapt <= 1'b1;
-        for (int w = 0; w < BLIND_CLOCKS / WINDOW; w++) run_window(WINDOW, "blind");
-
-        $display("tb_eq_blind: decision-directed, step exponents 5 and 5");
-        ffe_mu <= 4'd5;
-        blind <= 1'b0;
-        dfe_adapt <= 1'b1;
-        for (int w = 0; w < ACQUIRE_CLOCKS / WINDOW / 2; w++) run_window(WINDOW, "decision-directed");
-
-        $display("tb_eq_blind: tracking with the cursor held, step exponents 9 and 8");
-        ffe_mu <= 4'd9;
-        dfe_mu <= 4'd8;
-        @(posedge clk);
+        $display("tb_eq_hold: decision-directed start with the cursor held, step exponents 5 and 5");
         cursor_held = u_ffe.coef[3*C_W+:C_W];
         neighbour = u_ffe.coef[4*C_W+:C_W];
         hold <= 1'b1;
+        adapt <= 1'b1;
+        dfe_adapt <= 1'b1;
         for (int w = 0; w < HOLD_CLOCKS / WINDOW; w++) run_window(WINDOW, "held");
+
+        $display("tb_eq_hold: cursor released, tracking with step exponents 9 and 8");
+        hold <= 1'b0;
+        ffe_mu <= 4'd9;
+        dfe_mu <= 4'd8;
+        for (int w = 0; w < ACQUIRE_CLOCKS / WINDOW / 2; w++) run_window(WINDOW, "tracking");
         run_window(MEASURE_CLOCKS, "final");
         mse = real'(error_energy) / real'(error_count);
         zero_share = real'(zero_count) / real'(error_count);
         count_symbol_errors(2 * MEASURE_CLOCKS, delay, symbol_errors);
-        $display("tb_eq_blind: final MSE %0.1f, zero share %0.3f, %0d symbol errors in %0d at delay %0d", mse,
+        $display("tb_eq_hold: final MSE %0.1f, zero share %0.3f, %0d symbol errors in %0d at delay %0d", mse,
                  zero_share, symbol_errors, 2 * MEASURE_CLOCKS, delay);
-        $display("tb_eq_blind: cursor tap %0d held, %0d clocks with a change; tap 4 from %0d to %0d",
+        $display("tb_eq_hold: cursor tap %0d held, %0d clocks with a change; tap 4 from %0d to %0d",
                  $signed(cursor_held), hold_changes, $signed(neighbour), $signed(u_ffe.coef[4*C_W+:C_W]));
-        $display("tb_eq_blind: %0d adaptation error mismatches", err_mismatches);
         if (symbol_errors != 0) errors++;
         if (zero_share < 0.45 || zero_share > 0.55) errors++;
         if (hold_changes != 0) errors++;
         if (u_ffe.coef[4*C_W+:C_W] == neighbour) errors++;
-        if (err_mismatches != 0) errors++;
+        if (u_ffe.coef[3*C_W+:C_W] == cursor_held) errors++;
         if (errors == 0) begin
-            $display("tb_eq_blind: PASS");
+            $display("tb_eq_hold: PASS");
             $finish;
         end else begin
-            $display("tb_eq_blind: FAIL with %0d errors", errors);
+            $display("tb_eq_hold: FAIL with %0d errors", errors);
             $fatal(1);
         end
     end
