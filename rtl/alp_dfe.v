@@ -80,11 +80,23 @@ module alp_dfe #(
         end
     endfunction
 
+    localparam integer U_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W);
+
+    // Largest magnitude of 16 u minus the tap sum, with every tap at the end of its own range
+    function automatic integer sum_bound;
+        input integer taps;
+        integer j;
+        begin
+            sum_bound = 1 << (U_W + C_FRAC - 1);
+            for (j = 0; j < taps; j = j + 1) begin
+                sum_bound = sum_bound + (2 << (lane_width(j / `ALP_GROUPS) - 1));
+            end
+        end
+    endfunction
+
     localparam integer BANK_W = lane_offset(LANES);
     localparam [8*TAPS-1:0] TAP_WIDTHS = tap_widths(TAPS);
-    localparam integer U_W = ((Y_W + 2 > E_W) ? (Y_W + 2) : E_W);
-    localparam integer SUM_W = C_W + $clog2(TAPS) + 1;
-    localparam integer ZQ_W = ((U_W + C_FRAC > SUM_W) ? (U_W + C_FRAC) : SUM_W) + 1;
+    localparam integer ZQ_W = $clog2(sum_bound(TAPS) + 1) + 1;
     localparam integer ZQ_Q_W = ZQ_W - C_FRAC;
     localparam integer FRAC = 2;
     localparam integer SOFT_SHIFT = FRAC + 2;
