@@ -39,8 +39,10 @@ FFE sum                     27     2^-11 ADC LSB             exact              
 FFE output *y*              14     1/4 slicer unit           sum ``>>> 9``                   14 bits, once
 residual *r*                18     1/16 slicer unit          ``(y <<< 2)`` minus estimates   none needed
 DFE input *u*               16     1/4 slicer unit           ``r >>> 2``                     none needed
-DFE coefficient             12     1/4 slicer unit           dithered floor                  12 bits
-slicer input *z*            12     slicer unit               ``>>> 2``                       12 bits, once
+DFE coefficient             16     1/64 slicer unit          dithered floor                  used bits of the tap
+                                                                                             (16, 12, 12, 12)
+DFE sum *z_f*               21     1/64 slicer unit          ``16 u`` minus the taps, exact  none needed
+slicer input *z*            12     slicer unit               ``z_f >>> 6``                   12 bits, once
 soft value                  8      4 slicer units            ``z >>> 2``                     8 bits
 slicer error ``eq_err``     12     slicer unit               exact                           none needed
 canceller error             6      2^ERR_SHIFT / 4 slicer    quarter-unit slicer error       6 bits
@@ -64,12 +66,18 @@ The study runs the back-to-back link of the reference model (``link.py``, see
 in the double-precision twin. Both ends have four pairs, the slave samples at a
 fixed phase per pair, and the frequency offset is 0 ppm. Training starts at
 symbol 0 with the master's W1, and PCS data (uniform PAM-5) follows the
-end-of-training frames. The figures below come from these commands, each about
-15 minutes on this machine::
+end-of-training frames. The twin and fixed-point figures below come from these
+commands, each about 30 minutes on this machine when it is loaded::
 
    python3 dv/model/link.py --twin
-   python3 dv/model/link.py --ec-widths 12,9,9,5,5,5,5,5,4,4,4,3 --next-widths 6,5,5,4,4
-   python3 dv/model/link.py --set dfe_extra=2 --ec-widths 12,10,10,7,6,6,6,5,5,5,5,5 --next-widths 7,6,6,5,5
+   python3 dv/model/link.py
+
+The rows marked *earlier* were run before the DFE coefficient took its
+present format, with 12-bit coefficients at 1/4 slicer unit and the earlier
+canceller taper (``--ec-widths 12,9,9,5,5,5,5,5,4,4,4,3 --next-widths
+6,5,5,4,4``), and with 14-bit coefficients at 1/16 slicer unit and the taper
+of the study (``--set dfe_extra=2 --ec-widths 12,10,10,7,6,6,6,5,5,5,5,5
+--next-widths 7,6,6,5,5`` at that time).
 
 Schedule
 ~~~~~~~~
@@ -125,27 +133,29 @@ The slicer SNR is the PAM-5 power (2 x 128^2) over the mean square of
 run, at least 2^16 symbols per pair. Errors count wrong decisions of all eight
 pairs over the same symbols.
 
-==================  ==================  ==============================  ==============================  ========
-Channel             Model               Master A to D (dB)              Slave A to D (dB)               Errors
-==================  ==================  ==============================  ==============================  ========
-``short_5m``        twin                49.5 50.2 49.1 47.8             49.2 48.9 49.3 50.0             0
-\                   fixed point         33.6 34.6 35.2 34.5             34.7 34.2 34.4 33.5             0
-\                   proposed formats    41.5 41.7 41.4 42.5             39.9 39.5 40.0 40.0             0
-``long_100m``       twin                40.1 38.5 41.1 40.0             39.5 38.8 40.9 28.4             54,157
-\                   fixed point         31.3 31.9 31.6 33.0             31.6 30.7 32.0 31.8             0
-\                   proposed formats    36.6 36.2 37.0 37.7             36.4 35.3 36.6 35.4             0
-``long_100m_refl``  twin                26.8 26.6 27.4 26.8             26.5 26.6 27.1 27.1             0
-\                   fixed point         22.9 24.0 24.6 24.4             24.4 24.6 24.6 22.1             0
-\                   proposed formats    26.2 26.2 26.8 26.4             26.0 26.0 26.6 38.2             54,157
-==================  ==================  ==============================  ==============================  ========
+==================  =====================  ==============================  ==============================  ========
+Channel             Model                  Master A to D (dB)              Slave A to D (dB)               Errors
+==================  =====================  ==============================  ==============================  ========
+``short_5m``        twin                   49.5 49.0 48.9 48.6             49.1 48.9 49.7 50.1             0
+\                   fixed point            46.1 44.4 44.9 44.1             43.3 44.2 43.2 43.8             0
+\                   earlier, 12-bit DFE    33.6 34.6 35.2 34.5             34.7 34.2 34.4 33.5             0
+\                   earlier, 14-bit DFE    41.5 41.7 41.4 42.5             39.9 39.5 40.0 40.0             0
+``long_100m``       twin                   40.2 38.4 41.1 40.3             39.4 38.6 41.0 13.4             50,612
+\                   fixed point            39.1 37.5 39.2 39.0             37.7 37.1 38.5 37.9             0
+\                   earlier, 12-bit DFE    31.3 31.9 31.6 33.0             31.6 30.7 32.0 31.8             0
+\                   earlier, 14-bit DFE    36.6 36.2 37.0 37.7             36.4 35.3 36.6 35.4             0
+``long_100m_refl``  twin                   26.8 26.6 27.4 26.8             26.6 26.6 27.1 27.1             0
+\                   fixed point            26.5 26.4 27.2 26.7             26.4 26.4 27.1 26.0             0
+\                   earlier, 12-bit DFE    22.9 24.0 24.6 24.4             24.4 24.6 24.6 22.1             0
+\                   earlier, 14-bit DFE    26.2 26.2 26.8 26.4             26.0 26.0 26.6 38.2             54,157
+==================  =====================  ==============================  ==============================  ========
 
-The fixed-point model links on all three channels, in the specified formats
-and in the proposed ones except for one pair. The twin links on ``short_5m``
-and ``long_100m_refl``. In the twin on ``long_100m`` and in the proposed
-formats on ``long_100m_refl``, the slave's pair D collapsed during its
-decision-directed start in W1: its decisions went to 0 and its equalizer
-gain toward 0, so ``eq_err`` is small (the SNR column shows 28.4 and 38.2 dB)
-while every nonzero symbol is wrong. The three-level alphabet sends 0 half the
+The fixed-point model links on all three channels with no symbol error. The
+twin links on ``short_5m`` and ``long_100m_refl``. In the twin on
+``long_100m`` and in the earlier 14-bit run on ``long_100m_refl``, the slave's
+pair D collapsed during its decision-directed start in W1: its decisions went
+to 0 and its equalizer gain toward 0, so ``eq_err`` is small (the SNR column
+shows 13.4 and 38.2 dB) while every nonzero symbol is wrong. The three-level alphabet sends 0 half the
 time, so the all-zero output is an attractor of decision-directed adaptation.
 In the real link, deskew would find no marker on that pair and restart
 training, which the model does not do. A run with the earlier DFE coefficient
@@ -155,25 +165,40 @@ further W1 starts of the slave on the two 100 m-class cases with other noise
 did not collapse. Without the second FFE init tap, the slave's start stayed
 near 8 dB on most pairs of ``long_100m``.
 
-The fixed-point model in the specified formats loses 8 dB against the twin on
-``long_100m`` and 15 dB on ``short_5m``, so it misses the target of 1 dB. The
-causes, largest first:
+With the 12-bit DFE coefficient at 1/4 slicer unit the fixed-point model lost
+8 dB against the twin on ``long_100m`` and 15 dB on ``short_5m``. That LSB was
+the largest loss: under dithered updates every tap wanders by about 1.4 LSB
+rms whatever the step, which alone limits the SNR to about 39 dB. The
+quantity study below found that the DFE coefficient in double precision
+recovers 6.3 of the 7.8 dB on ``long_100m`` and four more bits (16 bits at
+1/64 slicer unit, same range) 5.9 dB, while two more bits (the earlier 14-bit
+rows) left the pairs of ``long_100m`` 2.3 to 4.3 dB below the twin. The
+specified format is therefore the 16-bit coefficient at 1/64 slicer unit, with
+the taper of *DFE taper* below.
 
-* The DFE coefficient LSB of 1/4 slicer unit. Under dithered updates every tap
-  wanders by about 1.4 LSB rms whatever the step, which alone limits the SNR
-  to about 39 dB. Two more coefficient bits (``dfe_extra`` 2, a 14-bit
-  coefficient at 1/16 slicer unit with the same range) raise the slave's SNR at
-  the end of W1 from 35 to 42 dB on ``short_5m`` and from 33 to 37 dB on
-  ``long_100m``.
+With the present canceller taper and the 12-bit DFE coefficient, the model
+gave 33.2 31.8 33.3 32.9 dB on the master's pairs and 31.4 31.7 32.1 32.8 dB on
+the slave's pairs of ``long_100m`` (``python3 dv/model/link.py long_100m`` on
+the commit before the format change, 918 s), against the ``fixed point`` rows
+above, so the specified format gains 5.1 to 6.4 dB per pair and 5.8 dB on
+average there. The echo figures of that run moved by at most 0.7 dB.
+
+In the present formats the fixed-point model comes within 0.9 to 2.5 dB of the
+twin on the seven pairs of ``long_100m`` whose start did not collapse in the
+twin, and within 3.4 to 6.5 dB on ``short_5m``, so it still misses the target
+of 1 dB. The causes that remain, largest first:
+
 * The slave's fine gain below 1 re-quantizes the 10-bit FFE input, which adds
   about 1 slicer unit squared of noise behind the FFE gain of the 100 m-class
-  channel. The master, whose fine gain is 1, has no such loss.
+  channel. The master, whose fine gain is 1, has no such loss. In the quantity
+  study a 12-bit FFE input added 1.3 to 1.9 dB on the slave's pairs once the
+  DFE coefficient noise was gone.
 * The floor of *z* to the slicer unit adds 1/12 plus a bias of 1/2 slicer unit
-  to ``eq_err``, which limits the measured SNR to about 50 dB.
-
-With the proposed DFE coefficient and taper (the ``proposed formats`` rows),
-the fixed-point model comes within 2.3 to 4.3 dB of the twin on the pairs of
-``long_100m`` that did not collapse, so the 1 dB target is still missed there.
+  to ``eq_err``, which limits the measured SNR to about 50 dB and costs about
+  0.5 dB at the twin's 41 dB.
+* The FFE coefficient, the canceller and its error and the ADC path each cost
+  0.2 to 0.6 dB (*Precision per quantity*). These formats belong to other
+  units and were not changed here.
 
 Precision per quantity
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -197,7 +222,7 @@ canceller                  ``exact_units=canceller``           EC and NEXT state
                                                                rounding or saturation. The estimate is floored to
                                                                1/16 slicer unit
 canceller error            ``cerr_extra=6``                    6 more fraction bits, unsaturated
-DFE coefficient            ``dfe_extra=12``                    LSB 2^-14 slicer unit, same range
+DFE coefficient            ``dfe_extra=8``                     LSB 2^-14 slicer unit, same range
 =========================  ==================================  ====================================================
 
 The DC estimate and the baseline integrator are the loop states of the ADC
@@ -222,7 +247,9 @@ The other rows are single runs of the link with the same windows::
 
 In the table below, the gap is the largest shortfall against the twin over
 the eight pairs, and the gain is the mean gain over the eight pairs against
-the fixed-point row, both in dB.
+the fixed-point row, both in dB. These runs were made with the earlier 12-bit
+DFE coefficient at 1/4 slicer unit, where ``dfe_extra`` counted bits below
+that LSB (12 for double precision and 4 for the 16-bit rows).
 
 =========================================  ===================  ===================  =====  =========
 Double precision or format                 Master A to D (dB)   Slave A to D (dB)    Gap    Gain
@@ -285,7 +312,8 @@ synthesized in the new formats.
 ===========================  ======================  ===========================  =================
 Format                       Change                  Unit figure (four pairs)     Estimate
 ===========================  ======================  ===========================  =================
-DFE coefficient              12 to 16 bits           alp_dfe 0.328 mm^2           at most 0.11 mm^2
+DFE coefficient              12 to 16 bits           alp_dfe 0.328 mm^2           at most 0.11 mm^2,
+                                                                                  measured 0.021 mm^2
 FFE input ``ffe_x``          10 to 12 bits           alp_ffe 0.658 mm^2           at most 0.13 mm^2
 FFE coefficient              14 to 16 bits           alp_ffe 0.658 mm^2           at most 0.09 mm^2
 canceller error              6 to 8 bits             alp_ec 1.034, alp_next       not estimated
@@ -293,7 +321,11 @@ canceller error              6 to 8 bits             alp_ec 1.034, alp_next     
 ===========================  ======================  ===========================  =================
 
 The canceller error reaches only the update lanes of alp_ec and alp_next, for
-which the README gives no figure of their own. The 16-bit DFE coefficient
+which the README gives no figure of their own. The DFE coefficient was then
+synthesized alone (``ALP_TOP=alp_dfe`` with ``syn/synth.tcl``): alp_dfe grows
+from 82,208 um^2 with 12-bit coefficients to 87,352 um^2 with 16-bit
+coefficients and taps 4 to 15 at 12 bits, and would reach 97,459 um^2 with 16
+bits on every tap, so the taper pays for two thirds of the growth. The 16-bit DFE coefficient
 and the 12-bit FFE input add up to about 0.24 mm^2 at most, on top of a build
 G area that already misses its budget.
 
@@ -306,24 +338,28 @@ last 2^14 symbols. It is the power of the noise-free echo and NEXT at the DFE
 input through the held FFE, divided by the power of the residual without the
 noise that passed the FFE.
 
-==================  ==================  ==============================  ==============================
-Channel             Model               Master A to D (dB)              Slave A to D (dB)
-==================  ==================  ==============================  ==============================
-``short_5m``        twin                46.0 44.8 45.8 42.6             47.7 48.9 42.8 48.5
-\                   fixed point         35.8 38.6 39.6 34.7             39.5 39.1 34.4 37.6
-\                   proposed formats    36.3 38.2 39.6 37.1             39.4 38.5 34.0 37.9
-``long_100m``       twin                42.5 43.3 51.3 49.6             46.4 40.2 54.0 38.4
-\                   fixed point         40.9 42.0 40.1 43.4             41.9 39.4 46.6 37.8
-\                   proposed formats    40.9 42.0 45.0 47.5             42.1 39.3 46.3 38.8
-``long_100m_refl``  twin                23.0 25.9 23.6 26.3             26.0 23.8 26.8 22.3
-\                   fixed point         20.1 24.3 22.3 25.9             25.1 23.8 26.2 18.1
-\                   proposed formats    23.1 26.0 23.6 26.3             26.1 23.9 27.0 28.7
-==================  ==================  ==============================  ==============================
+==================  =====================  ==============================  ==============================
+Channel             Model                  Master A to D (dB)              Slave A to D (dB)
+==================  =====================  ==============================  ==============================
+``short_5m``        twin                   45.9 46.6 45.3 42.8             45.4 49.4 42.5 48.9
+\                   fixed point            39.7 37.4 38.4 37.1             36.2 37.5 38.2 38.9
+\                   earlier, 12-bit DFE    35.8 38.6 39.6 34.7             39.5 39.1 34.4 37.6
+\                   earlier, 14-bit DFE    36.3 38.2 39.6 37.1             39.4 38.5 34.0 37.9
+``long_100m``       twin                   42.6 43.4 51.4 49.9             46.4 40.2 53.9 35.9
+\                   fixed point            41.3 42.7 45.7 47.2             43.3 39.4 47.5 39.9
+\                   earlier, 12-bit DFE    40.9 42.0 40.1 43.4             41.9 39.4 46.6 37.8
+\                   earlier, 14-bit DFE    40.9 42.0 45.0 47.5             42.1 39.3 46.3 38.8
+``long_100m_refl``  twin                   23.0 26.0 23.6 26.3             26.0 23.8 26.8 22.3
+\                   fixed point            23.0 26.0 23.7 26.3             26.0 23.9 27.1 21.4
+\                   earlier, 12-bit DFE    20.1 24.3 22.3 25.9             25.1 23.8 26.2 18.1
+\                   earlier, 14-bit DFE    23.1 26.0 23.6 26.3             26.1 23.9 27.0 28.7
+==================  =====================  ==============================  ==============================
 
 The echo target of 45 dB is missed on some pairs of ``long_100m`` even by the
 twin. On ``long_100m_refl`` the echo beyond the 96-tap span limits every pair
-to about 26 dB, as the channel page expects. The ``fixed point`` rows use the
-earlier taper of the canceller page (EC 12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3
+to about 26 dB, as the channel page expects. The ``fixed point`` and twin rows
+come from the two commands at the top of this study. The earlier 12-bit rows
+use the earlier taper of the canceller page (EC 12, 9, 9, 5, 5, 5, 5, 5, 4, 4, 4, 3
 and NEXT 6, 5, 5, 4, 4). With it, nearly every segment from tap 24 on and
 every NEXT segment reached its range during training and in link. With the
 present taper, ``python3 dv/model/check_echo.py`` (the master's W3 on
@@ -347,7 +383,8 @@ canceller estimate          16,004 (EC), 15,713    16 bits, 1/16 unit  confirmed
 residual *r*                22,760 in 1/16 unit    18 bits             confirmed
 slicer error ``eq_err``     1,422 slicer units     12 bits             confirmed
 canceller error shift       see the schedule       6, 4, 2, 1          proposed
-DFE coefficient             see Slicer SNR         14 bits, 1/16 unit  proposed (12 bits, 1/4 unit)
+DFE coefficient             see DFE taper          16 bits, 1/64 unit  specified (was 12 bits, 1/4
+                                                                       unit)
 DC loop                     held estimate off by   17 fraction bits,   specified (was 13 bits,
                             about 2 ADC LSB        DC-removed sample   integer subtraction)
                                                    in 1/4 ADC LSB
@@ -386,8 +423,8 @@ width, unit page  7     6     6     5     5
 Segment 2 of the echo canceller needs 10 bits only for the 12 m connector of
 ``long_100m_refl``, and 8 bits on the other two channels. The tail segments
 hold mostly the tracking noise of the taps, which is below 1 slicer unit.
-The third command above runs the fixed-point link with this taper and the
-proposed DFE coefficient, and its figures are the ``proposed formats`` rows.
+The fixed-point link with this taper and the 14-bit DFE coefficient gave the
+``earlier, 14-bit DFE`` rows.
 Against the taper of the canceller page, its echo figures on ``long_100m``
 are the same within 1 dB on most pairs and up to 4.9 dB better on master
 pairs C and D. Because the model misses the echo target on some pairs with
@@ -399,6 +436,35 @@ FFE reaches 2,540. The ``echo target run`` rows give the largest exact tap of
 each segment in that run, from the symbol responses through the cleared FFE
 (``check_echo.py --forced`` prints them). One NEXT tap of pair B (tap 31,
 15.6) passes the range of its segment by 0.6 LSB there.
+
+DFE taper
+~~~~~~~~~
+
+The largest DFE coefficient magnitudes over the whole run of the two commands
+at the top of this study are given below in slicer units, per group of four
+taps, together with the used width of the format. The fixed-point run had
+16 bits on every tap (``dfe_extra=4`` on the 12-bit format, the same LSB and
+range). The twin column leaves out the slave's pair D of ``long_100m``, whose
+start collapsed and whose taps then wandered up to 87 slicer units.
+
+==========  =============  ======  ==================  =======================
+Taps        Fixed point    Twin    Twin, end of run    Used bits (range)
+==========  =============  ======  ==================  =======================
+0 to 3      57.8           57.3    55.2                16 (+-512 slicer units)
+4 to 7      17.8           43.0    19.1                12 (+-32)
+8 to 11     20.3           23.2    18.0                12 (+-32)
+12 to 15    21.6           44.9    2.9                 12 (+-32)
+==========  =============  ======  ==================  =======================
+
+Taps 4 to 15 take 12 bits. That holds every value of the fixed-point run, so
+the run with 16 bits on every tap and the run in the specified format give
+the same figures bit for bit, and every converged value of the twin with at
+least 1.7 times margin. Only the twin's slave pair D of ``long_100m_refl``
+passed 32 slicer units on taps 4 and 12, during its start in W1. Taps 0 to 3
+keep the full 16 bits because tap 0 holds 55 slicer units in link. A taper of
+taps 12 to 15 to 11 bits would still hold every converged value, but the
+fixed-point run reached 21.6 there during training and was not run with that
+width.
 
 Echo target run
 ~~~~~~~~~~~~~~~

@@ -35,9 +35,6 @@ Port                 Width  Use
 ``ec_est``           2x16   echo estimate in 1/16 slicer unit (alp_dfe)
 ``next_est``         2x16   sum of the NEXT estimates in 1/16 slicer unit (alp_dfe)
 ``eq_err``           2x12   slicer error, an output of alp_dfe and an input of alp_ffe
-``adapt_err``        2x12   adaptation error of the pair's filters (alp_dfe), which the pair
-                            slice connects to the ``eq_err`` input of alp_ffe
-``blind``            1      adapt on the blind error (alp_dfe)
 ``hold_cursor``      1      keep FFE tap ``cfg_cursor`` while adapting (alp_ffe)
 ``canc_err``         2x6    canceller error (alp_dfe)
 ``dec_sym``          2x3    decisions, -2 to +2 (alp_dfe)
@@ -144,9 +141,24 @@ Decision-feedback equalizer
 ---------------------------
 
 The DFE holds the canceller subtraction point, 16 feedback taps *b_0* to *b_15*
-with 12-bit coefficients, and the slicer. Tap *k* multiplies the decision *k +
-1* symbols back, and one unit of *b* is a quarter of a slicer unit. For symbol
-*n* the DFE forms
+and the slicer. Tap *k* multiplies the decision *k + 1* symbols back. The
+coefficients have 16 bits with an LSB of 1/64 slicer unit (``ALP_DFE_C_FRAC``
+is 4 bits below the quarter unit of *u*), so taps 0 to 3 reach +-512 slicer
+units. Taps 4 to 15 keep the same LSB with fewer used bits, and each group of
+four taps saturates at its own range:
+
+==========  =========  ==============================
+Taps        Used bits  Range (slicer units)
+==========  =========  ==============================
+0 to 3      16         -512 to 511.98
+4 to 7      12         -32 to 31.98
+8 to 11     12         -32 to 31.98
+12 to 15    12         -32 to 31.98
+==========  =========  ==============================
+
+The widths are ``ALP_DFE_SEG_WIDTHS`` in ``alp_dfe_taper.vh``. They hold every
+value that the fixed-point model reached on the gigabit channels (*Number
+formats*, DFE taper). For symbol *n* the DFE forms
 
 .. math::
 
@@ -154,16 +166,18 @@ with 12-bit coefficients, and the slicer. Tap *k* multiplies the decision *k +
 
    u[n] &= r[n] \ggg 2
 
-   z_q[n] &= u[n] - \textstyle\sum_{k=0}^{15} b_k\, d[n-1-k]
+   z_f[n] &= 16\,u[n] - \textstyle\sum_{k=0}^{15} b_k\, d[n-1-k]
+
+   z_q[n] &= z_f[n] \ggg 4
 
    z[n] &= \mathrm{sat}_{12}\big(z_q[n] \ggg 2\big)
 
 The residual *r* is in 1/16 slicer unit (18 bits), *u* and *z_q* are in quarter
-slicer units (16 and 18 bits), and *z* is the slicer input in slicer units. *r*,
-*u* and *z_q* are exact, and the saturation of *z* is the only one before the
-slicer. *z_q*
-fits 18 bits because *u* is below 2^15 and the tap sum at most 16 x 2 x 2048 =
-2^16 in magnitude.
+slicer units (16 and 17 bits), *z_f* is in 1/64 slicer unit (21 bits), and *z*
+is the slicer input in slicer units. *r*, *u* and *z_f* are exact, and the
+saturation of *z* is the only one before the slicer. *z_f* fits 21 bits because
+16 *u* is at most 2^19 and the tap sum at most 2 (4 x 2^15 + 12 x 2^11) =
+311,296 in magnitude, with every tap at the end of its range.
 
 Slicer
 ~~~~~~
@@ -181,7 +195,7 @@ three levels   -2, 0, +2           -128, +128
 Symbol *n* is sliced at five levels when its bit of ``five_level`` is high in
 the clock in which its *y* is on the input, and, in build T, ``cfg_mode_100tx``
 is low. Otherwise it is sliced at three levels. Every threshold is a multiple of
-64 within the 12-bit range, so the decision depends only on *z_q* >>> 8 and the
+64 within the 12-bit range, so the decision depends only on *z_f* >>> 12 and the
 saturation of *z* never changes it.
 
 While ``far_silent`` is high in the clock in which the symbol's *y* is on the
@@ -195,8 +209,6 @@ Output                    Value for symbol *n*
 ``dec_sym``               *d[n]*
 ``dec_soft``              sat_8(*z[n]* >>> 2)
 ``eq_err``                *z[n]* - 128 *d[n]*, which always fits 12 bits
-``adapt_err``             ``eq_err`` when ``blind`` is low, and *z[n]* - 256 sgn(*z[n]*) when it is
-                          high, with sgn(0) = +1, which also always fits 12 bits
 ``canc_err``              sat_6((*z_q[n]* - 512 *d[n]*) >>> ``err_shift``)
 ========================  ====================================================
 
@@ -236,12 +248,13 @@ recursion above, as long as the decision history holds legal symbols, which it
 does from the ninth clock after the DFE starts.
 
 A product of a coefficient and a decision is a select of 0, *b* or 2 *b*,
-inverted for a positive decision. The rows carry their sign bit inverted instead
-of a sign extension, one constant per tree takes the offset back, and the ones
-that complete the inversions enter the same tree. The even symbol's selection
+inverted for a positive decision. A row is one bit wider than the used bits of
+its tap and carries its sign bit inverted instead of a sign extension, one
+constant per tree takes the offsets back, and the ones that complete the
+inversions enter the same tree. The even symbol's selection
 is known at the start of the clock, so its slicer input is formed again from the
 base and the selected first-tap row, and its five candidates only produce the
-bits from 2^8 up that the slicer needs. The odd symbol's selection comes late,
+bits of *z_f* from 2^12 up that the slicer needs. The odd symbol's selection comes late,
 so its slicer input is the selected candidate.
 
 Coefficient updates
@@ -251,7 +264,7 @@ Both banks are split into four groups by tap index modulo 4. In a clock with
 ``grp_phase`` equal to *g*, lane *l* handles tap 4 *l* + *g* (three lanes in the
 FFE, four in the DFE) and loads one of these, highest priority first:
 
-1. the preload word of lane *l*, saturated to the coefficient width, when
+1. the preload word of lane *l*, saturated to the used width of the tap, when
    ``op_sel`` and ``op_preload`` are high,
 2. the clear value, when ``clear`` is high: ``cfg_init`` for the FFE tap equal
    to ``cfg_cursor``, -(``cfg_init`` >>> 1) for FFE tap ``cfg_cursor`` + 1 and
@@ -272,25 +285,15 @@ between -4096 and 4095.
 Adaptation
 ~~~~~~~~~~
 
-Each update uses one error sample. Groups 0 and 2 use the even half of the
-adaptation error and groups 1 and 3 the odd half, both as they are in the clock
-of the update (clock *T*). In alp_dfe the adaptation error is ``adapt_err``,
-and alp_ffe takes it on its ``eq_err`` input.
-
-The adaptation error is a second port beside ``eq_err`` because the slicer
-error fans out to the timing loop, the baseline-wander loop, the diagnostics
-and the acquisition check, and all of them need the three-level slicer error
-while the pair's filters adapt blind. ``blind`` selects the reduced-constellation
-error *z* - 2 U sgn(*z*) of the training alphabet, with U = 128 the slicer unit
-of *z*. It has no stationary point at zero output, so an equalizer that starts
-with too little gain is not pulled to zero. ``blind`` acts in the clock in
-which it is on the input. The decisions, soft values, ``eq_err`` and
-``canc_err`` never depend on it. The error is scaled once per clock for all
-lanes of the unit:
+Each update uses one error sample *e* of ``eq_err``. Groups 0 and 2 use the
+even half and groups 1 and 3 the odd half, both as they are in the clock of
+the update (clock *T*). The error is scaled once per clock for all lanes of the
+unit, in coefficient LSBs, so the DFE shifts it left by its 4 fraction bits
+first (*F* is 0 in the FFE and 4 in the DFE):
 
 .. math::
 
-   q(T) = (e + r(T)) \ggg \mu, \qquad r(T) = \mathrm{lfsr}(T) \bmod 2^{\mu}
+   q(T) = (2^F e + r(T)) \ggg \mu, \qquad r(T) = \mathrm{lfsr}(T) \bmod 2^{\mu}
 
 The dither *r* makes every update unbiased below one coefficient LSB. The
 16-bit LFSR of each unit shifts left every clock, taking in bit 15 xor 13 xor 12
@@ -302,7 +305,7 @@ at the end of every clock after that.
 Unit   Seed    New coefficient of tap *k*
 =====  ======  ====================================================================
 FFE    0xACE1  sat_14(*C_k* - *s* *q*), *s* = -1 if *x[m - k]* < 0, otherwise +1
-DFE    0x1D0F  sat_12(*b_k* + *d[m - 1 - k]* *q*)
+DFE    0x1D0F  sat_W(*b_k* + *d[m - 1 - k]* *q*), W the used bits of tap *k*
 =====  ======  ====================================================================
 
 The signs follow from the slicer input, which grows with the FFE output and
@@ -328,8 +331,8 @@ bits 16 *l* + 15 : 16 *l*, sign-extended), with ``cap_valid`` high and
 ``cap_group`` equal to the group read. The lanes beyond the last (lane 3 and up
 in the FFE, lane 4 and up in the DFE) are zero. A unit that is not capturing
 drives zero on all three outputs. A preload word of lane *l* goes into tap
-4 *l* + *g*, saturated from 16 bits to 14 bits in the FFE and to 12 bits in the
-DFE.
+4 *l* + *g*, saturated from 16 bits to 14 bits in the FFE and to the used width
+of the tap in the DFE.
 
 Pipeline and storage
 --------------------
@@ -350,16 +353,16 @@ FFE subfilter registers             63        A + B of the previous clock and C 
                                               B (26 bits)
 FFE output register                 28        ``y``
 DFE subtraction register            32        *u* of both symbols
-DFE partial sum register            36        stage 2 sums of both symbols
+DFE partial sum register            42        stage 2 sums of both symbols
 DFE level and silence flags         6         stages 1 and 2
 DFE decision history                51        the last 17 decisions
-DFE slicer input register           36        selected *z_q* of both symbols
+DFE slicer input register           34        selected *z_q* of both symbols
 DFE canceller error register        12        ``canc_err``
 DFE loaded flags                    6         groups written, and its delay
-Write registers, FFE and DFE        42, 48    one per lane
-Capture registers, FFE and DFE      45, 51    words, group and valid
+Write registers, FFE and DFE        42, 52    one per lane, at its used width
+Capture registers, FFE and DFE      45, 55    words, group and valid
 Dither registers, FFE and DFE       16, 16    one LFSR per unit
-Coefficient latches, FFE and DFE    168, 192  the banks
+Coefficient latches, FFE and DFE    168, 208  the banks, one per DFE lane
 ==================================  ========  ======================================
 
 Saturation events
@@ -390,19 +393,15 @@ errors one clock later. It also asserts that the capture bus is zero while idle
 and that the dither register never reaches zero. Its source file carries the
 bind statement, so every test that compiles it checks every alp_dfe instance.
 
-Two more bound checkers cover the acquisition controls. alp_dfe_blind_check
-asserts in every clock that ``adapt_err`` equals ``eq_err``, or with ``blind``
-high the blind error of the slicer input rebuilt from ``eq_err`` and
-``dec_sym``. alp_ffe_hold_check asserts that the cursor tap keeps its value
-once ``hold_cursor`` has been high for three clocks without a clear or
-preload. Each of them fired on a one-line fault of its unit (a blind target of
-1 U, and a cursor that is never held) in a run of ``eq_blind`` on a copy of
-the RTL.
+A second bound checker, alp_ffe_hold_check, asserts that the cursor tap keeps
+its value once ``hold_cursor`` has been high for three clocks without a clear
+or preload.
 
 The same equivalence, from the subtraction point on, is proved with SymbiYosys
-on alp_dfe_core at four taps, 4-bit coefficients, a 5-bit FFE output, 6-bit
-estimates and a level step of 4 slicer units, with both alphabets and the
-silent mode per clock. The serial side starts from the unrolled history and
+on alp_dfe_core at four taps, 4-bit coefficients with 3 used bits on tap 3, 2
+coefficient bits below the quarter unit, a 5-bit FFE output, 6-bit estimates
+and a level step of 4 slicer units, with both alphabets and the silent mode per
+clock. The serial side starts from the unrolled history and
 runs on its own once the pipeline is full. From then on the proof asserts that
 both histories stay equal and legal and that the exact slicer inputs agree.
 Soft values and both errors are functions of the slicer input and the decision,
@@ -435,15 +434,13 @@ Test                 What it checks
                      ``eq_err`` falls below 100, which is 22 dB below the level
                      step squared, with no symbol error in the last 16384
                      symbols
-``eq_blind``         the FFE starts blind from a cursor preset of 0.45 of the
-                     level gain on the training alphabet with the DFE held,
-                     then both adapt decision-directed and then track with
-                     the cursor held: ``adapt_err`` equals ``eq_err`` or
-                     *z* - 256 sgn(*z*) (*z* rebuilt from ``eq_err`` and
-                     ``dec_sym``) in every clock, the held tap never changes
-                     while tap 4 does, and the final 16384 symbols carry no
-                     symbol error with a share of zero decisions of 0.45 to
-                     0.55
+``eq_hold``          on the training alphabet, the FFE starts decision-directed
+                     from a cursor preset at the level gain with the cursor
+                     held while the DFE adapts too, and then both track with
+                     the cursor free: the held tap never changes while tap 4
+                     does, the cursor moves once it is free, and the final
+                     16384 symbols carry no symbol error with a share of zero
+                     decisions of 0.45 to 0.55
 ``eq_dfe_formal``    unrolled and serial DFE equivalence with its subtraction
                      point at reduced size, unbounded proof by 4-induction
 ===================  ============================================================
