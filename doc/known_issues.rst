@@ -75,7 +75,8 @@ Failing tests
        decision-directed start in W1: its decisions go to 0 and its equalizer
        gain toward 0, so every nonzero symbol is wrong while ``eq_err`` stays
        small. The other cases and pairs link. The fixed-point run with the
-       proposed formats shows the same on one pair of ``long_100m_refl``. The
+       earlier 14-bit DFE coefficient showed the same on one pair of
+       ``long_100m_refl``. The
        model has no restart, which deskew's marker timeout would trigger.
    * - ``top_b2b_long_100m_refl``, ``top_b2b_master_last``,
        ``top_b2b_short_reset`` (long list, not in CI)
@@ -159,12 +160,16 @@ Targets
        area-oriented ABC mapping (``map -a``, 1 % larger) and a delay target
        for ABC. A delay line of latches needs two latches per position
        (54.4 um^2 against 49.0 um^2 for a flip-flop), so it does not pay
-       either. The levers that remain change formats: a taper of the FFE
-       taps far from the cursor (about 0.019 mm^2 per pair), a taper of DFE
-       taps 4 to 15 like the canceller rows, one AGC measurement and log
-       block shared by the four pairs (about 0.016 mm^2 per pair), merged DC
-       and baseline integrators, and the fine bit on the five tail segments
-       of the echo filter only (about 0.03 mm^2). Configuration registers as
+       either. The 16-bit DFE coefficient of the slicer SNR row below grows
+       alp_dfe alone from 82,208 to 87,352 um^2 (about 0.021 mm^2 for four
+       pairs, ``syn/synth.tcl`` with ``ALP_TOP=alp_dfe``), after the taper
+       of taps 4 to 15 to 12 bits, which saves 10,107 um^2 per DFE against
+       16 bits on every tap. ``make synth`` was not run with it. The levers
+       that remain change formats: a taper of the FFE taps far from the
+       cursor (about 0.019 mm^2 per pair), one AGC measurement and log block
+       shared by the four pairs (about 0.016 mm^2 per pair), merged DC and
+       baseline integrators, and the fine bit on the five tail segments of
+       the echo filter only (about 0.03 mm^2). Configuration registers as
        latches behind one write register would save about 0.02 mm^2 without
        a change of behaviour.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
@@ -201,16 +206,19 @@ Targets
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
      - missed in the model at 0 ppm
      - On the 100 m-class channel the fixed-point model in the specified
-       formats reaches 30.7 to 33.0 dB and the twin 38.5 to 41.1 dB. Most of
-       the loss comes from the DFE coefficient LSB of 1/4 slicer unit and from
-       the slave's fine gain re-quantizing the FFE input. The study proposes
-       DFE coefficients of 14 bits at 1/16 slicer unit and a wider taper,
-       which reach 35.3 to 37.7 dB. With each quantity of the format table
-       in double precision in turn (*Number formats*, Precision per
-       quantity), the DFE coefficient alone recovers 6.3 of the 7.8 dB, all
-       six switched quantities together leave the worst pair 1.2 dB below
-       the twin, and a 16-bit DFE coefficient with a 12-bit FFE input leaves
-       1.7 dB. In these shortened runs the slave's pair D also collapsed
+       formats, with the DFE coefficient of 16 bits at 1/64 slicer unit,
+       reaches 37.1 to 39.2 dB and the twin 38.4 to 41.1 dB, 0.9 to 2.5 dB
+       apart on the seven pairs whose start did not collapse in the twin
+       (``model_link_fixed``, ``model_link_twin``). With the earlier 12-bit
+       coefficient at 1/4 slicer unit the same model gave 31.4 to 33.3 dB.
+       Most of the loss that remains comes from the slave's fine gain
+       re-quantizing the FFE input and the floor of the slicer input to the
+       slicer unit. With each quantity of the format table in double
+       precision in turn (*Number formats*, Precision per quantity, run with
+       the 12-bit DFE coefficient), the DFE coefficient alone recovered 6.3
+       of the 7.8 dB, all six switched quantities together left the worst
+       pair 1.2 dB below the twin, and a 16-bit DFE coefficient with a 12-bit
+       FFE input left 1.7 dB. In these shortened runs the slave's pair D also collapsed
        in W1 in two fixed-point runs with wider formats (seed 1 with four
        more bits in four formats, seed 2 with all six quantities in double
        precision), so the collapse is not particular to the twin. The timing
@@ -386,15 +394,13 @@ Weaknesses
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still
   does not clip on data, because both have the same peak.
-* The blind error y - 2 U sgn(y) does not converge on the training
-  alphabet, whose zeros are all pulled toward +-2 U. In the 200 ppm runs of
-  ``top_b2b_long_100m_p200`` pair A's error power rose from about 65 at the
-  preset to 110 to 150 in the blind step, and the model's twin finds the same
-  at every step from 2^-4 to 2^-9. The acquisition therefore leaves the blind
-  step after one window (ACQ_THRESH.SWITCH 230). On the synthetic channel of
-  ``eq_blind`` the blind start converges at step 2^-5 but not at 2^-7 to 2^-9
-  within 40,000 clocks, and at 2^-6 it settles on the inverted solution, which
-  the zero-share check cannot see.
+* The equalizers have no blind error any more, but the sequencer still
+  raises its blind control for up to ACQ_CTRL.BLIND_WINDOWS windows of each
+  acquisition start with ACQ_CTRL.EN set, and the top level leaves that
+  control unconnected. In those windows the FFE now adapts on the slicer
+  error with the step of its gear, not with ACQ_CTRL.BLIND_MU, and the DFE
+  stays held as the sequencer keeps it. The sequencer and the register map
+  still carry the blind step.
 * ACQ_CTRL.EN resets to 0, so the default startup is still the
   decision-directed start of the rows above, because the acquisition has not
   yet linked at 200 ppm. ``top_b2b_long_100m`` and its replay run with it off.
