@@ -153,7 +153,7 @@ a wide adder tree. ABC hashes the two copies into one structure first and
 proves each tree in about a second. ``pdr`` alone is slower than ``sat`` on
 modules with a thousand small partitions, such as ``alp_canc_core`` (m39). The
 flow reports a planted difference in the low bits of ``r_odd`` in m43 as not
-equivalent, and ``pdr`` alone does the same for ``step_single`` in m42.
+equivalent.
 
 Continuous integration
 ----------------------
@@ -171,7 +171,7 @@ Entry                       Rows run                              Time
 ``mutants_tx_deskew``       m01 to m04, m06 to m08, m32           15 min 30 s, with ``--baseline``
 ``mutants_canc``            m37 to m40                            5 min 50 s
 ``mutants_seq_diag``        m13 to m15, m33 to m36, m47           2 min 49 s
-``mutants_eq``              m21, m41 to m43                       3 min 0 s
+``mutants_eq``              m21, m41, m43, m49                    5 min 14 s, one at a time (``--jobs 1``)
 ``mutants_afe_timing``      m25 to m27                            2 min 17 s
 ``mutants_regs``            m44 to m46                            2 min 35 s
 ``seq_slave_mse_recover``   added sequencer test, with its build  38 s
@@ -179,7 +179,8 @@ Entry                       Rows run                              Time
 
 The proofs of the equivalent rows took these times one at a time
 (``python3 dv/mutants/run.py --ids m07,m39,m41,m42,m43 --jobs 1``) at a load of
-about 20.
+about 20, before m42 left the table. m43 took 45 s on the DFE with 16-bit
+coefficients.
 
 ======  ==============  =====
 Mutant  Module          Time
@@ -228,16 +229,18 @@ m38     alp_sum_tree   datapath  canc_ec_frozen          killed
 m39     alp_canc_core  datapath  canc_ec_adapt           proved equivalent
 m40     alp_canc_lane  datapath  canc_ec_adapt           killed
 m41     alp_ffe_tree   datapath  eq_ffe_frozen           proved equivalent
-m42     alp_dfe        datapath  eq_adapt                proved equivalent
 m43     alp_dfe_core   datapath  eq_dfe_serial           proved equivalent
 m44     alp_coef_ctl   control   regs_snapshot_preload   killed
 m45     alp_regs       control   regs_snapshot_preload   killed
 m46     alp_coef_ctl   control   regs_snapshot_preload   killed
 m47     alp_diag       datapath  diag_unit_energy        killed
+m49     alp_dfe        datapath  eq_dfe_serial           killed
 ======  =============  ========  ======================  ==============================
 
-Of the 30 rows, 15 are control and 15 datapath. 24 are killed, five are
-proved equivalent and one is waived.
+Of the 30 rows, 15 are control and 15 datapath. 25 are killed, four are
+proved equivalent and one is waived. The rows of the equalizers (m21, m41, m43
+and m49) ran on the DFE with 16-bit coefficients, the others as described
+above.
 
 * ``m36`` sets the count of bad MSE windows to one instead of zero after a
   good window, so the link drops one window early. It survived ``seq_link``.
@@ -252,10 +255,15 @@ proved equivalent and one is waived.
   gives the same value when the lags are equal.
 * ``m39`` gives the count tree of inverted rows two more terms. The
   connection is narrower than the port, so both new terms are zero.
-* ``m41``, ``m42`` and ``m43`` widen a sign extension that the assignment
-  cuts back, so the extra high bits never reach the target. eqy proves all
-  three. ``m42`` needs ``read_slang``, and the slicer trees next to ``m43``
-  need the ``pdr`` engine.
+* ``m41`` and ``m43`` widen a sign extension that the assignment cuts back,
+  so the extra high bits never reach the target. eqy proves both, and the
+  slicer trees next to ``m43`` need the ``pdr`` engine. On the DFE with
+  16-bit coefficients, ``python3 dv/mutants/run.py --ids m43 --jobs 1`` proved
+  m43 in 45 s.
+* ``m49`` declares the slicer input clamp four bits wider than the slicer
+  input it takes, so a negative input is read as a large positive one. The
+  serial checker in ``eq_dfe_serial`` fails on the first negative slicer
+  error.
 * ``m26`` changes the reset value of ``search_count_reg`` in ``alp_timing``.
   The value is never read, because ``search_start`` loads zero before the
   search leaves its idle state, so the row is waived.
@@ -273,10 +281,15 @@ m18 to m20, m31        canceller files                       m37 to m40 (draw3)
 m22 to m24             ``alp_ffe.v``, ``alp_dfe_core.v``     m41 to m43 (draw3)
 m28 to m30             ``alp_regs.v``, split into three      m44 to m46 (draw3)
 m16                    ``alp_diag.v``                        m47 (draw4)
+m42                    ``alp_dfe.v``                         m48 (draw5)
+m48                    ``alp_dfe.v``, does not build         m49 (draw6)
 =====================  ====================================  =====================================
 
-Every one of them left because its line is gone. The later draws were run as
-follows, and the table records each command with its commit.
+Every one of them but m48 left because its line is gone. The line of m42 went
+when the DFE step took the four fraction bits of the 16-bit coefficient. m48
+made the bound of the DFE sum negative, so its width and a replication count
+below it went negative, and the test bench did not build. The later draws were
+run as follows, and the table records each command with its commit.
 
 .. code-block:: sh
 
@@ -285,3 +298,5 @@ follows, and the table records each command with its commit.
        --share seq:3:1 --share canc:1:3 --share eq:0:3 --share regs:3:0
    # HEAD was d19c07f
    python3 dv/mutants/draw.py --add --label draw4 --rev HEAD --share diag:0:1
+   python3 dv/mutants/draw.py --add --label draw5 --rev HEAD --share eq:0:1
+   python3 dv/mutants/draw.py --add --label draw6 --rev HEAD --share eq:0:1
