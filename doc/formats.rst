@@ -267,11 +267,15 @@ DFE 16 bits                                38.9 37.4 38.8 39.5  36.9 36.4 38.5 3
 DFE 16, FFE input 12 bits                  39.1 37.7 39.4 39.5  38.2 37.6 39.5 38.8  1.7    6.7
 plus FFE coefficient 16, error 8 bits      39.2 37.6 39.7 40.0  38.5 37.7 39.8 38.2  1.6    6.8
 four bits more in each of these four       39.2 37.6 39.6 40.0  38.6 37.9 40.0 13.6  1.5    7.0
+specified, 16-bit DFE with taper           39.1 37.5 39.2 39.6  37.0 36.5 38.6 36.7  3.2    6.0
 =========================================  ===================  ===================  =====  =========
 
-The last four rows set ``dfe_extra=4``, then ``ffe_x_frac=2`` in addition,
-then also ``ffe_c_extra=2 cerr_extra=2``, and in the last row 4 in each of
-these four fields.
+The four rows before the last set ``dfe_extra=4``, then ``ffe_x_frac=2`` in
+addition, then also ``ffe_c_extra=2 cerr_extra=2``, and then 4 in each of
+these four fields. The last row is the fixed-point row of the study in the
+present format (``python3 dv/model/study.py --quantities "fixed point"``, 371
+s), against the twin and fixed-point rows of the earlier runs. It lies within
+0.4 dB of the 16-bit row on every pair.
 
 Every run links with zero errors except the last, in which the slave's pair
 D collapsed during its decision-directed start in W1 (46,036 errors), as the

@@ -174,8 +174,20 @@ Targets
        a change of behaviour.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - met, with a small margin
-     - ``make synth`` reports +0.462 ns over the flop data pins, with 0.3625
+     - likely missed with the 16-bit DFE coefficient, not measured
+     - The 16-bit DFE coefficient lengthens the DFE path of the worst path
+       below. Synthesized and timed alone at the slow corner with 1.5 ns of
+       input delay and the same setup uncertainty (``syn/synth.tcl`` with
+       ``ALP_TOP=alp_dfe`` and an OpenROAD script that reads the platform
+       LEF files, since ``syn/sta_unit.tcl`` stops on a missing technology),
+       the worst flop path from ``mu`` falls from 4.62 to 3.69 ns of slack,
+       so the path below would end near -0.47 ns. ``make synth`` was not run
+       with the new format. The carry of the wider lane adder is the cost: a
+       carry-select form of ``alp_sat_add`` was tried and gained 0.04 ns. A
+       carry-in form that adds the dither carry in the lane adder instead of
+       before the shift would keep the same results, and the register on the
+       step exponents named below remains. Before the format change:
+       ``make synth`` reports +0.462 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
        path runs from a configuration register of alp_regs through the
        sequencer's gear multiplexer into the error scaling and a lane
