@@ -266,6 +266,9 @@ module alp_top #(
         .illegal_inc       (tx_illegal_inc)
     );
 
+    // The equalizers have no blind error, so the sequencer's blind controls go nowhere
+    assign unused_blind = ^{acq_blind, cfg_acq_blind_mu};
+
     // Pair slices
     // Start the master's fine gain at 1.0, because it sets its PGA before any filter trains
     wire [`ALP_FINE_W-1:0] afe_fine_init;
@@ -314,10 +317,7 @@ module alp_top #(
                 .dc_hold          (dc_hold),
                 .gain_hold        (gain_hold),
                 .far_silent       (rx_far_silent[p]),
-                // The acquisition has no blind start, so the slice's blind path is held off
-                .blind            (1'b0),
                 .ffe_hold         (ffe_hold[p]),
-                .blind_mu         ({`ALP_MU_W{1'b0}}),
                 .five_level       (rx_five_level[p*2 +: 2]),
                 .err_shift        (canc_err_shift),
                 .held_load        (held_load),
