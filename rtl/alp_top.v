@@ -266,9 +266,6 @@ module alp_top #(
         .illegal_inc       (tx_illegal_inc)
     );
 
-    // The equalizers have no blind error, so the sequencer's blind controls go nowhere
-    assign unused_blind = ^{acq_blind, cfg_acq_blind_mu};
-
     // Pair slices
     // Start the master's fine gain at 1.0, because it sets its PGA before any filter trains
     wire [`ALP_FINE_W-1:0] afe_fine_init;
