@@ -217,6 +217,14 @@ low, the symbol and soft outputs carry no meaning. Valid goes high once the
 sequencer enables the receive output after deskew, and it falls with link
 loss, with link enable cleared and with ``core_rst_n``.
 
+A pair received inverted is normal on a cable. The receiver takes each pair's
+sign from the marker of its training frames when the last deskew search of a
+training ends, and reports it in PAIR_STATUS.INVERTED. Every retrain decides
+it again. The symbols and soft values of an inverted pair leave negated, so the
+PCS sees every pair in the far end's sign. A soft value of -128 leaves as +127.
+The equalizers, cancellers and timing loop work on the received sign and are
+not changed by it.
+
 ``link_up`` is high while the sequencer is in link, which is also when
 ``s_pcs_tx_ready`` is high. It reads as STATUS.LINK_UP, and its edges set
 IRQ_STATUS.LINK_UP and IRQ_STATUS.LINK_DOWN.
@@ -320,7 +328,7 @@ Offset   Register          Contents
 0x0F0    HELD_FREQ         held timing loop frequency
 0x0F4    HELD_VALID        held state valid
 0x100    STATUS            sequencer state, gear, reason, link
-0x104    PAIR_STATUS       energy detect, pattern, deskew offsets
+0x104    PAIR_STATUS       energy detect, pattern, polarity, deskew offsets
 0x108    MSE_AB            MSE of pairs A and B
 0x10C    MSE_CD            MSE of pairs C and D
 0x110    SNR               SNR per pair
@@ -598,6 +606,7 @@ STATUS        16       LINK_UP       RO     0      the link is up
 STATUS        17       DIAG_BUSY     RO     0      the sequencer is in cable diagnostic mode
 PAIR_STATUS   3:0      ENERGY        RO     0      energy detected on pair p (bit p)
 PAIR_STATUS   7:4      PATTERN_OK    RO     0      training pattern good on pair p (bit 4+p)
+PAIR_STATUS   11:8     INVERTED      RO     0      pair p received inverted (bit 8+p)
 PAIR_STATUS   4p+19:   OFFSET_p      RO     0      deskew offset of pair p, symbols
               4p+16
 MSE_AB        15:0     MSE_A         RO     0      MSE of pair A

@@ -3,7 +3,11 @@ Deskew
 
 alp_deskew checks the training frames on every pair, measures how far each
 pair lags the latest one, and delays every pair so that the four pairs leave it
-aligned and paired as the far-end transmitter sent them. It also passes the
+aligned and paired as the far-end transmitter sent them. A pair received
+inverted, which is normal on a cable, is found from the sign of its training
+frames and leaves negated, so the PCS sees every pair in the far end's sign.
+The equalizers, cancellers and timing loop of that pair run on the received
+sign and are not changed. It also passes the
 frame events and the far-end flags to the sequencer, and tells each pair's
 slicer when the far end's data begins.
 
@@ -28,6 +32,8 @@ Port                   Dir    Use
 ``fail_timeout``       out    no valid frame on some pair in time, held likewise
 ``offset``             out    per pair lag behind the latest pair, 0 to 8 symbols
 ``pattern_ok``         out    per pair, the last frame was valid
+``inverted``           out    per pair, the frames arrived negated and the output
+                              of the pair is negated, set with ``offset``
 ``marker_seen``        out    pulse, a valid frame ended on some pair
 ``far_flags_valid``    out    pulse, a valid frame ended on pair A
 ``far_ready``          out    ready flag of the last valid frame on pair A
@@ -43,26 +49,35 @@ Frame checker
 
 Each pair runs the same checker on its own decisions, symbol by symbol, even
 before ``start`` and in link. A marker event is six consecutive decisions +2,
--2, +2, -2, -2, +2. The frame layout is the one of the transmitter page: the
-marker in symbols 0 to 5, the ready, short-retrain and end-of-training flags
-as balanced pairs in symbols 6 to 11, and the PRBS pattern in symbols 12 to
-255.
+-2, +2, -2, -2, +2 (a positive marker) or their negation -2, +2, -2, +2, +2,
+-2 (a negative marker). The frame layout is the one of the transmitter page:
+the marker in symbols 0 to 5, the ready, short-retrain and end-of-training
+flags as balanced pairs in symbols 6 to 11, and the PRBS pattern in symbols 12
+to 255.
+
+Every frame has the sign of the marker that started it. The checker reads the
+flags of a negative frame negated, so -2 +2 is a set flag there, and only a
+marker of the frame's own sign confirms it. The levels of the PRBS part and the
+balance of the flags do not depend on the sign.
 
 The checker is in one of three states.
 
-- Hunting. It counts nothing and waits for any marker event, which starts an
-  unconfirmed frame with the marker's last symbol at frame position 5.
-- Unconfirmed frame. The position counts modulo 256. A marker event whose last
-  symbol falls at position 5, where the previous frame predicts it, confirms
-  the new frame. A marker event ending at positions 6 to 16 overlaps the header
-  and is ignored. Any other marker event restarts the unconfirmed frame at
-  that marker, because the PRBS pattern contains the marker now and then (about
-  once in 17 frames) and the real marker must win.
+- Hunting. It counts nothing and waits for a marker event of either sign,
+  which starts an unconfirmed frame of that sign with the marker's last
+  symbol at frame position 5.
+- Unconfirmed frame. The position counts modulo 256. A marker event of the
+  frame's sign whose last symbol falls at position 5, where the previous frame
+  predicts it, confirms the new frame. A marker event ending at positions 6 to
+  16 overlaps the header and is ignored. Any other marker event, of either
+  sign, restarts the unconfirmed frame at that marker with its sign, because
+  the PRBS pattern contains either marker now and then (each about once in 17
+  frames) and the real marker must win.
 - Confirmed frame. Marker events away from position 5 are ignored.
 
-In both tracking states, a position 5 without a marker event sends the checker
-back to hunting, so a lost or moved frame costs one frame before the search
-starts again.
+In both tracking states, a position 5 without a marker event of the frame's
+sign sends the checker back to hunting, so a lost or moved frame costs one
+frame before the search starts again. A marker of the other sign at that
+position is taken at once as the hunting checker would take it.
 
 A confirmed frame is valid when each flag is a balanced pair (+2 -2 or -2 +2)
 and every symbol from 12 to 255 is -2, 0 or +2. The frame ends with its
@@ -78,7 +93,8 @@ frame end, so this happens only on a restart of the far end.
 invalid confirmed frame, and cleared whenever the checker leaves the confirmed
 state and by ``start``. ``marker_seen`` pulses for one clock when a valid frame
 ends on any pair. On pair A, ``far_flags_valid`` pulses with it while
-``far_ready`` and ``far_short`` take the frame's flags (+2 -2 is 1), and
+``far_ready`` and ``far_short`` take the frame's flags (+2 -2 is 1 in a
+positive frame, -2 +2 in a negative one), and
 ``far_eot`` pulses if the frame's end-of-training flag is set. The two flag
 outputs hold until the next valid frame on pair A and reset to 0. Each of
 these outputs changes one clock after the clock in which symbol 255 of the
@@ -133,6 +149,15 @@ Two clocks after the search ends, ``offset`` takes its new value, and one clock
 later ``done`` rises. After a skew failure the offsets keep their previous
 values. They change at no other time, and they reset to 0.
 
+The sign of each pair is decided with its offset. In the clock in which the
+search ends, every pair tracks a confirmed frame, and ``inverted[p]`` is set
+two clocks later, together with ``offset``, when that frame of pair *p* is
+negative. The bits then hold until the next ``start``, the core reset or
+``cfg_loopback``, each of which clears them in its clock. A skew failure
+leaves them cleared. Every training and every retrain begins its searches with
+``start``, so a pair whose sign changes between trainings is decided afresh. The bits read as
+PAIR_STATUS.INVERTED.
+
 Output and latency
 ------------------
 
@@ -149,6 +174,12 @@ otherwise. While the offsets hold, every input symbol leaves exactly once and in
 order. ``m_pcs_rx_valid`` is ``rx_enable`` and ``done``, and it is low while
 ``rst_n`` is low.
 
+A pair whose ``inverted`` bit is set in clock *t* leaves negated from the
+output register of that clock. Its decisions are negated in two's complement,
+which is exact for the -2 to +2 that the slicer delivers, and its soft values
+are negated with -128 saturating to +127. The bit does not move while ``done``
+is high, so the sign, like the offset, is fixed for the whole link.
+
 100BASE-TX mode
 ---------------
 
@@ -156,7 +187,9 @@ In build T with ``cfg_mode_100tx`` set, the decisions and soft values of pair
 ``cfg_rx_pair`` leave in the pair A slot with one clock of latency and the
 other slots are zero. Each decision is shifted right by one bit, so the
 three-level decisions -2, 0 and +2 leave as -1, 0 and +1, the symbol values of
-100BASE-TX. The soft values are passed unchanged. ``m_pcs_rx_valid`` then follows ``rx_enable`` alone. A
+100BASE-TX. The soft values are passed unchanged, and no sign is applied,
+because MLT-3 is decoded from its transitions. A search in this mode leaves
+every ``inverted`` bit at 0. ``m_pcs_rx_valid`` then follows ``rx_enable`` alone. A
 ``start`` in this mode raises ``done`` four clocks later with every offset 0
 and no search. The frame checker keeps running but sees no markers.
 
@@ -164,7 +197,8 @@ Loopback
 --------
 
 With ``cfg_loopback`` set, the decisions come from the own transmitter and no
-training frame arrives, so no search can end. The offsets are then held at 0,
+training frame arrives, so no search can end. The ``inverted`` bits are
+cleared and the offsets are held at 0,
 which gives the one clock of latency of an offset of 0 on every pair, and
 ``m_pcs_rx_valid`` follows ``rx_enable`` alone. Outside 100BASE-TX mode the
 first clock of ``rx_enable`` with ``cfg_loopback`` set raises every
@@ -180,13 +214,17 @@ frames and data on the four pairs with its own delay per pair, predicts the
 offsets and the common delay from those, and compares every output symbol and
 soft value with the transmitted one. It checks the far flags of every frame
 against the flags it sent, and the five-level bits of every clock against the
-first data symbol, the pair's delay and ``ALP_DFE_LAT``. The chain testbench
+first data symbol, the pair's delay and ``ALP_DFE_LAT``. It can negate any
+pair's decisions on their way in, as an inverted cable pair does, and then
+expects the transmitted decisions and the negated soft values at the output. The chain testbench
 ``dv/tests/unit/deskew/tb_txdsk_chain.sv`` feeds the symbols of alp_tx into
 alp_deskew through a delay per pair and checks the same bits against the clock
 in which the transmitter switches to data. The bound checker
 ``dv/checkers/alp_deskew_check.sv`` keeps its own copy of the inputs and
 asserts in every clock with ``done`` that each pair's output is its input at
-the delay in force, and that the delays do not move while ``done`` is held. It
+the delay in force, negated as its ``inverted`` bit says, and that the delays
+and the bits do not move while ``done`` is held. It asserts that ``start``,
+the core reset and ``cfg_loopback`` clear the bits. It
 also asserts that ``far_eot`` comes only with ``far_flags_valid``, that the
 five-level bits clear after a reset or ``start``, fall at no other time, and
 that an even bit is never set without its odd bit.
@@ -212,6 +250,10 @@ deskew_tx_chain         alp_tx into alp_deskew through per-pair delays, 18 link 
                         starts in both roles at skews 0 to 8, end-of-training frame   pulses, every five-level
                         then PCS data                                                 bit matches
 deskew_mode100          100BASE-TX pass-through in build T                            4,800 symbols match
+deskew_polarity         24 trainings with pairs received inverted: none, each pair    see below
+                        alone, all, A and C, then random signs, so that pairs change
+                        sign between trainings, each with the end-of-training frame,
+                        data and a restart by ``start`` or reset
 deskew_formal_fifo      SymbiYosys k-induction (depth 12) of the FIFO property, the   proved
                         offset range and stable offsets, and of the five-level bits
                         clearing on restart with no even bit before its odd bit,
