@@ -7,7 +7,7 @@ import numpy as np
 from .afe import FINE_ONE, pga_gain, scale_fine
 from .channel import OSR
 from .pairslice import Controls, PairSlice
-from .tx import FRAME_SYMS, LINE_SYMS, shape, training_symbols
+from .tx import FRAME_SYMS, LINE_SYMS, MARKER, shape, training_symbols
 
 PAIRS = 4
 ENDS = 2
@@ -92,6 +92,14 @@ class Geometry:
         """(taps, lag): ADC sample n holds sum over j of taps[j] * dac[n - lag - j]."""
         whole, phase = divmod(offset, OSR)
         return self.case.symbol_response(name, phase), ADC_LAG - whole
+
+
+def receive_output(decisions, soft, inverted):
+    """Decisions and soft values of one pair as alp_deskew delivers them: negated on an inverted pair,
+    with a soft value of -128 saturating to +127."""
+    if not inverted:
+        return decisions, soft
+    return -decisions, None if soft is None else np.minimum(-np.asarray(soft, dtype=np.int64), 127)
 
 
 def convolve_at(taps, lag, dac, length):
@@ -355,7 +363,8 @@ class Link:
                             self.ctl.fine_gain[rows].tolist()))
 
     def _deskew(self, clock):
-        """Decision delay per row from the last training symbols, and the five-level switch per row."""
+        """Decision delay per row from the last training symbols, the pair's sign from its last marker, and the
+        five-level switch per row."""
         t = self.timeline
         span = 1 << 12
         stop = 2 * clock
@@ -367,9 +376,12 @@ class Link:
             decisions = self.dec_log[row, stop - span:stop].astype(np.float64)
             scores = np.array([np.dot(decisions, far[stop - span - lag:stop - lag]) for lag in range(0, 400)])
 
-            # Take an inverted pair as it is, the slicer and the equalizers are symmetric
+            # Find the delay in either sign, then take the sign of the last marker as alp_deskew does
             delay[row] = int(np.argmax(np.abs(scores)))
-            polarity[row] = 1 if scores[delay[row]] > 0 else -1
+            first, _ = [burst for burst in t.transmit(1 - end)[1] if 2 * burst[0] <= stop - delay[row]][-1]
+            marker = 2 * first + (stop - delay[row] - len(MARKER) - 2 * first) // FRAME_SYMS * FRAME_SYMS
+            seen = tuple(self.dec_log[row, marker + delay[row]:marker + delay[row] + len(MARKER)])
+            polarity[row] = 1 if seen == MARKER else -1 if seen == tuple(-m for m in MARKER) else 0
         self.delay = delay
         self.polarity = polarity
         self.switch = 2 * np.array([t.data[1 - end] for end in self.end_of_row]) + delay
@@ -516,7 +528,9 @@ class Link:
             for row in range(self.rows):
                 end, pair = self.end_of_row[row], self.pair_of_row[row]
                 first = int(self.switch[row]) + 2 * 1024
-                decided = self.dec_log[row, first:stop] * self.polarity[row]
+                decided, _ = receive_output(self.dec_log[row, first:stop].astype(np.int64), None,
+                                            self.polarity[row] < 0)
+                decided = decided if self.polarity[row] else np.full(decided.shape, 3)
                 sent = self.symbols[1 - end, pair, first - self.delay[row]:stop - self.delay[row]]
                 errors[row] = np.sum(decided != sent)
                 counted[row] = decided.size
