@@ -22,6 +22,7 @@ module alp_deskew #(
     output wire                                          fail_timeout,
     output wire [`ALP_PAIRS*4-1:0]                       offset,
     output wire [`ALP_PAIRS-1:0]                         pattern_ok,
+    output wire [`ALP_PAIRS-1:0]                         inverted,
     output wire                                          marker_seen,
     output wire                                          far_flags_valid,
     output wire                                          far_ready,
@@ -44,6 +45,8 @@ module alp_deskew #(
     localparam integer RECENT_SYMS = `ALP_MARKER_SYMS + 1;
 
     localparam signed [LAG_W:0] SKEW_MAX = 9'sd8;
+    localparam [FW-1:0] SOFT_MIN = {1'b1, {(FW - 1) {1'b0}}};
+    localparam [FW-1:0] SOFT_MAX = {1'b0, {(FW - 1) {1'b1}}};
 
     // Search states
     localparam [2:0] ST_IDLE = 3'd0;
@@ -65,6 +68,7 @@ module alp_deskew #(
 
     reg  [2:0]                 state_reg;
     wire [NP-1:0]              pattern_ok_all;
+    wire [NP-1:0]              frame_inverted;
     wire [NP*POS_W-1:0]        position;
     wire [NP-1:0]              frame_end;
     wire [2:0]                 flags_a;
@@ -107,6 +111,7 @@ module alp_deskew #(
                 .frame_flags(flags),
                 .position   (position[p*POS_W+:POS_W]),
                 .pattern_ok (pattern_ok_all[p]),
+                .inverted   (frame_inverted[p]),
                 .five_level (frame_five_level[2*p+:2])
             );
 
@@ -146,14 +151,16 @@ module alp_deskew #(
         end
     end
 
-    // Measure the lag of every pair behind pair A
+    // Measure the lag of every pair behind pair A, and note the sign of its frames
     reg  [NP*LAG_W-1:0] lag_reg;
+    reg  [NP-1:0]       found_inverted_reg;
     wire                found;
 
     assign found = (&pattern_ok_all) || mode_100tx;
 
     always @(posedge clk) begin
         if (state_reg == ST_SEARCH && found) begin
+            found_inverted_reg <= mode_100tx ? {NP{1'b0}} : frame_inverted;
             lag_reg[0+:LAG_W] <= {LAG_W{1'b0}};
             lag_reg[LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : position[0+:LAG_W] - position[POS_W+:LAG_W];
             lag_reg[2*LAG_W+:LAG_W] <= mode_100tx ? {LAG_W{1'b0}} : position[0+:LAG_W] - position[2*POS_W+:LAG_W];
@@ -247,6 +254,28 @@ module alp_deskew #(
         end
     end
 
+    // Take the pair signs with the offsets, and clear them for the next search
+    reg [NP-1:0] inverted_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || start || cfg_loopback) begin
+            inverted_reg <= {NP{1'b0}};
+        end else if (state_reg == ST_MEASURE && !skew_fail) begin
+            inverted_reg <= found_inverted_reg;
+        end
+    end
+
+    // Negate a decision, and a soft value with -128 saturating to +127
+    function automatic [XW-1:0] negate(input [XW-1:0] value);
+        reg [SW-1:0] decision;
+        reg [FW-1:0] soft_value;
+        begin
+            decision = -value[SW-1:0];
+            soft_value = (value[XW-1:SW] == SOFT_MIN) ? SOFT_MAX : -value[XW-1:SW];
+            negate = {soft_value, decision};
+        end
+    endfunction
+
     // Read every pair at its delay
     reg [NP*2*SW-1:0] out_sym_reg;
     reg [NP*2*FW-1:0] out_soft_reg;
@@ -256,6 +285,8 @@ module alp_deskew #(
             wire [OFS_W-1:0] delay;
             wire [XW-1:0]    read_even;
             wire [XW-1:0]    read_odd;
+            wire [XW-1:0]    signed_even;
+            wire [XW-1:0]    signed_odd;
             wire [XW-1:0]    pass_even;
             wire [XW-1:0]    pass_odd;
             wire [XW-1:0]    stored [0:HIST_SYMS-1];
@@ -268,6 +299,8 @@ module alp_deskew #(
             assign delay = offset_reg[p*OFS_W+:OFS_W];
             assign read_odd = stored[delay];
             assign read_even = stored[delay+1'b1];
+            assign signed_odd = inverted_reg[p] ? negate(read_odd) : read_odd;
+            assign signed_even = inverted_reg[p] ? negate(read_even) : read_even;
 
             // Pass the 100BASE-TX pair through in the pair A slot
             if (p == 0) begin : g_pass_a
@@ -292,8 +325,8 @@ module alp_deskew #(
                     out_sym_reg[p*2*SW+:2*SW] <= {pass_odd[SW-1], pass_odd[SW-1:1], pass_even[SW-1], pass_even[SW-1:1]};
                     out_soft_reg[p*2*FW+:2*FW] <= {pass_odd[XW-1:SW], pass_even[XW-1:SW]};
                 end else begin
-                    out_sym_reg[p*2*SW+:2*SW] <= {read_odd[SW-1:0], read_even[SW-1:0]};
-                    out_soft_reg[p*2*FW+:2*FW] <= {read_odd[XW-1:SW], read_even[XW-1:SW]};
+                    out_sym_reg[p*2*SW+:2*SW] <= {signed_odd[SW-1:0], signed_even[SW-1:0]};
+                    out_soft_reg[p*2*FW+:2*FW] <= {signed_odd[XW-1:SW], signed_even[XW-1:SW]};
                 end
             end
         end
@@ -322,6 +355,7 @@ module alp_deskew #(
     assign m_pcs_rx_valid = rst_n && rx_enable && (done || mode_100tx || cfg_loopback);
     assign offset = offset_reg;
     assign pattern_ok = pattern_ok_all;
+    assign inverted = inverted_reg;
     assign marker_seen = marker_seen_reg;
     assign far_flags_valid = far_flags_valid_reg;
     assign far_ready = far_ready_reg;

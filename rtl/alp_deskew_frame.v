@@ -11,6 +11,7 @@ module alp_deskew_frame (
     output wire [2:0]                                 frame_flags,
     output wire [7:0]                                 position,
     output wire                                       pattern_ok,
+    output wire                                       inverted,
     output wire [1:0]                                 five_level
 );
 
@@ -18,7 +19,7 @@ module alp_deskew_frame (
     localparam integer RECENT_SYMS = `ALP_MARKER_SYMS + 1;
     localparam integer POS_W = 8;
     localparam integer FLAGS_W = 3;
-    localparam integer STATE_W = 3 + FLAGS_W + POS_W;
+    localparam integer STATE_W = 4 + FLAGS_W + POS_W;
 
     // Frame positions of the symbols, counted from frame symbol 0
     localparam [POS_W-1:0] POS_MARKER_LAST = `ALP_MARKER_SYMS - 1;
@@ -46,16 +47,19 @@ module alp_deskew_frame (
     localparam integer FLAG_EOT = 2;
 
     // State fields: tracking a frame, its marker came where the last frame predicted it,
-    // every symbol so far was legal, the flags, the position of the last symbol
+    // every symbol so far was legal, the flags, the position of the last symbol, and the
+    // frame was received inverted
     localparam integer F_POS = 0;
     localparam integer F_FLAGS = POS_W;
     localparam integer F_GOOD = POS_W + FLAGS_W;
     localparam integer F_SYNC = F_GOOD + 1;
     localparam integer F_TRACK = F_SYNC + 1;
+    localparam integer F_INVERT = F_TRACK + 1;
 
     // Step the checker by one symbol
-    function automatic [STATE_W+1:0] step(input [STATE_W-1:0] state, input marker, input [SW-1:0] symbol,
-                                          input [SW-1:0] previous);
+    function automatic [STATE_W+1:0] step(input [STATE_W-1:0] state, input marker_plus, input marker_minus,
+                                          input [SW-1:0] symbol, input [SW-1:0] previous);
+        reg             invert;
         reg             track;
         reg             sync;
         reg             good;
@@ -64,13 +68,20 @@ module alp_deskew_frame (
         reg             flag_pair;
         reg             legal;
         reg             frame_done;
+        reg             marker;
+        reg             expected;
+        reg [SW-1:0]    flag_set;
         begin
+            invert = state[F_INVERT];
             track = state[F_TRACK];
             sync = state[F_SYNC];
             good = state[F_GOOD];
             flags = state[F_FLAGS+:FLAGS_W];
             index = state[F_POS+:POS_W] + 1'b1;
             frame_done = 1'b0;
+            marker = marker_plus || marker_minus;
+            expected = invert ? marker_minus : marker_plus;
+            flag_set = invert ? SYM_MINUS2 : SYM_PLUS2;
 
             flag_pair = ((previous == SYM_PLUS2) && (symbol == SYM_MINUS2)) ||
                         ((previous == SYM_MINUS2) && (symbol == SYM_PLUS2));
@@ -78,41 +89,40 @@ module alp_deskew_frame (
                     ((symbol == SYM_PLUS2) || (symbol == SYM_MINUS2) || (symbol == SYM_ZERO)) :
                     (index == POS_READY || index == POS_SHORT || index == POS_EOT) ? flag_pair : 1'b1;
 
-            if (!track) begin
-                // Hunt for any marker
-                if (marker) begin
-                    track = 1'b1;
-                    sync = 1'b0;
-                    good = 1'b1;
-                    flags = {FLAGS_W{1'b0}};
-                    index = POS_MARKER_LAST;
-                end
-            end else if (index == POS_MARKER_LAST) begin
-                // Confirm the frame with the marker where it was predicted, or start hunting
-                track = marker;
-                sync = marker;
+            if (track && index == POS_MARKER_LAST && expected) begin
+                // Confirm the frame with the marker where it was predicted
+                sync = 1'b1;
                 good = 1'b1;
                 flags = {FLAGS_W{1'b0}};
-            end else if (marker && !sync && (index < POS_MARKER_LAST || index > POS_OVERLAP_LAST)) begin
-                // Move an unconfirmed frame to a later marker
+            end else if (marker && (!track || index == POS_MARKER_LAST ||
+                                    (!sync && (index < POS_MARKER_LAST || index > POS_OVERLAP_LAST)))) begin
+                // Start an unconfirmed frame at a marker of either sign. A frame whose marker is
+                // missing at its predicted place hunts again from this symbol on.
+                track = 1'b1;
+                sync = 1'b0;
                 good = 1'b1;
                 flags = {FLAGS_W{1'b0}};
                 index = POS_MARKER_LAST;
+                invert = marker_minus;
+            end else if (!track || index == POS_MARKER_LAST) begin
+                // Hunt for a marker
+                track = 1'b0;
+                sync = 1'b0;
             end else begin
                 good = good && legal;
                 if (index == POS_READY) begin
-                    flags[FLAG_READY] = (previous == SYM_PLUS2);
+                    flags[FLAG_READY] = (previous == flag_set);
                 end
                 if (index == POS_SHORT) begin
-                    flags[FLAG_SHORT] = (previous == SYM_PLUS2);
+                    flags[FLAG_SHORT] = (previous == flag_set);
                 end
                 if (index == POS_EOT) begin
-                    flags[FLAG_EOT] = (previous == SYM_PLUS2);
+                    flags[FLAG_EOT] = (previous == flag_set);
                 end
                 frame_done = sync && (index == POS_FRAME_LAST);
             end
 
-            step = {frame_done, frame_done && good, track, sync, good, flags, index};
+            step = {frame_done, frame_done && good, invert, track, sync, good, flags, index};
         end
     endfunction
 
@@ -121,8 +131,10 @@ module alp_deskew_frame (
     reg  [1:0]         five_level_reg;
 
     wire [SW-1:0]      sym [0:RECENT_SYMS-1];
-    wire               marker_even;
-    wire               marker_odd;
+    wire               plus_even;
+    wire               plus_odd;
+    wire               minus_even;
+    wire               minus_odd;
     wire [STATE_W+1:0] even_step;
     wire [STATE_W+1:0] odd_step;
     wire [STATE_W-1:0] state_next;
@@ -138,15 +150,19 @@ module alp_deskew_frame (
         end
     endgenerate
 
-    // Find a marker +2 -2 +2 -2 -2 +2 ending on the even or the odd symbol
-    assign marker_even = (sym[6] == SYM_PLUS2) && (sym[5] == SYM_MINUS2) && (sym[4] == SYM_PLUS2) &&
-                         (sym[3] == SYM_MINUS2) && (sym[2] == SYM_MINUS2) && (sym[1] == SYM_PLUS2);
-    assign marker_odd = (sym[5] == SYM_PLUS2) && (sym[4] == SYM_MINUS2) && (sym[3] == SYM_PLUS2) &&
-                        (sym[2] == SYM_MINUS2) && (sym[1] == SYM_MINUS2) && (sym[0] == SYM_PLUS2);
+    // Find a marker +2 -2 +2 -2 -2 +2, or its negation, ending on the even or the odd symbol
+    assign plus_even = (sym[6] == SYM_PLUS2) && (sym[5] == SYM_MINUS2) && (sym[4] == SYM_PLUS2) &&
+                       (sym[3] == SYM_MINUS2) && (sym[2] == SYM_MINUS2) && (sym[1] == SYM_PLUS2);
+    assign plus_odd = (sym[5] == SYM_PLUS2) && (sym[4] == SYM_MINUS2) && (sym[3] == SYM_PLUS2) &&
+                      (sym[2] == SYM_MINUS2) && (sym[1] == SYM_MINUS2) && (sym[0] == SYM_PLUS2);
+    assign minus_even = (sym[6] == SYM_MINUS2) && (sym[5] == SYM_PLUS2) && (sym[4] == SYM_MINUS2) &&
+                        (sym[3] == SYM_PLUS2) && (sym[2] == SYM_PLUS2) && (sym[1] == SYM_MINUS2);
+    assign minus_odd = (sym[5] == SYM_MINUS2) && (sym[4] == SYM_PLUS2) && (sym[3] == SYM_MINUS2) &&
+                       (sym[2] == SYM_PLUS2) && (sym[1] == SYM_PLUS2) && (sym[0] == SYM_MINUS2);
 
     // Step the even symbol, then the odd one
-    assign even_step = step(state_reg, marker_even, sym[1], sym[2]);
-    assign odd_step = step(even_step[STATE_W-1:0], marker_odd, sym[0], sym[1]);
+    assign even_step = step(state_reg, plus_even, minus_even, sym[1], sym[2]);
+    assign odd_step = step(even_step[STATE_W-1:0], plus_odd, minus_odd, sym[0], sym[1]);
     assign state_next = odd_step[STATE_W-1:0];
 
     assign done_even = even_step[STATE_W+1];
@@ -199,6 +215,7 @@ module alp_deskew_frame (
     assign frame_flags = done_even ? even_step[F_FLAGS+:FLAGS_W] : odd_step[F_FLAGS+:FLAGS_W];
     assign position = state_reg[F_POS+:POS_W];
     assign pattern_ok = pattern_ok_reg;
+    assign inverted = state_reg[F_INVERT];
     assign five_level = five_level_reg;
 
 endmodule

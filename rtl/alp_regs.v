@@ -129,6 +129,7 @@ module alp_regs #(
     input  wire [3:0]                                    tx_illegal_inc,
     input  wire [`ALP_PAIRS*4-1:0]                       dsk_offset,
     input  wire [`ALP_PAIRS-1:0]                         pattern_ok,
+    input  wire [`ALP_PAIRS-1:0]                         pair_inverted,
     input  wire [`ALP_SAT_W-1:0]                         sat_event
 );
 
@@ -277,7 +278,7 @@ module alp_regs #(
             `ALP_A_HELD_FREQ:     read_value = {16'd0, cfg_held_freq};
             `ALP_A_HELD_VALID:    read_value = {31'd0, cfg_held_valid};
             `ALP_A_STATUS:        read_value = {14'd0, diag_busy, link_up, seq_reason, 2'd0, seq_gear, 3'd0, seq_state};
-            `ALP_A_PAIR_STATUS:   read_value = {dsk_offset, 8'd0, pattern_ok, energy_det};
+            `ALP_A_PAIR_STATUS:   read_value = {dsk_offset, 4'd0, pair_inverted, pattern_ok, energy_det};
             `ALP_A_MSE_AB:        read_value = mse[0*32+:32];
             `ALP_A_MSE_CD:        read_value = mse[1*32+:32];
             `ALP_A_SNR:           read_value = snr;

@@ -231,6 +231,7 @@ module alp_top #(
     wire [NP*2-1:0]                   rx_five_level;
     wire                              clip_over;
     wire [NP-1:0]                     pair_pattern_ok;
+    wire [NP-1:0]                     pair_inverted;
 
     wire [LW*NP-1:0]                  tx_lines;
     wire [XW-1:0]                     cap_data_pair [0:NP-1];
@@ -408,6 +409,7 @@ module alp_top #(
         .fail_timeout     (dsk_fail_timeout),
         .offset           (dsk_offset),
         .pattern_ok       (pair_pattern_ok),
+        .inverted         (pair_inverted),
         .marker_seen      (marker_seen),
         .far_flags_valid  (far_flags_valid),
         .far_ready        (far_ready),
@@ -734,6 +736,7 @@ module alp_top #(
         .tx_illegal_inc   (tx_illegal_inc),
         .dsk_offset       (dsk_offset),
         .pattern_ok       (pair_pattern_ok),
+        .pair_inverted    (pair_inverted),
         .sat_event        (sat_event)
     );
 

@@ -250,12 +250,13 @@ deskew_tx_chain         alp_tx into alp_deskew through per-pair delays, 18 link 
                         starts in both roles at skews 0 to 8, end-of-training frame   pulses, every five-level
                         then PCS data                                                 bit matches
 deskew_mode100          100BASE-TX pass-through in build T                            4,800 symbols match
-deskew_polarity         24 trainings with pairs received inverted: none, each pair    see below
-                        alone, all, A and C, then random signs, so that pairs change
-                        sign between trainings, each with the end-of-training frame,
-                        data and a restart by ``start`` or reset
-deskew_formal_fifo      SymbiYosys k-induction (depth 12) of the FIFO property, the   proved
-                        offset range and stable offsets, and of the five-level bits
-                        clearing on restart with no even bit before its odd bit,
-                        from any decisions
+deskew_polarity         24 trainings with pairs received inverted: none, each pair    signs, offsets, far flags,
+                        alone, all, A and C, then random signs, so that pairs change  451,048 symbols, 96
+                        sign between trainings, each with the end-of-training frame,  five-level rises and 686
+                        data and a restart by ``start`` or reset                      soft values of -128 match
+deskew_formal_fifo      SymbiYosys k-induction (depth 12) of the FIFO property with   proved
+                        each pair in its sign, the offset range, stable offsets and
+                        signs, and of the five-level bits and the signs clearing on
+                        restart with no even bit before its odd bit, from any
+                        decisions
 ======================  ============================================================  ===========================

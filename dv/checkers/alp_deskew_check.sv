@@ -18,6 +18,7 @@ module alp_deskew_check (
     input wire                                 fail_timeout,
     input wire [`ALP_PAIRS*4-1:0]              offset,
     input wire [`ALP_PAIRS-1:0]                pattern_ok,
+    input wire [`ALP_PAIRS-1:0]                inverted,
     input wire                                 marker_seen,
     input wire                                 far_flags_valid,
     input wire                                 far_eot,
@@ -39,6 +40,18 @@ module alp_deskew_check (
     integer p;
     integer i;
 
+    // Negate a decision, and a soft value with -128 saturating to +127
+    function automatic [XW-1:0] negate(input [XW-1:0] value);
+        logic signed [FW:0] soft_value;
+        begin
+            soft_value = -$signed({value[XW-1], value[XW-1:SW]});
+            if (soft_value > 127) begin
+                soft_value = 127;
+            end
+            negate = {soft_value[FW-1:0], 3'(-value[SW-1:0])};
+        end
+    endfunction
+
     genvar g;
     generate
         for (g = 0; g < NP; g = g + 1) begin : g_now
@@ -59,7 +72,9 @@ module alp_deskew_check (
                 column[i] = kept_reg[p][i-2];
             end
             delay = offset[p*4+:4];
-            if (delay + 1 < KEEP) begin
+            if (delay + 1 < KEEP && inverted[p]) begin
+                expected_reg[p] <= {negate(column[delay]), negate(column[delay+1])};
+            end else if (delay + 1 < KEEP) begin
                 expected_reg[p] <= {column[delay], column[delay+1]};
             end else begin
                 expected_reg[p] <= {(2 * XW) {1'bx}};
@@ -84,6 +99,13 @@ module alp_deskew_check (
 
     assert property (@(posedge clk) disable iff (!rst_n) done && $past(done) |-> $stable(offset))
     else $error("alp_deskew_check: offsets moved while done");
+
+    // Pair signs are cleared by a restart and in loopback, and hold while done
+    assert property (@(posedge clk) disable iff (!rst_n) done && $past(done) |-> $stable(inverted))
+    else $error("alp_deskew_check: pair signs moved while done");
+
+    assert property (@(posedge clk) !rst_n || start || cfg_loopback |=> (inverted == {NP{1'b0}}))
+    else $error("alp_deskew_check: pair signs not cleared by reset, start or loopback");
 
     // Every input symbol leaves once, in order, at the fixed delay
     generate
@@ -151,6 +173,7 @@ bind alp_deskew alp_deskew_check u_deskew_check (
     .fail_timeout   (fail_timeout),
     .offset         (offset),
     .pattern_ok     (pattern_ok),
+    .inverted       (inverted),
     .marker_seen    (marker_seen),
     .far_flags_valid(far_flags_valid),
     .far_eot        (far_eot),

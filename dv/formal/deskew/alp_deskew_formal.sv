@@ -26,6 +26,7 @@ module alp_deskew_formal (
     wire               fail_timeout;
     wire [NP*OFS_W-1:0] offset;
     wire [NP-1:0]      pattern_ok;
+    wire [NP-1:0]      inverted;
     wire               marker_seen;
     wire               far_flags_valid;
     wire               far_ready;
@@ -53,6 +54,7 @@ module alp_deskew_formal (
         .fail_timeout   (fail_timeout),
         .offset         (offset),
         .pattern_ok     (pattern_ok),
+        .inverted       (inverted),
         .marker_seen    (marker_seen),
         .far_flags_valid(far_flags_valid),
         .far_ready      (far_ready),
@@ -79,10 +81,32 @@ module alp_deskew_formal (
     reg  [NP*2*XW-1:0]    expected_reg;
     reg                   kept_valid_reg;
     reg  [NP*OFS_W-1:0]   offset_last_reg;
+    reg  [NP-1:0]         inverted_last_reg;
     reg                   done_last_reg;
     reg                   restart_last_reg;
     reg  [NP*KEEP*XW-1:0] column;
     integer p;
+
+    // Negate a decision, and a soft value with -128 saturating to +127
+    function automatic [XW-1:0] negate(input [XW-1:0] value);
+        reg [SW-1:0] decision;
+        reg [FW-1:0] soft_value;
+        begin
+            decision = -value[SW-1:0];
+            soft_value = (value[XW-1:SW] == 8'h80) ? 8'h7F : -value[XW-1:SW];
+            negate = {soft_value, decision};
+        end
+    endfunction
+
+    // Take one kept symbol of a pair at a delay, in the pair's sign
+    function automatic [XW-1:0] read(input [NP*KEEP*XW-1:0] kept, input integer pair, input integer index,
+                                     input sign);
+        reg [XW-1:0] value;
+        begin
+            value = kept[(pair*KEEP+index)*XW+:XW];
+            read = sign ? negate(value) : value;
+        end
+    endfunction
 
     always @(*) begin
         for (p = 0; p < NP; p = p + 1) begin
@@ -100,11 +124,13 @@ module alp_deskew_formal (
         kept_reg <= column;
         kept_valid_reg <= started_reg;
         offset_last_reg <= offset;
+        inverted_last_reg <= inverted;
         done_last_reg <= done && rst_n;
         restart_last_reg <= !rst_n || start;
         for (p = 0; p < NP; p = p + 1) begin
             expected_reg[p*2*XW+:2*XW] <= {
-                column[(p*KEEP+offset[p*OFS_W+:OFS_W])*XW+:XW], column[(p*KEEP+offset[p*OFS_W+:OFS_W]+1)*XW+:XW]
+                read(column, p, offset[p*OFS_W+:OFS_W], inverted[p]),
+                read(column, p, offset[p*OFS_W+:OFS_W] + 1, inverted[p])
             };
         end
     end
@@ -131,6 +157,7 @@ module alp_deskew_formal (
         end
         if (started_reg && rst_n && done && done_last_reg) begin
             assert (offset == offset_last_reg);
+            assert (inverted == inverted_last_reg);
         end
         if (started_reg) begin
             assert (!m_pcs_rx_valid || (rst_n && rx_enable && done));
@@ -139,6 +166,7 @@ module alp_deskew_formal (
         // Five-level bits drop on a restart, and an even bit never comes before its odd bit
         if (started_reg && restart_last_reg) begin
             assert (rx_five_level == {(2 * NP) {1'b0}});
+            assert (inverted == {NP{1'b0}});
         end
         for (p = 0; p < NP; p = p + 1) begin
             if (started_reg && rx_five_level[2*p]) begin

@@ -42,6 +42,7 @@ module tb_alp_deskew;
     wire                         fail_timeout;
     wire [NP*4-1:0]              offset;
     wire [NP-1:0]                pattern_ok;
+    wire [NP-1:0]                inverted;
     wire                         marker_seen;
     wire                         far_flags_valid;
     wire                         far_ready;
@@ -67,6 +68,7 @@ module tb_alp_deskew;
         .fail_timeout   (fail_timeout),
         .offset         (offset),
         .pattern_ok     (pattern_ok),
+        .inverted       (inverted),
         .marker_seen    (marker_seen),
         .far_flags_valid(far_flags_valid),
         .far_ready      (far_ready),
@@ -81,6 +83,8 @@ module tb_alp_deskew;
     reg [2:0]    frame_flags [0:63];
 
     integer kind [0:NP-1];
+    integer invert [0:NP-1];
+    integer saturated_checks;
     integer origin;
     integer delay [0:NP-1];
     integer corrupt_pair;
@@ -207,19 +211,29 @@ module tb_alp_deskew;
         end
     endtask
 
+    // Soft value of an inverted pair as it leaves: negated, with -128 saturating to +127
+    function automatic [FW-1:0] negate_soft(input [FW-1:0] value);
+        negate_soft = (value == 8'h80) ? 8'h7F : -value;
+    endfunction
+
     // Compare the outputs of the last clock with the transmitted symbols
     task automatic check_outputs();
         integer p;
         integer s;
         integer n;
+        reg [FW-1:0] want_soft;
         begin
             if (checking != 0 && done) begin
                 for (p = 0; p < NP; p = p + 1) begin
                     for (s = 0; s < 2; s = s + 1) begin
                         n = 2 * clock_index + s - expect_delay;
+                        want_soft = (invert[p] != 0) ? negate_soft(tx_soft[p][n%DEPTH]) : tx_soft[p][n%DEPTH];
                         if (m_pcs_rx_symbol[(2*p+s)*SW+:SW] !== tx_sym[p][n%DEPTH] ||
-                            m_pcs_rx_soft[(2*p+s)*FW+:FW] !== tx_soft[p][n%DEPTH]) begin
+                            m_pcs_rx_soft[(2*p+s)*FW+:FW] !== want_soft) begin
                             fail($sformatf("pair %0d slot %0d differs from transmit symbol %0d", p, s, n));
+                        end
+                        if (invert[p] != 0 && tx_soft[p][n%DEPTH] == 8'h80) begin
+                            saturated_checks = saturated_checks + 1;
                         end
                         checked_symbols = checked_symbols + 1;
                     end
@@ -325,6 +339,11 @@ module tb_alp_deskew;
                     symbol = tx_sym[p][n%DEPTH];
                     if (p == corrupt_pair && n == corrupt_at) begin
                         symbol = 3'b001;
+                    end
+                    // A pair received inverted delivers negated decisions, and its soft values
+                    // are the random ones of the stream
+                    if (invert[p] != 0) begin
+                        symbol = -symbol;
                     end
                     dec_sym[(2*p+s)*SW+:SW] = symbol;
                     dec_soft[(2*p+s)*FW+:FW] = tx_soft[p][n%DEPTH];
@@ -678,11 +697,9 @@ module tb_alp_deskew;
         end
     endtask
 
-    // Five-level timing at every skew with the pairs out of order
-    task automatic scenario_five();
-        integer skew;
-        integer repeat_index;
-        integer round;
+    // One training at the given skew with the pairs out of order, then the end-of-training
+    // frame and data, then a restart by start or by reset
+    task automatic eot_round(input integer round, input integer skew, input integer extra_clocks);
         integer order [0:NP-1];
         integer level [0:NP-1];
         integer i;
@@ -692,80 +709,135 @@ module tb_alp_deskew;
         integer result;
         integer spread;
         integer latest;
+        reg [NP-1:0] want_inverted;
+        begin
+            // Draw an arrival order and levels from 0 to the skew
+            for (i = 0; i < NP; i = i + 1) begin
+                order[i] = i;
+            end
+            for (i = NP - 1; i > 0; i = i - 1) begin
+                k = $urandom % (i + 1);
+                swap = order[i];
+                order[i] = order[k];
+                order[k] = swap;
+            end
+            level[0] = 0;
+            level[1] = $urandom % (skew + 1);
+            level[2] = $urandom % (skew + 1);
+            level[3] = skew;
+            base = $urandom % 4;
+            for (i = 0; i < NP; i = i + 1) begin
+                delay[order[i]] = base + level[i];
+                want_inverted[i] = (invert[i] != 0);
+            end
+            $display("tb_alp_deskew: round %0d, skew %0d: delays %0d %0d %0d %0d, inverted pairs %04b", round, skew,
+                     delay[0], delay[1], delay[2], delay[3], want_inverted);
+
+            // Train, measure, then send the end-of-training frame and data
+            five_enabled = 0;
+            data_from = -1;
+            eot_frame = 1000;
+            checking = 0;
+            train_all();
+            steps($urandom % 300);
+            search(result);
+            expect_result(spread);
+            if (result != 0) begin
+                fail($sformatf("round %0d: result %0d instead of done", round, result));
+            end
+            if (inverted !== want_inverted) begin
+                fail($sformatf("round %0d: inverted %04b, expected %04b", round, inverted, want_inverted));
+            end
+            checking = 1;
+            eot_frame = (next_tx - origin) / FRAME_SYMS + 1 + $urandom % 2;
+            data_from = origin + FRAME_SYMS * (eot_frame + 1);
+            five_enabled = 1;
+            latest = 0;
+            for (i = 0; i < NP; i = i + 1) begin
+                latest = (delay[i] > latest) ? delay[i] : latest;
+            end
+            while (2 * clock_index - latest < data_from + 64) begin
+                step();
+            end
+            if (far_ready === 1'bx) begin
+                fail("far_ready unknown");
+            end
+            steps(extra_clocks);
+
+            // Drop the bits and the signs by a restart or by a reset
+            if (round % 3 == 2) begin
+                rst_n = 1'b0;
+                five_enabled = 0;
+                steps(3);
+                rst_n = 1'b1;
+                step();
+            end else begin
+                start = 1'b1;
+                five_enabled = 0;
+                step();
+                steps(20);
+            end
+            if (inverted !== {NP{1'b0}}) begin
+                fail($sformatf("round %0d: inverted %04b after the restart", round, inverted));
+            end
+            data_from = -1;
+            eot_frame = -1;
+        end
+    endtask
+
+    // Five-level timing at every skew with the pairs out of order
+    task automatic scenario_five();
+        integer skew;
+        integer repeat_index;
+        integer round;
         begin
             five_check = 1;
             round = 0;
             for (skew = 0; skew <= 8; skew = skew + 1) begin
                 for (repeat_index = 0; repeat_index < 3; repeat_index = repeat_index + 1) begin
-                    // Draw an arrival order and levels from 0 to the skew
-                    for (i = 0; i < NP; i = i + 1) begin
-                        order[i] = i;
-                    end
-                    for (i = NP - 1; i > 0; i = i - 1) begin
-                        k = $urandom % (i + 1);
-                        swap = order[i];
-                        order[i] = order[k];
-                        order[k] = swap;
-                    end
-                    level[0] = 0;
-                    level[1] = $urandom % (skew + 1);
-                    level[2] = $urandom % (skew + 1);
-                    level[3] = skew;
-                    base = $urandom % 4;
-                    for (i = 0; i < NP; i = i + 1) begin
-                        delay[order[i]] = base + level[i];
-                    end
-                    $display("tb_alp_deskew: five-level round %0d, skew %0d: delays %0d %0d %0d %0d", round, skew,
-                             delay[0], delay[1], delay[2], delay[3]);
-
-                    // Train, measure, then send the end-of-training frame and data
-                    five_enabled = 0;
-                    data_from = -1;
-                    eot_frame = 1000;
-                    checking = 0;
-                    train_all();
-                    steps($urandom % 300);
-                    search(result);
-                    expect_result(spread);
-                    if (result != 0) begin
-                        fail($sformatf("five-level round %0d: result %0d instead of done", round, result));
-                    end
-                    checking = 1;
-                    eot_frame = (next_tx - origin) / FRAME_SYMS + 1 + $urandom % 2;
-                    data_from = origin + FRAME_SYMS * (eot_frame + 1);
-                    five_enabled = 1;
-                    latest = 0;
-                    for (i = 0; i < NP; i = i + 1) begin
-                        latest = (delay[i] > latest) ? delay[i] : latest;
-                    end
-                    while (2 * clock_index - latest < data_from + 64) begin
-                        step();
-                    end
-                    if (far_ready === 1'bx) begin
-                        fail("far_ready unknown");
-                    end
-
-                    // Drop the bits by a restart or by a reset
-                    if (round % 3 == 2) begin
-                        rst_n = 1'b0;
-                        five_enabled = 0;
-                        steps(3);
-                        rst_n = 1'b1;
-                        step();
-                    end else begin
-                        start = 1'b1;
-                        five_enabled = 0;
-                        step();
-                        steps(20);
-                    end
-                    data_from = -1;
-                    eot_frame = -1;
+                    eot_round(round, skew, 0);
                     round = round + 1;
                 end
             end
             $display("tb_alp_deskew: %0d five-level rises checked", five_rises);
             if (five_rises != NP * round) begin
                 fail($sformatf("%0d five-level rises seen, expected %0d", five_rises, NP * round));
+            end
+        end
+    endtask
+
+    // Pairs received inverted: none, each alone, all, then random signs, so that pairs change
+    // sign between trainings
+    task automatic scenario_polarity();
+        integer round;
+        integer p;
+        integer rounds;
+        begin
+            five_check = 1;
+            rounds = 24;
+            for (round = 0; round < rounds; round = round + 1) begin
+                for (p = 0; p < NP; p = p + 1) begin
+                    if (round == 0) begin
+                        invert[p] = 0;
+                    end else if (round <= NP) begin
+                        invert[p] = (p == round - 1);
+                    end else if (round == NP + 1) begin
+                        invert[p] = 1;
+                    end else if (round == NP + 2) begin
+                        invert[p] = (p % 2 == 0);
+                    end else begin
+                        invert[p] = $urandom % 2;
+                    end
+                end
+                eot_round(round, $urandom % 9, 2000);
+            end
+            $display("tb_alp_deskew: %0d five-level rises checked, %0d soft values of -128 negated", five_rises,
+                     saturated_checks);
+            if (five_rises != NP * rounds) begin
+                fail($sformatf("%0d five-level rises seen, expected %0d", five_rises, NP * rounds));
+            end
+            if (saturated_checks == 0) begin
+                fail("no soft value of -128 on an inverted pair");
             end
         end
     endtask
@@ -799,11 +871,13 @@ module tb_alp_deskew;
         five_check = 0;
         five_enabled = 0;
         five_rises = 0;
+        saturated_checks = 0;
         inject_percent = 0;
         inject_left = 0;
         expect_delay = 0;
         for (p = 0; p < NP; p = p + 1) begin
             kind[p] = KIND_IDLE;
+            invert[p] = 0;
             delay[p] = 0;
         end
         dec_sym = {(NP*2*SW){1'b0}};
@@ -825,6 +899,7 @@ module tb_alp_deskew;
             "long": scenario_long();
             "mode100": scenario_mode100();
             "five": scenario_five();
+            "polarity": scenario_polarity();
             default: fail($sformatf("unknown scenario %0s", scenario));
         endcase
         $display("tb_alp_deskew: %0d clocks, %0d output symbols checked, %0d far flag reports checked", clock_index,
