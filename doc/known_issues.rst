@@ -100,6 +100,20 @@ Failing tests
        phases of pairs B to D only, while its FFE trains, and the timing loop
        that sets pair A is decision-directed, so nothing brings the sampling
        phase near the best one before the decision-directed start.
+   * - ``top_b2b_long_100m_inv`` (long list, not in CI)
+     - On ``long_100m_inv`` (pair C received inverted, seed 9) pair C fails
+       its equalizer start at both ends, so the deskew search is never
+       reached. The slave's pair C drifts to all-zero decisions in its
+       decision-directed W1 start by clock 29,000. Its ``eq_err`` power is
+       near 5,500 at clock 20,000 in this run and in the passing
+       ``long_100m`` run, which recovers. The master's energy search sets
+       pair C to code 23, where ``long_100m`` gets 126, and its W2 start fails
+       there. The slave restarts on lost far-end energy at the end of its W3
+       (clock 348,679), so there is no link within 557,056 clocks. The other
+       pairs acquire as on ``long_100m``. The energy search lands on a
+       different code because the energy hardly changes with the phase at one
+       sample per symbol, so a small change in the received samples moves its
+       maximum.
    * - ``top_b2b_slave_last`` (long list, not in CI)
      - The slave restarts on lost far-end energy in its W3, as above, so the
        master never reaches the ready state and the handshake order is not
@@ -331,15 +345,17 @@ Weaknesses
   at the end of the fixed-point links on ``long_100m_inv``
   (``model_link_inverted``, ``model_link_inverted_cursor``) 12 to 26 %, so the
   margin is smaller on the long cable.
-* alp_deskew's frame checker and the PCS take each pair's decisions with their
-  sign. A pair received inverted whose start keeps the positive cursor preset
-  (as every pair of the model link on ``long_100m_inv`` does) delivers
-  inverted decisions, so no frame is found on it and the ready state ends with
-  ``ALP_RSN_MARKER``. The model's deskew takes the polarity from its
-  correlation and inverts such a pair. No top-level run uses an inverted pair.
-  In ``replay_b2b_negative_cursor`` every FFE starts at a negative cursor, so
-  every slave pair decides inverted, and the slave restarts on its W1 timeout
-  because it finds no frame.
+* alp_deskew reads each pair's sign from its training frames only, when a
+  deskew search ends, and holds it until the next ``start``. An equalizer that
+  passed through zero gain and came back with the other sign during the link
+  would keep a small error and an unchanged MSE, so its pair would leave
+  inverted until the next retrain. No run has shown such a flip.
+* On ``long_100m_inv`` only the fixed-point model and the RTL with every FFE
+  started at a negative cursor (``top_b2b_negative_cursor``, all eight pairs
+  decided inverted) have linked. ``top_b2b_long_100m_inv`` fails before its
+  deskew search (Failing tests), so PAIR_STATUS.INVERTED and the negated
+  output of a single inverted pair are checked at the top level by no passing
+  run, and in ``deskew_polarity`` only.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the

@@ -604,6 +604,12 @@ Test                               Result     Figure or reason
                                               energy
 ``top_b2b_long_100m_any_phase``    fail       three slave pairs collapse in W1 at a sampling
                                               phase far from the best one
+``top_b2b_long_100m_inv``          fail       pair C (received inverted) fails its start at
+                                              both ends, and the slave restarts at the end of
+                                              its W3 before any deskew search
+``top_b2b_negative_cursor``        pass       every FFE starts at a negative cursor, all
+                                              eight pairs decide inverted, link at 798,468
+                                              symbols, no symbol error
 =================================  =========  ==================================================
 
 The failures are described on the known-issues page.

@@ -91,9 +91,12 @@ IHP SG13G2 typical library, before placement.
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed. In shortened runs the DFE coefficient in double precision recovers 6.3 of 7.8 dB, and the six switched quantities together leave the worst pair 1.2 dB below the twin | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) |
+| The same with the positive cursor, after the deskew took each pair's sign from its last marker | | links with no symbol error, pair C decided inverted at both ends, largest baseline estimate 2.28 ADC LSB | `make test-long` (`model_link_inverted`) |
 | Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed (`long_100m` at +200 ppm with non-default acquisition fields: 4 of 8 phases, see the model guide) | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) |
 | Whole link of the timed twin on `short_5m` from the testbench's start phase, slave drift over its W2 | at most 1/16 symbol | +200 ppm: links with no symbol error, drift 0.10 symbol, missed, SNR 22.9 to 47.9 dB; -200 ppm: the slave fails W1 | `python3 dv/model/twin_snr.py --case short_5m --ppm 200` (and `--ppm -200`) |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) |
+| Back-to-back link-up of the RTL on `long_100m_inv` (pair C received inverted), 0 ppm, slave at each pair's best phase | at most 2^20 symbols | no link within 557,056 clocks, pair C fails its equalizer start at both ends before the deskew search; missed | `make test-long` (`top_b2b_long_100m_inv`) |
+| Back-to-back link-up of the RTL on `long_100m` with every FFE started at a negative cursor, so every pair of both ends decides inverted | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test-long` (`top_b2b_negative_cursor`) |
 | Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) |
@@ -116,7 +119,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 164 registered tests and reports the failures listed in
+`make test` runs 165 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
