@@ -353,9 +353,9 @@ Weaknesses
 * On ``long_100m_inv`` only the fixed-point model and the RTL with every FFE
   started at a negative cursor (``top_b2b_negative_cursor``, all eight pairs
   decided inverted) have linked. ``top_b2b_long_100m_inv`` fails before its
-  deskew search (Failing tests), so PAIR_STATUS.INVERTED and the negated
-  output of a single inverted pair are checked at the top level by no passing
-  run, and in ``deskew_polarity`` only.
+  deskew search (Failing tests). No passing top-level run has pairs of both
+  signs at one end, and no top-level test reads PAIR_STATUS.INVERTED, so both
+  are checked in ``deskew_polarity`` only.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the
