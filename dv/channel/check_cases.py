@@ -10,6 +10,33 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 
 
+def read_meta(folder):
+    meta = {}
+    with open(os.path.join(folder, "meta.txt")) as handle:
+        for line in handle:
+            key, _, value = line.partition(" = ")
+            meta[key.strip()] = value.strip()
+    return meta
+
+
+def check_crossover(name, folder):
+    """A 100BASE-TX case carries the far end only from its pair A to the receive pair B."""
+    if read_meta(folder).get("crossover") != "1":
+        return 0
+    files = set(os.listdir(folder))
+    failures = 0
+    for required in ("cross_1_0.txt", "next_1_0.txt"):
+        if required not in files:
+            print(f"check_cases: {name}: crossover case lacks {required}")
+            failures += 1
+    for file in sorted(files):
+        if file.startswith("through_") or (file.startswith("cross_") and file != "cross_1_0.txt"):
+            print(f"check_cases: {name}: crossover case holds the extra far-end path {file}")
+            failures += 1
+    print(f"check_cases: {name}: crossover paths checked", flush=True)
+    return failures
+
+
 def main():
     failures = 0
     with tempfile.TemporaryDirectory() as scratch:
@@ -37,6 +64,7 @@ def main():
                 print(f"check_cases: {name}/{file} differs from the generator")
             failures += len(mismatch) + len(errors) + len(extra)
             print(f"check_cases: {name}: {len(fresh)} files compared", flush=True)
+            failures += check_crossover(name, folder)
 
     print("PASS" if failures == 0 else f"FAIL: {failures} files differ")
     return 0 if failures == 0 else 1

@@ -65,6 +65,9 @@ CASES = {
     ),
     # The long_100m cable with the wires of pair C crossed, so its far-end signal arrives inverted
     "long_100m_inv": dict(length_m=100.0, connectors=(), noise_lsb=0.10, seed=12, inverted=(2,)),
+    # 100BASE-TX over 100 m of category-5 cable, wired as a crossover: the far end's transmit pair A
+    # arrives on receive pair B, and the own transmit pair A reaches pair B through NEXT
+    "tx100_100m": dict(length_m=100.0, connectors=(), noise_lsb=0.10, seed=15, crossover=True),
 }
 
 
@@ -207,17 +210,22 @@ def build_case(name, case, fault=None):
     rng = np.random.default_rng(case["seed"])
     paths = {}
 
-    # Build every path
-    if fault is None:
+    # Build every path, or the three paths of a crossover case
+    if case.get("crossover"):
+        paths["cross_1_0"] = to_samples(through_spectrum(freq, pulse, case, 1))
+        paths["echo_0"] = to_samples(echo_spectrum(freq, pulse, case, 0, rng, fault))
+        paths["next_1_0"] = to_samples(next_spectrum(freq, pulse, case, rng))
+    else:
+        if fault is None:
+            for pair in range(PAIRS):
+                paths[f"through_{pair}"] = to_samples(through_spectrum(freq, pulse, case, pair))
         for pair in range(PAIRS):
-            paths[f"through_{pair}"] = to_samples(through_spectrum(freq, pulse, case, pair))
-    for pair in range(PAIRS):
-        paths[f"echo_{pair}"] = to_samples(echo_spectrum(freq, pulse, case, pair, rng, fault))
-    if fault is None:
-        for victim in range(PAIRS):
-            for aggressor in range(PAIRS):
-                if victim != aggressor:
-                    paths[f"next_{victim}_{aggressor}"] = to_samples(next_spectrum(freq, pulse, case, rng))
+            paths[f"echo_{pair}"] = to_samples(echo_spectrum(freq, pulse, case, pair, rng, fault))
+        if fault is None:
+            for victim in range(PAIRS):
+                for aggressor in range(PAIRS):
+                    if victim != aggressor:
+                        paths[f"next_{victim}_{aggressor}"] = to_samples(next_spectrum(freq, pulse, case, rng))
 
     # Write the parameters
     meta = [
@@ -233,6 +241,8 @@ def build_case(name, case, fault=None):
         ("fault_cm", "0" if fault is None else str(int(round(fault[1] * 100)))),
         ("noise_rms_q16", str(int(round(case["noise_lsb"] * (1 << SCALE_LOG2))))),
     ]
+    if case.get("crossover"):
+        meta.append(("crossover", "1"))
     if case.get("inverted"):
         meta.append(("inverted_pairs", ",".join(str(pair) for pair in case["inverted"])))
     delays = [

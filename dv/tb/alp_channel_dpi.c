@@ -157,7 +157,7 @@ int alp_channel_open(const char *folder, int seed, double noise_scale) {
                     } else if (src == dst) {
                         snprintf(name, sizeof(name), "through_%d", dst);
                     } else {
-                        continue;
+                        snprintf(name, sizeof(name), "cross_%d_%d", dst, src);
                     }
                     int status = read_response(folder, name, &paths[src_end][src][dst_end][dst]);
                     if (status < 0) {
