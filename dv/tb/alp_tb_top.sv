@@ -246,6 +246,77 @@ module alp_tb_top;
       .afe_phase_code (afe_phase_code)
   );
 
+  // 100BASE-TX far end in place of the slave end, and the symbol comparisons of pair A's stream
+  bit fx_run = 1'b0;
+  int fx_offset_ppb = 0;
+  logic fx_clk;
+  int fx_even;
+  int fx_odd;
+  logic fx_valid;
+  int core_tx_even[ENDS];
+  int core_tx_odd[ENDS];
+
+  alp_fx_source #(
+      .END_INDEX(SLAVE),
+      .PAIR     (0)
+  ) u_fx_source (
+      .run       (fx_run),
+      .offset_ppb(fx_offset_ppb),
+      .clk       (fx_clk),
+      .level_even(fx_even),
+      .level_odd (fx_odd),
+      .valid     (fx_valid)
+  );
+
+  // Take the pair A symbols that each end puts on the line
+  always_comb begin
+    for (int e = 0; e < ENDS; e++) begin
+      core_tx_even[e] = (s_pcs_tx_valid[e] && s_pcs_tx_ready[e]) ?
+          int'($signed(s_pcs_tx_symbol[e][`ALP_SYM_W-1:0])) : 0;
+      core_tx_odd[e] = (s_pcs_tx_valid[e] && s_pcs_tx_ready[e]) ?
+          int'($signed(s_pcs_tx_symbol[e][2*`ALP_SYM_W-1:`ALP_SYM_W])) : 0;
+    end
+  end
+
+  alp_fx_compare #(
+      .NAME("100BASE-TX far end to master end")
+  ) u_fx_compare_far (
+      .tx_clk  (fx_clk),
+      .tx_even (fx_even),
+      .tx_odd  (fx_odd),
+      .tx_valid(fx_valid),
+      .rx_clk  (clk[MASTER]),
+      .rx_even (m_pcs_rx_symbol[MASTER][`ALP_SYM_W-1:0]),
+      .rx_odd  (m_pcs_rx_symbol[MASTER][2*`ALP_SYM_W-1:`ALP_SYM_W]),
+      .rx_valid(m_pcs_rx_valid[MASTER])
+  );
+
+  alp_fx_compare #(
+      .NAME("100BASE-TX master to slave")
+  ) u_fx_compare_to_slave (
+      .tx_clk  (clk[MASTER]),
+      .tx_even (core_tx_even[MASTER]),
+      .tx_odd  (core_tx_odd[MASTER]),
+      .tx_valid(1'b1),
+      .rx_clk  (clk[SLAVE]),
+      .rx_even (m_pcs_rx_symbol[SLAVE][`ALP_SYM_W-1:0]),
+      .rx_odd  (m_pcs_rx_symbol[SLAVE][2*`ALP_SYM_W-1:`ALP_SYM_W]),
+      .rx_valid(m_pcs_rx_valid[SLAVE])
+  );
+
+  alp_fx_compare #(
+      .NAME("100BASE-TX slave to master")
+  ) u_fx_compare_to_master (
+      .tx_clk  (clk[SLAVE]),
+      .tx_even (core_tx_even[SLAVE]),
+      .tx_odd  (core_tx_odd[SLAVE]),
+      .tx_valid(1'b1),
+      .rx_clk  (clk[MASTER]),
+      .rx_even (m_pcs_rx_symbol[MASTER][`ALP_SYM_W-1:0]),
+      .rx_odd  (m_pcs_rx_symbol[MASTER][2*`ALP_SYM_W-1:`ALP_SYM_W]),
+      .rx_valid(m_pcs_rx_valid[MASTER])
+  );
+
 `ifdef ALP_PROBE
   // Probe log of the replay
   alp_probe_log #(
@@ -275,6 +346,7 @@ module alp_tb_top;
   `include "tb_diag_mse.svh"
   `include "tb_irq.svh"
   `include "tb_deskew.svh"
+  `include "tb_fx.svh"
 
   // Select and run one test
   initial begin
@@ -345,6 +417,8 @@ module alp_tb_top;
       "top_irq_sources", "top_irq_sources_t": test_irq_sources();
       "top_deskew_skew8": test_deskew_link(8);
       "top_deskew_skew9": test_deskew_link(9);
+      "top_100tx_p100", "top_100tx_m100", "top_100tx_blw": test_fx_receive();
+      "top_100tx_b2b": test_fx_b2b();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;

@@ -1,0 +1,180 @@
+// 100BASE-TX receive on build T
+
+localparam logic [31:0] FX_CTRL_SLAVE = 32'h061;
+localparam logic [31:0] FX_CTRL_MASTER = 32'h063;
+localparam longint FX_LINK_BUDGET = 262144;
+localparam longint FX_COMPARE_SYMBOLS = 65536;
+localparam int FX_SETTLE_CLOCKS = 8192;
+// Loop frequency of alp_timing in ppm per LSB (2^-24), and the allowed distance from the channel's offset
+localparam real FX_FREQ_PPM_LSB = 0.0596046;
+localparam real FX_FREQ_TOLERANCE_PPM = 10.0;
+
+// Wait for link on the ends given, printing the sequencer state
+task automatic fx_wait_link(input bit both, output bit reached);
+  logic [31:0] status[ENDS];
+  longint start;
+  start = cycles[MASTER];
+  reached = 1'b0;
+  while (!reached && cycles[MASTER] - start < FX_LINK_BUDGET) begin
+    wait_clocks(MASTER, 512);
+    reached = link_up[MASTER] && (!both || link_up[SLAVE]);
+    if ((cycles[MASTER] - start) % 16384 < 512 || reached) begin
+      reg_read(MASTER, REG_STATUS, status[MASTER]);
+      if (both) begin
+        reg_read(SLAVE, REG_STATUS, status[SLAVE]);
+        $display("%s: clock %0d, master state %0d gear %0d reason %0d, slave state %0d gear %0d reason %0d",
+                 test_name, cycles[MASTER] - start, status[MASTER][4:0], status[MASTER][9:8],
+                 status[MASTER][15:12], status[SLAVE][4:0], status[SLAVE][9:8], status[SLAVE][15:12]);
+      end else begin
+        $display("%s: clock %0d, state %0d gear %0d reason %0d, phase code A %0d", test_name,
+                 cycles[MASTER] - start, status[MASTER][4:0], status[MASTER][9:8], status[MASTER][15:12],
+                 afe_phase_code[MASTER][`ALP_PHASE_W-1:0]);
+      end
+    end
+  end
+  check(reached, $sformatf("no 100BASE-TX link within %0d clocks", FX_LINK_BUDGET));
+endtask
+
+// Check the loop frequency of one end against the frequency it must follow
+task automatic fx_check_frequency(input int e, input real expected_ppm);
+  logic [31:0] data;
+  real ppm;
+  reg_read(e, REG_LIVE_FREQ, data);
+  ppm = real'($signed(data[15:0])) * FX_FREQ_PPM_LSB;
+  $display("%s: %s loop frequency %0d LSB, %.2f ppm, expected %.2f ppm", test_name,
+           e == MASTER ? "master" : "slave", $signed(data[15:0]), ppm, expected_ppm);
+  check(ppm - expected_ppm <= FX_FREQ_TOLERANCE_PPM && expected_ppm - ppm <= FX_FREQ_TOLERANCE_PPM,
+        $sformatf("loop frequency %.2f ppm is not within %.0f ppm of %.2f ppm", ppm,
+                  FX_FREQ_TOLERANCE_PPM, expected_ppm));
+endtask
+
+// Compare received symbols until enough have been compared or the watchdog ends the run
+task automatic fx_compare(input int e);
+  longint start;
+  longint done;
+  start = cycles[MASTER];
+  done  = 0;
+  while (done < FX_COMPARE_SYMBOLS && cycles[MASTER] - start < 4 * FX_COMPARE_SYMBOLS) begin
+    wait_clocks(MASTER, 4096);
+    if (e == MASTER) begin
+      done = u_fx_compare_far.compared;
+    end else if (e == SLAVE) begin
+      done = (u_fx_compare_to_slave.compared < u_fx_compare_to_master.compared) ?
+          u_fx_compare_to_slave.compared : u_fx_compare_to_master.compared;
+    end
+    $display("%s: %0d clocks of compare, %0d symbols compared", test_name, cycles[MASTER] - start, done);
+  end
+endtask
+
+// Report one comparison and require zero symbol errors over at least 2^16 symbols
+task automatic fx_check_compare(input string name, input longint compared, input longint symbol_errors,
+                                input longint valid_drops, input int polarity);
+  $display("%s: %s, %0d symbols compared, %0d symbol errors, %0d drops of receive valid", test_name, name,
+           compared, symbol_errors, valid_drops);
+  check(compared >= FX_COMPARE_SYMBOLS, $sformatf("%s: %0d symbols compared, fewer than 2^16", name, compared));
+  check(symbol_errors == 0, $sformatf("%s: %0d symbol errors after acquisition", name, symbol_errors));
+  check(valid_drops == 0, $sformatf("%s: receive valid fell %0d times", name, valid_drops));
+  check(polarity == 1, $sformatf("%s: decisions received inverted", name));
+endtask
+
+// Build T as slave against the standard transmitter model, which drives the channel as the slave end
+task automatic test_fx_receive();
+  logic [31:0] data;
+  bit reached;
+  int ppb;
+  real expected_ppm;
+
+  if (!$value$plusargs("fx_ppb=%d", ppb)) begin
+    ppb = 0;
+  end
+  u_fx_source.stress = $test$plusargs("fx_stress");
+  fx_offset_ppb = ppb;
+  end_run[SLAVE] = 1'b0;
+  master_mode[MASTER] = 1'b0;
+  fx_run = 1'b1;
+  $display("%s: standard 100BASE-TX transmitter at %0d ppb against build T as slave, %s data", test_name, ppb,
+           u_fx_source.stress ? "baseline-wander stress" : "random frame");
+
+  power_up();
+  require_probe();
+  reg_read(MASTER, REG_BUILD, data);
+  check(data[0], "100BASE-TX receive needs build T, build with dv/tb/run.sh probe_t");
+  if (!data[0]) begin
+    return;
+  end
+  alp_probe_pkg::clear_stats(MASTER);
+  reg_write(MASTER, REG_CTRL, FX_CTRL_SLAVE);
+  fx_wait_link(1'b0, reached);
+  u_fx_source.report(test_name);
+  if (!reached) begin
+    return;
+  end
+
+  // Let the loops settle, then compare against the transmitter's own symbols
+  wait_clocks(MASTER, FX_SETTLE_CLOCKS);
+  alp_probe_pkg::clear_stats(MASTER);
+  u_fx_compare_far.armed = 1'b1;
+  fx_compare(MASTER);
+  u_fx_source.report(test_name);
+  $display("%s: slicer SNR of pair B over the compare %.1f dB", test_name, alp_probe_pkg::snr_db(MASTER, 1));
+  fx_check_compare("far end to build T", u_fx_compare_far.compared, u_fx_compare_far.symbol_errors,
+                   u_fx_compare_far.valid_drops, u_fx_compare_far.polarity);
+  check(link_up[MASTER], "link lost during the compare");
+
+  // A core clock slower than the far end's must be shortened, which is a negative loop frequency
+  expected_ppm = -real'(ppb) / 1000.0;
+  fx_check_frequency(MASTER, expected_ppm);
+  if (u_fx_source.stress) begin
+    check(u_fx_source.longest_run >= 32,
+          $sformatf("stress pattern reached runs of only %0d symbols", u_fx_source.longest_run));
+  end
+endtask
+
+// Build T facing build T in 100BASE-TX, master free-running and slave loop-timed
+task automatic test_fx_b2b();
+  logic [31:0] data;
+  bit reached;
+  real expected_ppm;
+
+  $display("%s: build T master against build T slave, slave at %0d ppb, master at %0d ppb", test_name,
+           offset_ppb[SLAVE], offset_ppb[MASTER]);
+  power_up();
+  require_probe();
+  reg_read(MASTER, REG_BUILD, data);
+  check(data[0], "100BASE-TX receive needs build T, build with dv/tb/run.sh probe_t");
+  if (!data[0]) begin
+    return;
+  end
+  for (int e = 0; e < ENDS; e++) begin
+    alp_probe_pkg::clear_stats(e);
+  end
+  g_end[MASTER].u_pcs_source.max_level = 1;
+  g_end[SLAVE].u_pcs_source.max_level = 1;
+  g_end[MASTER].u_pcs_source.stall_permille = 0;
+  g_end[SLAVE].u_pcs_source.stall_permille = 0;
+  g_end[MASTER].u_pcs_source.enable = 1'b1;
+  g_end[SLAVE].u_pcs_source.enable = 1'b1;
+  reg_write(MASTER, REG_CTRL, FX_CTRL_MASTER);
+  reg_write(SLAVE, REG_CTRL, FX_CTRL_SLAVE);
+  fx_wait_link(1'b1, reached);
+  if (!reached) begin
+    return;
+  end
+
+  // Compare both directions against what each end's PCS sent on pair A
+  wait_clocks(MASTER, FX_SETTLE_CLOCKS);
+  u_fx_compare_to_slave.armed  = 1'b1;
+  u_fx_compare_to_master.armed = 1'b1;
+  fx_compare(SLAVE);
+  $display("%s: slicer SNR of pair B, master %.1f dB, slave %.1f dB", test_name,
+           alp_probe_pkg::snr_db(MASTER, 1), alp_probe_pkg::snr_db(SLAVE, 1));
+  fx_check_compare("master to slave", u_fx_compare_to_slave.compared, u_fx_compare_to_slave.symbol_errors,
+                   u_fx_compare_to_slave.valid_drops, u_fx_compare_to_slave.polarity);
+  fx_check_compare("slave to master", u_fx_compare_to_master.compared, u_fx_compare_to_master.symbol_errors,
+                   u_fx_compare_to_master.valid_drops, u_fx_compare_to_master.polarity);
+  check(link_up[MASTER] && link_up[SLAVE], "link lost during the compare");
+
+  // The slave follows the master, so its loop takes out their difference
+  expected_ppm = real'(offset_ppb[SLAVE] - offset_ppb[MASTER]) / 1000.0;
+  fx_check_frequency(SLAVE, expected_ppm);
+endtask
