@@ -164,7 +164,9 @@ You run it on a log as follows::
 
 The model starts at the end of the first core reset of each end. It compares
 from the end of the first clear of all six banks of every pair (or from the
-test's check mark of a frozen run) plus 64 clocks, and from then on it
+test's check mark of a frozen run) plus 64 clocks. In 100BASE-TX mode the
+canceller banks are gated and never cleared, so there the clear of the FFE and
+DFE banks starts the comparison, and from then on it
 compares in every clock:
 
 * the eight unit outputs ``ffe_x``, ``y``, ``ec_est``, ``next_est``,
@@ -246,6 +248,9 @@ decides the result::
 
    python3 dv/model/replay_run.py build/replay/b2b_long_100m.bin.gz -- \
        +test=top_b2b_long_100m +channel=dv/tests/cases/long_100m ...
+
+With ``--testbench probe_t`` it runs the probe build of build T instead, which
+the 100BASE-TX tests need.
 
 Results
 -------
@@ -333,4 +338,7 @@ Test                        What it runs
 ``cursor``                  with ``FFE_INIT`` at a cursor of -4608
                             (``+ffe_init=00022e00``), replayed by ``replay_run.py``
                             (long list)
+``replay_100tx_m100``       the run of ``top_100tx_m100`` (build T as 100BASE-TX
+                            slave at -100 ppm), replayed at that end by
+                            ``replay_run.py`` (long list)
 ==========================  ========================================================

@@ -13,9 +13,9 @@ import replay_top  # noqa: E402
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 
-def run_simulation(log_path, plusargs):
+def run_simulation(log_path, plusargs, testbench):
     """Run the probe testbench; return the failure that stops the replay, or None, and the test's verdict."""
-    command = ["bash", "dv/tb/run.sh", "probe", f"+probe={log_path}"] + plusargs
+    command = ["bash", "dv/tb/run.sh", testbench, f"+probe={log_path}"] + plusargs
     print(f"replay run: {' '.join(command)}", flush=True)
     lines = []
     with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True) as process:
@@ -45,6 +45,8 @@ def main():
     parser = argparse.ArgumentParser(usage="%(prog)s LOG [replay options] -- PLUSARGS...")
     parser.add_argument("log", help="probe log to write and replay, relative to the repository root")
     parser.add_argument("--end", type=int, action="append", default=None, help="replay this end only (repeatable)")
+    parser.add_argument("--testbench", default="probe", choices=("probe", "probe_t"),
+                        help="probe build of build G or of build T")
     parser.add_argument("--skip", action="append", default=[], choices=replay_top.UNITS,
                         help="leave one unit output out of the comparison (repeatable)")
     argv = sys.argv[1:]
@@ -60,7 +62,7 @@ def main():
     if os.path.exists(log_path):
         os.remove(log_path)
 
-    failure, verdict = run_simulation(args.log, plusargs)
+    failure, verdict = run_simulation(args.log, plusargs, args.testbench)
     if failure:
         print(f"FAIL: {failure}")
         return 1

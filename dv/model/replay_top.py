@@ -180,7 +180,9 @@ class EndReplay:
         marks = self.log.words_by_tag(self.end, TAG_CHECK_FROM)
         if marks:
             return int(np.searchsorted(self.clocks, marks[0][0])) + SETTLE_CLOCKS, True
-        clear = self.controls["coef_clear"]
+        # Count the gated canceller banks of 100BASE-TX mode as cleared, because they are never used there
+        gated = np.where(self.controls["canc_off"] != 0, SEL_EC | SEL_NEXT, 0)
+        clear = self.controls["coef_clear"] | gated
         cleared = np.nonzero((clear == ALL_BANKS).all(1))[0]
         if len(cleared) == 0:
             return None, False

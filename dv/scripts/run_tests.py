@@ -82,7 +82,7 @@ BUILD_FOLDERS = {
 # Top-level testbench target that a script runs, built once before its tests
 TOP_TARGETS = {
     TOP_SCRIPT: lambda args: args[0],
-    "dv/model/replay_run.py": lambda args: "probe",
+    "dv/model/replay_run.py": lambda args: (option(args, "--testbench") or ["probe"])[0],
 }
 
 # Commands that write nothing that another test reads or builds
