@@ -134,6 +134,36 @@ Failing tests
        it.
    * - ``top_irq_sources_t``
      - As ``top_irq_sources`` on build T.
+   * - ``top_100tx_m100``
+     - Build T as 100BASE-TX slave against the standard transmitter model at
+       -100 ppm on ``tx100_100m`` (seed 52) links at clock 81,926, and its
+       decisions match the far end's symbols for 18,600 symbols from 8,192
+       clocks after the link entry. LIVE_FREQ meanwhile reads 1454 to 1490
+       LSB (87 to 89 ppm) where 100 ppm is 1678. The slicer error of pair B
+       then grows, symbol errors start, the loop turns round and LIVE_FREQ
+       runs to -32768 LSB (-1953 ppm), with 28,754 errors in 65,584 symbols
+       and a slicer SNR of 5.9 dB. At +100 ppm (``top_100tx_p100``) the same
+       setup passes, with LIVE_FREQ at -98.8 ppm. The model replay of this
+       run (``replay_100tx_m100``) matches every pair slice output, so the
+       fault lies in the timing loop or the controls that the replay takes
+       from the log.
+   * - ``top_100tx_blw``
+     - Long list. With the baseline-wander pattern from the far end's first
+       frame (runs of up to 57 symbols at one level) build T as 100BASE-TX
+       slave runs W1 to its end and restarts with reason 1 (energy) every
+       81,900 clocks, so there is no link within 262,144 clocks. Switched on
+       after the link (``top_100tx_blw_link``), the same pattern is decided
+       without error, so the receiver tracks it but does not acquire on it.
+   * - ``top_100tx_b2b``
+     - Long list. Two build T ends in 100BASE-TX mode, the master with
+       CTRL.ROLE_MASTER set and the slave at +100 ppm, wait in the listening
+       state and restart with reason 1 every 81,900 clocks, with no link
+       within 262,144 clocks. Neither end sees energy from the other. That
+       is what *Startup sequencer* (100BASE-TX mode) gives if neither end
+       transmits before its link: every end listens for energy first, as it
+       must against a standard transmitter that always sends idle, and the
+       page does not say what a master in 100BASE-TX mode sends before its
+       link. The ends' DAC codes were not recorded in this run.
 
 Targets
 -------
@@ -247,16 +277,19 @@ Not built yet
   they are not built. ``make formal`` runs the five proofs (DFE equivalence,
   deskew FIFO, timing code step, snapshot consistency, sequencer progress),
   which also run in ``make test``.
-* The 100BASE-TX receive mode of build T has unit tests only, and no channel
-  case.
+* The reference model has no 100BASE-TX link of its own. Its channel reader
+  needs every through path, so it cannot read the crossover case
+  ``tx100_100m``, and its timing loop runs only in the timed gigabit link. A
+  100BASE-TX run of build T is checked through the probe replay, which
+  compares the pair slices with the timing codes and controls taken from the
+  log (``replay_100tx_m100``).
 * Of the back-to-back runs that the design review names for the slave
   acquisition, only the forced failure of pair A's first check has run
   (``top_b2b_long_100m_p200_retry`` in the long list, which forces it through
   a check threshold of 0): the slave retried, and the run does not link, as
   below. A pair C failure, a fractional skew of 3.5 symbols, a master-side
   failure, a slave that fails every retry, and the sweep over offsets,
-  phases and seeds are not run. The build T receive at 100 ppm is not run
-  either.
+  phases and seeds are not run.
 * The model has no snapshot or preload operation, no per-canceller clear and no
   restart. Its timing loop and acquisition steps run only in the timed link,
   which the replay does not use. The replay applies the preloads, captures and

@@ -22,6 +22,8 @@ File                                      Contents
 ``dv/tb/alp_channel_pkg.sv``              DPI imports and the time grid
 ``dv/tb/alp_pcs_source.sv``               PCS symbol source with source-side stalls and illegal codes
 ``dv/tb/alp_pcs_checker.sv``              compares one end's received symbols with the other end's line
+``dv/tb/alp_fx_source.sv``                standard 100BASE-TX transmitter on its own clock
+``dv/tb/alp_fx_compare.sv``               compares three-level symbols after a correlation search
 ``dv/tb/alp_apb_bfm.sv``                  APB tasks: write, read, read with expected data and PSLVERR
 ``dv/checkers/alp_apb_check.sv``          APB protocol rules of both sides, bound to ``alp_top``
 ``dv/checkers/alp_pcs_check.sv``          PCS and reset rules at the ports, bound to ``alp_top``
@@ -61,6 +63,9 @@ Plusarg              Meaning                                          Default
 ``+energy_thresh=``  ENERGY_THRESH of both ends in the link tests     register default
 ``+pair_delay=``     extra delay of each pair's through path, both    0,0,0,0
                      directions, in whole symbols (pairs A to D)
+``+fx_ppb=``         clock offset of the 100BASE-TX far end, parts    0
+                     per billion
+``+fx_stress``       baseline-wander data pattern at that far end     random frames
 ===================  ===============================================  ==============================
 
 The environment variable ``TB_BUILD_DIR`` moves the build folder, so that a
@@ -138,6 +143,51 @@ and a clock with ready and without valid sends 0 on every pair. The checker
 finds the alignment once from 64 received symbol periods, then compares
 every symbol period that the far end delivers with ``m_pcs_rx_valid`` and
 counts symbol errors. It searches again after valid falls.
+
+100BASE-TX far end
+~~~~~~~~~~~~~~~~~~
+
+In the 100BASE-TX receive tests a standard transmitter model takes the place
+of the slave end. It runs on its own free-running clock of 16 ns less its
+offset (``+fx_ppb``), with the remainder carried as in the AFE model, and puts
+two symbols per clock on pair A of the slave end's channel line, which the
+crossover case ``tx100_100m`` carries to pair B of the end under test. The
+slave end's own clock is stopped, and the end under test runs as the
+testbench's master instance with its AFE model in slave mode, so pair A's
+code steers its clock.
+
+The model builds the line as ANSI X3.263 (TP-PMD) and the 100BASE-X PCS
+define it:
+
+* idle code groups (/I/) between frames, at least 24 of them,
+* frames of /J/K/, six preamble bytes 0x55, the SFD 0xD5, 64 to 1518 data
+  bytes and /T/R/, each byte sent as two 4B5B code groups, low nibble first,
+  and each code group sent in the bit order in which the code table writes it,
+* the stream cipher of the polynomial x^11 + x^9 + 1 over every bit,
+* MLT-3, which steps through the levels 0, +1, 0, -1 on every scrambled one.
+
+Each level drives the channel as a DAC code of plus or minus 64, which is
+1 V in the channel generator's scale. The frames carry random bytes and no
+frame check sequence, because the receiver under test works at the symbol
+level. With ``+fx_stress`` every frame has 1518 bytes and 24 idle code groups
+between frames, and each data nibble is chosen, from the scrambler state, to
+hold the line at one non-zero level for the longest time over the next two
+code groups. The level alternates from frame to frame. With
+``+fx_stress_after_link`` the test switches the far end to this pattern at
+the first frame after the link entry instead. In ``top_100tx_blw_link`` the
+pattern gives runs of up to 57 symbols at one level and a running sum of the
+levels of up to 8,679. Random frames in ``top_100tx_p100`` give runs of up to
+15 symbols and a running sum of up to 348.
+
+``alp_fx_compare`` records the transmitted levels and compares them with the
+decisions of the receive pair, which leave on the pair A slice of
+``m_pcs_rx_symbol``. It does not take the alignment from the design. Once the
+test arms it, it collects 512 received symbols and searches every lag in the
+last 8,192 transmitted symbols for the largest correlation. At a normalized
+correlation of at least 0.9 it takes that lag and sign and compares every
+later symbol. Otherwise it drops 256 symbols and searches again. The same
+module compares the two directions of a build T link, with the pair A
+symbols that each end's PCS source transfers as the sent stream.
 
 Port log
 ~~~~~~~~
@@ -334,6 +384,38 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        link, both retrain and pass data again.
      - review finding 10
      - 6 to 14 min
+   * - ``top_100tx_p100``, ``top_100tx_m100``
+     - Build T in 100BASE-TX mode as slave (CTRL 0x061, receive pair B)
+       against the standard transmitter model at +100 and -100 ppm on
+       ``tx100_100m``, from a seeded start phase. The link must come within
+       262,144 clocks. After 8,192 more clocks the decisions are compared
+       with the transmitted MLT-3 levels by ``alp_fx_compare`` until 2^16
+       symbols are compared, with zero symbol errors, receive valid never
+       falling and the decisions not inverted. LIVE_FREQ must then lie
+       within 10 ppm of the offset that the core's clock must follow.
+     - review findings 25 and 30, architecture (100BASE-TX receive)
+     - 1 to 2 min
+   * - ``top_100tx_blw_link``
+     - The same at +100 ppm with the far end switched to the
+       baseline-wander pattern at the first frame after the link entry. The
+       compare starts 16,384 clocks after the switch, and the far end must
+       have sent a run of at least 32 symbols at one level.
+     - architecture (baseline wander retuned for MLT-3)
+     - 2 min
+   * - ``top_100tx_blw``
+     - Long list. The same with the baseline-wander pattern from the far
+       end's first frame, so the receiver acquires on it.
+     - architecture (baseline wander retuned for MLT-3)
+     - 3 to 5 min
+   * - ``top_100tx_b2b``
+     - Long list. Two build T ends in 100BASE-TX mode on ``tx100_100m``,
+       the master with CTRL.ROLE_MASTER set and the slave at +100 ppm, each
+       sending -1 to +1 from its PCS source on pair A. Both must link within
+       262,144 clocks and pass 2^16 symbols each way with zero symbol
+       errors, and the slave's LIVE_FREQ must lie within 10 ppm of the
+       100 ppm between the ends.
+     - review finding 30
+     - 5 min
 
 Long runs
 ---------
@@ -604,6 +686,18 @@ Test                               Result     Figure or reason
                                               energy
 ``top_b2b_long_100m_any_phase``    fail       three slave pairs collapse in W1 at a sampling
                                               phase far from the best one
+``top_100tx_p100``                 pass       link at clock 81,926, 65,584 symbols without
+                                              error, SNR 29.6 dB, loop at -98.8 ppm
+``top_100tx_m100``                 fail       no error for 18,600 symbols, then the loop
+                                              runs to -1953 ppm, 28,754 errors
+``top_100tx_blw_link``             pass       runs of 57 symbols at one level, 65,584
+                                              symbols without error, SNR 25.3 dB, loop at
+                                              -101.2 ppm
+``top_100tx_blw``                  fail       the pattern from the start: no link, restart
+                                              on lost energy at the end of every W1
+``top_100tx_b2b``                  fail       both ends stay in the listening state
+``replay_100tx_m100``              pass       every pair slice output of the
+                                              ``top_100tx_m100`` run matches the model
 =================================  =========  ==================================================
 
 The failures are described on the known-issues page.

@@ -417,7 +417,7 @@ module alp_tb_top;
       "top_irq_sources", "top_irq_sources_t": test_irq_sources();
       "top_deskew_skew8": test_deskew_link(8);
       "top_deskew_skew9": test_deskew_link(9);
-      "top_100tx_p100", "top_100tx_m100", "top_100tx_blw": test_fx_receive();
+      "top_100tx_p100", "top_100tx_m100", "top_100tx_blw", "top_100tx_blw_link": test_fx_receive();
       "top_100tx_b2b": test_fx_b2b();
       default: begin
         $display("FAIL: unknown test %s", test_name);

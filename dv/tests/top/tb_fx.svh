@@ -52,17 +52,23 @@ endtask
 task automatic fx_compare(input int e);
   longint start;
   longint done;
+  logic [31:0] frequency;
+  longint errors_seen;
   start = cycles[MASTER];
   done  = 0;
   while (done < FX_COMPARE_SYMBOLS && cycles[MASTER] - start < 4 * FX_COMPARE_SYMBOLS) begin
     wait_clocks(MASTER, 4096);
     if (e == MASTER) begin
       done = u_fx_compare_far.compared;
-    end else if (e == SLAVE) begin
+      errors_seen = u_fx_compare_far.symbol_errors;
+    end else begin
       done = (u_fx_compare_to_slave.compared < u_fx_compare_to_master.compared) ?
           u_fx_compare_to_slave.compared : u_fx_compare_to_master.compared;
+      errors_seen = u_fx_compare_to_slave.symbol_errors + u_fx_compare_to_master.symbol_errors;
     end
-    $display("%s: %0d clocks of compare, %0d symbols compared", test_name, cycles[MASTER] - start, done);
+    reg_read(e, REG_LIVE_FREQ, frequency);
+    $display("%s: %0d clocks of compare, %0d symbols compared, %0d symbol errors, loop frequency %0d LSB",
+             test_name, cycles[MASTER] - start, done, errors_seen, $signed(frequency[15:0]));
   end
 endtask
 
@@ -81,19 +87,27 @@ endtask
 task automatic test_fx_receive();
   logic [31:0] data;
   bit reached;
+  bit stress_after_link;
   int ppb;
   real expected_ppm;
+  string pattern;
 
   if (!$value$plusargs("fx_ppb=%d", ppb)) begin
     ppb = 0;
   end
-  u_fx_source.stress = $test$plusargs("fx_stress");
+  stress_after_link = $test$plusargs("fx_stress_after_link");
+  u_fx_source.stress = $test$plusargs("fx_stress") && !stress_after_link;
   fx_offset_ppb = ppb;
   end_run[SLAVE] = 1'b0;
   master_mode[MASTER] = 1'b0;
   fx_run = 1'b1;
-  $display("%s: standard 100BASE-TX transmitter at %0d ppb against build T as slave, %s data", test_name, ppb,
-           u_fx_source.stress ? "baseline-wander stress" : "random frame");
+  pattern = "random frame data";
+  if (u_fx_source.stress) begin
+    pattern = "baseline-wander stress data from the start";
+  end else if (stress_after_link) begin
+    pattern = "random frame data, then baseline-wander stress data from the link";
+  end
+  $display("%s: standard 100BASE-TX transmitter at %0d ppb against build T as slave, %s", test_name, ppb, pattern);
 
   power_up();
   require_probe();
@@ -110,7 +124,13 @@ task automatic test_fx_receive();
     return;
   end
 
-  // Let the loops settle, then compare against the transmitter's own symbols
+  // Switch to the stress pattern at the next frame, then let the loops settle and compare against the
+  // transmitter's own symbols
+  if (stress_after_link) begin
+    u_fx_source.stress = 1'b1;
+    $display("%s: baseline-wander stress data from the next frame on", test_name);
+    wait_clocks(MASTER, FX_SETTLE_CLOCKS);
+  end
   wait_clocks(MASTER, FX_SETTLE_CLOCKS);
   alp_probe_pkg::clear_stats(MASTER);
   u_fx_compare_far.armed = 1'b1;
