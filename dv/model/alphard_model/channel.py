@@ -163,6 +163,8 @@ class GridChannel:
                         response = case.response(f"next_{p}_{q}")
                         self.next[index, p, q, :response.size] = response
         self.noise = np.array([case.noise_rms for case in cases])
+        # Count of the symbols sent up to each index, to skip the own paths of a silent end
+        self.sent = np.concatenate([np.zeros((2, 1)), np.cumsum(np.any(self.dac != 0, axis=1), axis=1)], axis=1)
         self.far_pointer = np.full((2, self.instances, pairs), self.pad - 1, dtype=np.int64)
         self.late = np.zeros(self.instances, dtype=bool)
 
@@ -187,7 +189,11 @@ class GridChannel:
 
         # Own echo and NEXT from the own DAC instants up to this edge
         newest = 2 * (edge - DAC_EDGES) + 1 + self.pad
+        longest = max(self.k_echo, self.k_next)
+        silent = self.sent[end, max(newest + 1, 0)] == self.sent[end, max(newest + 1 - longest, 0)]
         for name, length, table in (("echo", self.k_echo, self.echo), ("next", self.k_next, self.next)):
+            if silent:
+                break
             window = np.arange(newest, newest - length, -1)
             window = window[window >= 0]
             times = self.instants[end][:, window]
