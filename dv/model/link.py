@@ -140,7 +140,7 @@ def timed(args):
     print(f"link: {', '.join(args.cases)}, {label}, offsets {args.ppm} ppm, {args.phases} phases, "
           f"{len(instances)} instances, {link.clocks} clocks", flush=True)
     if args.w1_only:
-        link.run(until=link.timeline.s_tx2 + 2)
+        link.run(until=link.timeline.s_tx2 + 2, w1_only=True)
         results = link.w1_results()
     else:
         results = link.timed_results(link.run())

@@ -16,7 +16,7 @@ from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_direct, ffe_fast  # noqa: E402
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
 from alphard_model.channel import CLOCK_FS, PPB_SCALE, EndClock  # noqa: E402
-from alphard_model.timing import PhaseSearch, TimingLoop, floor_shift  # noqa: E402
+from alphard_model.timing import RETRY_CODES, TimingLoop, floor_shift  # noqa: E402
 from alphard_model.tx import FRAME_SYMS, PRBS_START, SymbolLines, training_symbols  # noqa: E402
 
 FAILURES = []
@@ -340,17 +340,18 @@ def check_timing(rng):
         hold = 3000 <= clock < 3500
 
         # Reference: F and P from the page, with the detector and gains registered
-        prop = max(-32768, min(32767, floor_shift(loop.detector[0], 16 - kp_reg)))
+        prop = max(-32768, min(32767, floor_shift(loop.detector[0, 0], 16 - kp_reg)))
         moved = phase + (0 if hold else prop) + (freq >> 8)
-        new_freq = freq if hold else max(-(1 << 23), min((1 << 23) - 1, freq + floor_shift(loop.detector[0], 12 - ki_reg)))
+        new_freq = freq if hold else max(-(1 << 23), min((1 << 23) - 1, freq + floor_shift(loop.detector[0, 0], 12 - ki_reg)))
         step = 1 if moved >= 65536 else -1 if moved <= -65536 else 0
         phase, freq, code = moved - 65536 * step, new_freq, (code + step) % 128
-        out = loop.clock(np.zeros((1, 4, 2), dtype=np.int64), np.zeros((1, 4, 2)), np.ones((1, 4), dtype=bool),
-                         kp, ki, True, hold)
-        worst_step = max(worst_step, abs(int(loop.code[0]) - int(out[0])) % 127)
-        loop.detector[0] = detector
+        out = loop.clock(np.zeros((1, 4, 2), dtype=np.int64), np.zeros((1, 4, 2)), np.zeros((1, 4)),
+                         np.array([[True, False, False, False]]), False, False, False, True, hold, True,
+                         kp, ki, 15, 15)
+        worst_step = max(worst_step, abs(int(loop.code[0, 0]) - int(out[0, 0])) % 127)
+        loop.detector[0] = [detector, 7, -7, 7]
         kp_reg, ki_reg = kp, ki
-        if (int(loop.freq[0]), int(loop.phase[0]), int(loop.code[0])) != (freq, phase, code):
+        if (int(loop.freq[0]), int(loop.phase[0]), int(loop.code[0, 0])) != (freq, phase, code):
             check("timing loop follows the page", False, f"clock {clock}")
             return
     check("timing loop follows the page", True, "20,000 clocks of random detector values, two gears and a hold")
@@ -368,20 +369,42 @@ def check_timing(rng):
             same &= clock_model.period[row, index] == CLOCK_FS - delta
     check("clock periods equal the testbench's", same, "+200 and -199.999 ppm, 1,000 clocks")
 
-    # Search length and the best code of a known profile
-    search = PhaseSearch(1)
-    search.start(np.array([0]), np.array([True, False, False, False]), 4)
-    clocks = 0
-    while not search.done[0]:
-        search.clock(np.full((1, 4, 2), 100 - abs(int(search.count[0]) // 37 - 77)))
-        clocks += 1
-    check("phase search length and result", clocks == 128 * (33 + 4) and search.codes[0, 0] == 77,
-          f"{clocks} clocks, best code {search.codes[0, 0]}")
+    # Offset loop of pair B, a retry walk of pair C and the anchor of pair D
+    loop = TimingLoop(1)
+    fraction = code = 0
+    worst_step = 0
+    walked = []
+    for clock in range(3000):
+        detector = int(rng.integers(-3000, 3000))
+        prop = max(-32768, min(32767, floor_shift(loop.detector[0, 1], 16 - 6))) if clock else 0
+        moved = fraction + prop
+        step = 1 if moved >= 65536 else -1 if moved <= -65536 else 0
+        fraction, code = moved - 65536 * step, (code + step) % 128
+        run = np.array([[False, True, False, False]])
+        out = loop.clock(np.zeros((1, 4, 2), dtype=np.int64), np.zeros((1, 4, 2)), np.zeros((1, 4)),
+                         np.zeros((1, 4), dtype=bool), run, False, np.array([[False, False, clock == 100, False]]),
+                         False, False, True, 15, 15, 6, 15)
+        loop.detector[0, 1] = detector
+        worst_step = max(worst_step, max(abs(int(a) - int(b)) % 127 for a, b in zip(loop.code[0], out[0])))
+        walked.append(int(loop.code[0, 2]))
+        if (int(loop.offset[0, 1]), int(loop.code[0, 1])) != (fraction, code):
+            check("offset loop follows its formula", False, f"clock {clock}")
+            return
+    check("offset loop follows its formula", worst_step <= 1, f"largest step {worst_step}")
+    check("retry walk", walked[100 + RETRY_CODES] == RETRY_CODES and walked[-1] == RETRY_CODES
+          and walked[100 + RETRY_CODES // 2] == RETRY_CODES // 2, f"code C {walked[-1]} after the walk")
+    loop = TimingLoop(1)
+    tilt = np.array([[0, 0, 0, 1000]])
+    loop.clock(np.zeros((1, 4, 2), dtype=np.int64), np.zeros((1, 4, 2)), tilt, False, False,
+               np.array([[False, False, False, True]]), False, False, False, True, 15, 15, 15, 6)
+    loop.clock(np.zeros((1, 4, 2), dtype=np.int64), np.zeros((1, 4, 2)), tilt - 300, False, False, False, False,
+               False, False, True, 15, 15, 15, 6)
+    check("anchor term", int(loop.detector[0, 3]) == (-300 >> 6), f"detector {loop.detector[0, 3]}")
 
 
 def main():
     rng = np.random.default_rng(2026)
-    print("selfcheck: timing loop, phase search and clock model", flush=True)
+    print("selfcheck: timing loops and clock model", flush=True)
     check_timing(rng)
     print("selfcheck: fast FIR and FFE", flush=True)
     check_fast_fir(rng)

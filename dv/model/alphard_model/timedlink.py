@@ -1,4 +1,4 @@
-"""Back-to-back link with a frequency offset, the slave's timing loop and the acquisition steps."""
+"""Back-to-back link with a frequency offset, the timing loops and the acquisition steps."""
 import dataclasses
 import time
 
@@ -6,18 +6,17 @@ import numpy as np
 
 from .afe import FINE_ONE, pga_gain
 from .channel import ADC_EDGES, DAC_EDGES, GRID_FS, EndClock, GridChannel
-from .equalizer import FFE_TAPS
-from .fixed import lfsr17_step
+from .equalizer import FFE_C_BITS, FFE_TAPS
 from .link import ENDS, FRAME_CLKS, MASTER, PAD, PAIRS, ROWS, SLAVE, SILENT, Link
-from .pairslice import Controls, PairSlice
-from .timing import CODES, SEARCH_SETTLE, PhaseSearch, TimingLoop
+from .pairslice import Controls
+from .timing import CODES, TimingLoop
 from .tx import shape
 
 # Acquisition stages of a row
-IDLE, BLIND, DECIDED, PASSED = 0, 1, 2, 3
+IDLE, DECIDED, PASSED, WALKING, FAILED_PAIR = range(5)
 # Slave W1 steps of an end
-WAIT, LOCK, SEARCH_A, PAIR_A, SEARCH, OTHERS, NARROW, FROZEN, FAILED = range(9)
-STEP_NAMES = ("wait", "lock", "search A", "pair A", "search B-D", "pairs B-D", "narrow", "frozen", "failed")
+WAIT, PAIR_A, OTHERS, NARROW, FROZEN, FAILED = range(6)
+STEP_NAMES = ("wait", "pair A", "pairs B-D", "narrow", "frozen", "failed")
 # Testbench start of each end's clock, in femtoseconds
 MASTER_START_FS = 1000000
 SLAVE_START_FS = 6300000
@@ -30,36 +29,24 @@ ECHO_RING = 1 << 13
 class Acquisition:
     """Acquisition steps, thresholds and loop gears; times in clocks, powers in slicer units squared."""
 
-    dwell: int = 32
     step: int = 6144
-    check: int = 2048
     window: int = 1024
     narrow: int = 8192
     margin: int = 2048
-    switch_mse: float = 0.9
     check_mse: float = 0.1
     zero_low: float = 0.375
     zero_high: float = 0.625
     retries_a: int = 2
     retries_other: int = 3
-    # Timing gears (indices into the gear words) of the steps: pair A alone, search and pairs B-D, all pairs, narrow
-    loop_gears: tuple = (0, 3, 2, 3)
-    # Gear words' kp and ki, gears 0 to 3 (GEARn reset values)
+    # Timing gears (indices into the gear words) of the steps: pair A, offset loops, narrow first half, narrow
+    loop_gears: tuple = (0, 1, 2, 3)
+    # Gear words' kp, ki and ko, gears 0 to 3 (GEARn reset values)
     kp: tuple = (5, 6, 7, 8)
-    ki: tuple = (3, 4, 5, 7)
-    blind_dfe: bool = False
-    anchor: str = "imbalance"
-    anchor_gain: float = 64.0
-    lock_first: int = 4096
-    blind_mu: int = 6
-    post: bool = True
+    ki: tuple = (6, 4, 5, 7)
+    ko: tuple = (6, 6, 8, 10)
+    # Anchor gain shift (a register field)
+    ka: int = 8
     passed_gear: int = 2
-    hold_until_all: bool = True
-    preset_gain: float = 1.0
-    code_offset: int = 0
-    retry_offsets: tuple = ()
-    track_a: bool = False
-    blind: bool = True
 
 
 class TimedLink(Link):
@@ -74,15 +61,7 @@ class TimedLink(Link):
         self.master_ppb = master_ppb
         instance_cases = [self.case_list[index] for index, _, _ in self.instances]
         super().__init__(instance_cases, schedule, exact, data_clocks, seed, progress=progress)
-        self.slice = PairSlice(self.rows, exact, None, None, self.s.ffe_cursor, self.s.ffe_init, self.s.dc_frac,
-                               self.s.ffe_post, self.s.dfe_extra, self.s.x_frac)
-
-        # Master W2: AGC, phase search of all pairs, then the equalizer start
-        t = self.timeline
-        self.search_clocks = CODES * (SEARCH_SETTLE + self.acq.dwell + 1) + 1
-        t.m_search = t.m_meas[1] + self.s.settle
-        t.m_w2_train = t.m_search + self.search_clocks + self.s.settle
-        t.s_freeze = self.s.t_w1 - self.acq.margin
+        self.timeline.s_freeze = self.s.t_w1 - self.acq.margin
 
     # Stimulus
 
@@ -116,28 +95,35 @@ class TimedLink(Link):
     # Acquisition
 
     def _rows(self, end):
-        return np.arange(self.n)[:, None] * ROWS + end * PAIRS + np.arange(PAIRS)[None, :]
+        if not hasattr(self, "_row_table"):
+            self._row_table = [np.arange(self.n)[:, None] * ROWS + side * PAIRS + np.arange(PAIRS)[None, :]
+                               for side in (MASTER, SLAVE)]
+        return self._row_table[end]
 
     def _start_pairs(self, clock, rows):
-        """Clear the equalizers of the chosen rows and start them blind."""
-        self.stage[rows] = BLIND if self.acq.blind else DECIDED
+        """Clear the equalizers of the chosen rows to the preset; the pair starts when the clear ends."""
+        self.stage[rows] = DECIDED
         self.stage_start[rows] = clock
         self.clear_until[rows] = clock + CLEAR_CLOCKS
-        self._restart_window(rows)
-        self.starts[rows] += 1
-
-    def _restart_window(self, rows):
         self.last_mse[rows] = np.inf
         self.last_zero[rows] = 0
         self.win_err[rows] = 0
         self.win_zero[rows] = 0
         self.win_count[rows] = 0
+        self.starts[rows] += 1
+
+    def _retry(self, clock, rows):
+        """Walk the codes of the chosen rows a quarter symbol on; the pairs start again when the walk ends."""
+        self.stage[rows] = WALKING
+        self.stage_start[rows] = clock
+        self.retry_pulse[rows] = True
 
     def _account(self, clock, dec, err):
-        """Error power and zero decisions of the running window, and the blind-to-decided switch."""
-        active = (self.stage == BLIND) | (self.stage == DECIDED) | (self.stage == PASSED)
+        """Error power and zero decisions of the running window."""
+        active = (self.stage == DECIDED) | (self.stage == PASSED)
         active &= clock >= self.clear_until + 16
-
+        if not active.any():
+            return
         e = np.asarray(err, dtype=np.float64) / 128
         self.win_err += np.where(active, np.sum(e * e, axis=1), 0)
         self.win_zero += np.where(active, np.sum(np.asarray(dec) == 0, axis=1), 0)
@@ -145,108 +131,82 @@ class TimedLink(Link):
         full = self.win_count >= 2 * self.acq.window
         if full.any():
             mse = self.win_err / np.maximum(self.win_count, 1)
-            switch = full & (self.stage == BLIND) & (mse < self.acq.switch_mse)
             self.last_mse = np.where(full, mse, self.last_mse)
             self.last_zero = np.where(full, self.win_zero / np.maximum(self.win_count, 1), self.last_zero)
-            self.stage[switch] = DECIDED
-            self.switch_clock[switch] = clock
             self.win_err[full] = 0
             self.win_zero[full] = 0
             self.win_count[full] = 0
 
     def _check(self, rows):
-        """Acquisition check of the chosen rows over the running window."""
+        """Acquisition check of the chosen rows over the last full window."""
         mse = self.last_mse[rows]
         zeros = self.last_zero[rows]
-        passed = (self.stage[rows] != BLIND) & (mse < self.acq.check_mse)
-        passed &= (zeros >= self.acq.zero_low) & (zeros <= self.acq.zero_high)
+        passed = (mse < self.acq.check_mse) & (zeros >= self.acq.zero_low) & (zeros <= self.acq.zero_high)
         self.check_log.append((self.clock_now, rows.tolist(), mse.tolist(), zeros.tolist(), passed.tolist()))
         return passed
+
+    def _walked(self, clock, rows):
+        """Rows whose retry walk has ended."""
+        loop = self.master_loop if self.end_of_row[rows[0]] == MASTER else self.loop
+        walking = loop.walking.ravel()[(rows // ROWS) * PAIRS + rows % PAIRS]
+        return rows[(self.stage[rows] == WALKING) & ~walking & (clock > self.stage_start[rows] + 1)]
 
     def _slave_steps(self, clock):
         """Advance the slave W1 steps of every instance."""
         t = self.timeline
         a = self.acq
         rows = self._rows(SLAVE)
-        for i in range(self.n):
-            step = self.step[i]
-            elapsed = clock - self.step_start[i]
-            r = rows[i]
-            if step == WAIT and clock == t.s_w1_train:
-                self._lock(i, clock)
-            elif step in (LOCK, SEARCH_A, PAIR_A, SEARCH, OTHERS, NARROW) and clock >= t.s_freeze:
-                self._enter(i, FROZEN if step == NARROW else FAILED, clock)
-            elif step == LOCK and elapsed == a.lock_first:
-                self.search.start(np.array([i]), np.array([True, False, False, False]), a.dwell)
-                self._enter(i, SEARCH_A, clock)
-            elif step == SEARCH_A and self.search.done[i] and elapsed > 2:
-                # Move the loop's code to the best pair A code, then train pair A at it
-                self.loop.code[i] = (self.loop.code[i] + self.search.codes[i, 0] + a.code_offset) % CODES
-                self.search.codes[i, 0] = 0
+        if clock == t.s_w1_train:
+            for i in np.flatnonzero(self.step == WAIT):
                 self._enter(i, PAIR_A, clock)
-                self._start_pairs(clock, r[:1])
-            elif step == PAIR_A and elapsed == a.step:
+                self._start_pairs(clock, rows[i, :1])
+            return
+        if clock >= t.s_freeze:
+            for i in np.flatnonzero(np.isin(self.step, (PAIR_A, OTHERS, NARROW))):
+                self._enter(i, FROZEN if self.step[i] == NARROW else FAILED, clock)
+            return
+        busy = np.isin(self.step, (PAIR_A, OTHERS))
+        due = (self.stage[rows] == DECIDED) & (clock - self.stage_start[rows] == a.step)
+        walked = (self.stage[rows] == WALKING) & (clock > self.stage_start[rows] + 1) & ~self.loop.walking
+        for i in np.flatnonzero(busy & (due.any(axis=1) | walked.any(axis=1))):
+            r = rows[i]
+            for k in np.flatnonzero(walked[i]):
+                self._start_pairs(clock, r[k:k + 1])
+            if self.step[i] == PAIR_A and due[i, 0]:
                 if self._check(r[:1])[0]:
                     self.stage[r[0]] = PASSED
-                    self.search.start(np.array([i]), np.array([False, True, True, True]), a.dwell)
-                    self._enter(i, SEARCH, clock)
+                    self._enter(i, OTHERS, clock)
+                    self._start_pairs(clock, r[1:])
                 else:
                     self._retry_a(i, clock)
-            elif step == SEARCH and self.search.done[i] and elapsed > 2:
-                self.search.codes[i, 1:] = (self.search.codes[i, 1:] + a.code_offset) % CODES
-                self._enter(i, OTHERS, clock)
-                self._start_pairs(clock, r[1:])
-            elif step == OTHERS:
-                due = [k for k in range(1, PAIRS) if self.stage[r[k]] != PASSED and
-                       clock - self.stage_start[r[k]] == a.step]
-                if due:
-                    passed = self._check(r[due])
-                    for k, ok in zip(due, passed):
-                        if ok:
-                            self.stage[r[k]] = PASSED
-                        elif self.starts[r[k]] > a.retries_other:
-                            self._enter(i, FAILED, clock)
-                        else:
-                            if a.retry_offsets:
-                                step_code = self._offset_step(self.starts[r[k]])
-                                self.search.codes[i, k] = (self.search.codes[i, k] + step_code) % CODES
-                            self._start_pairs(clock, r[k:k + 1])
-                if self.step[i] == OTHERS and all(self.stage[r[k]] == PASSED for k in range(PAIRS)):
+            elif self.step[i] == OTHERS:
+                chosen = np.flatnonzero(due[i, 1:]) + 1
+                if chosen.size:
+                    passed = self._check(r[chosen])
+                    self.stage[r[chosen[passed]]] = PASSED
+                    failed = r[chosen[~passed]]
+                    if (self.starts[failed] > a.retries_other).any():
+                        self.stage[failed] = FAILED_PAIR
+                        self._enter(i, FAILED, clock)
+                    elif failed.size:
+                        self._retry(clock, failed)
+                if self.step[i] == OTHERS and (self.stage[r] == PASSED).all():
                     # Check pair A again before the loop narrows, a failure restarts every pair
                     if self._check(r[:1])[0]:
                         self._enter(i, NARROW, clock)
                     else:
                         self._retry_a(i, clock)
 
-    def _lock(self, i, clock):
-        """Clear every slave pair, preset pair A and let the loop lock on it."""
-        rows = self._rows(SLAVE)[i]
-        self.stage[rows] = IDLE
-        self.loop.reset(np.array([i]))
-        self.search.active[i] = False
-        self.search.done[i] = False
-        self.search.codes[i] = 0
-        self._enter(i, LOCK, clock)
-        self.clear_until[rows] = clock + CLEAR_CLOCKS
-
     def _retry_a(self, i, clock):
+        """Clear every slave pair of an instance and walk code A a quarter symbol on, or fail the instance."""
         rows = self._rows(SLAVE)[i]
         if self.starts[rows[0]] > self.acq.retries_a:
+            self.stage[rows[0]] = FAILED_PAIR
             self._enter(i, FAILED, clock)
             return
-        if self.acq.retry_offsets and self.step[i] == PAIR_A:
-            # Try pair A again at the next code offset from its searched code, without a new lock and search
-            self.loop.code[i] = (self.loop.code[i] + self._offset_step(self.starts[rows[0]])) % CODES
-            self._enter(i, PAIR_A, clock)
-            self._start_pairs(clock, rows[:1])
-            return
-        self._lock(i, clock)
-
-    def _offset_step(self, starts):
-        """Code step from the offset of the previous start to the next one."""
-        offsets = (0,) + tuple(self.acq.retry_offsets)
-        last = offsets[min(starts - 1, len(offsets) - 1)]
-        return offsets[min(starts, len(offsets) - 1)] - last
+        self.stage[rows[1:]] = IDLE
+        self._retry(clock, rows[:1])
+        self._enter(i, PAIR_A, clock)
 
     def _enter(self, i, step, clock):
         self.step[i] = step
@@ -254,29 +214,36 @@ class TimedLink(Link):
         self.step_log.append((clock, i, STEP_NAMES[step]))
 
     def _master_steps(self, clock):
-        """Master W2: phase search of all pairs, then the blind start, check and retry of each pair."""
+        """Master W2: start of all four pairs with their offset loops, check and retry of each pair."""
         t = self.timeline
         a = self.acq
-        rows = self._rows(MASTER)
-        if clock == t.m_search:
-            self.master_search.start(np.arange(self.n), np.ones(PAIRS, dtype=bool), a.dwell)
+        rows = self._rows(MASTER).ravel()
         if clock == t.m_w2_train:
-            # Scale the cursor preset by the far-end share of the summed power
+            # Scale the cursor preset by the ratio of summed to far-end power that the AGC measured
             far = self.measured["far"][rows] * 2.0 ** ((self.pga[rows] - self.measured_code["far"][rows]) / 4)
             echo = self.measured["echo"][rows] * 2.0 ** ((self.pga[rows] - self.measured_code["echo"][rows]) / 4)
-            scale = np.sqrt((far + echo) / np.maximum(far, 1e-9)) * self.s.fine_init / FINE_ONE
-            self.cursor_preset[rows] = np.rint(self.s.ffe_init * scale)
-            self._start_pairs(clock, rows.ravel())
-        if t.m_w2_train < clock < t.m_w3:
-            due = (self.stage[rows] != PASSED) & (clock - self.stage_start[rows] == a.step)
-            if due.any():
-                chosen = rows[due]
-                passed = self._check(chosen)
-                self.stage[chosen[passed]] = PASSED
-                retry = chosen[~passed]
-                retry = retry[self.starts[retry] <= a.retries_other]
-                if retry.size:
-                    self._start_pairs(clock, retry)
+            scale = np.sqrt((far + echo) / np.maximum(far, 1e-9))
+            self.cursor_preset[rows] = self._preset(self.s.ffe_init * scale)
+            self._start_pairs(clock, rows)
+        elif t.m_w2_train < clock < t.m_w3:
+            for walked in (self._walked(clock, rows),):
+                if walked.size:
+                    self._start_pairs(clock, walked)
+            due = rows[(self.stage[rows] == DECIDED) & (clock - self.stage_start[rows] == a.step)]
+            if due.size:
+                passed = self._check(due)
+                self.stage[due[passed]] = PASSED
+                failed = due[~passed]
+                out = failed[self.starts[failed] > a.retries_other]
+                self.stage[out] = FAILED_PAIR
+                failed = failed[self.starts[failed] <= a.retries_other]
+                if failed.size:
+                    self._retry(clock, failed)
+
+    def _preset(self, value):
+        """Cursor preset register value, saturated to the coefficient range."""
+        limit = (1 << (FFE_C_BITS - 1)) - 1
+        return np.clip(np.rint(value), -limit - 1, limit)
 
     def _equalizer_controls(self, clock, ctl):
         """Per-row equalizer controls of the acquisition stages, over the window settings."""
@@ -289,24 +256,29 @@ class TimedLink(Link):
             acquiring |= slave
         if t.m_w2_train <= clock < t.m_w3:
             acquiring |= master
+        ctl.ffe_hold[:] = False
         if not acquiring.any():
             return
         clearing = acquiring & (clock < self.clear_until)
         frozen_slave = slave & (clock >= t.s_freeze) & (clock < t.s_tx2)
-        running = acquiring & ~clearing & (self.stage != IDLE) & ~frozen_slave
+        running = acquiring & ~clearing & np.isin(self.stage, (DECIDED, PASSED)) & ~frozen_slave
         gear = np.searchsorted(self.gear_edges, np.maximum(clock - self.stage_start, 0), side="right")
         # A pair that has passed its check adapts in gear 2 or later, so it cannot outrun the loop
         gear = np.where(self.stage == PASSED, np.maximum(gear, self.acq.passed_gear), gear)
         ctl.ffe_mu[acquiring] = np.asarray(s.ffe_mu)[gear[acquiring]]
-        blind = acquiring & (self.stage == BLIND)
-        ctl.ffe_mu[blind] = np.maximum(ctl.ffe_mu[blind], self.acq.blind_mu)
         ctl.dfe_mu[acquiring] = np.asarray(s.dfe_mu)[gear[acquiring]]
         ctl.blw_mu[acquiring] = np.asarray(s.blw_mu)[gear[acquiring]]
         ctl.eq_clear[acquiring] = clearing[acquiring]
         ctl.ffe_adapt[acquiring] = running[acquiring]
-        decided = running & (self.stage != BLIND)
-        ctl.dfe_adapt[acquiring] = (decided | (running & self.acq.blind_dfe))[acquiring]
-        ctl.blw_run[acquiring] = decided[acquiring]
+        ctl.dfe_adapt[acquiring] = running[acquiring]
+        ctl.blw_run[acquiring] = running[acquiring]
+        # Hold the cursor tap at its preset until the pair passes its check
+        ctl.ffe_hold[:] = acquiring & (self.stage == DECIDED)
+        if ctl.eq_clear.any():
+            # Scale the post tap's preset with the cursor's
+            post = np.rint(self.cursor_preset * self.s.ffe_post / self.s.ffe_init)
+            self.slice.ffe.init = self.cursor_preset if self.exact else self.cursor_preset.astype(np.int64)
+            self.slice.ffe.post = post if self.exact else post.astype(np.int64)
 
     def _adc(self, clock):
         """ADC samples of every row in this clock: instants of edge clock - 2 at the codes read there."""
@@ -316,6 +288,9 @@ class TimedLink(Link):
         if edge < 0:
             return adc, near
         for end in (MASTER, SLAVE):
+            if end == MASTER and self.w1_only and clock < self.timeline.s_tx2:
+                # The master's samples in the slave's W1 serve only its own echo measurement
+                continue
             codes = self.code_history[end][edge % 4]
             instants = self.clock_of[end].adc_instants(edge, codes)
             total, own = self.channel.sample(end, edge, instants, self.rng if self.noise else None)
@@ -327,116 +302,131 @@ class TimedLink(Link):
 
     def _reset(self):
         s = self.s
-        ctl = Controls(self.rows)
+        n = self.rows
+        ctl = Controls(n)
         self.ctl = ctl
         ctl.fine_gain[:] = FINE_ONE
         ctl.fine_gain[self._end_rows(SLAVE)] = s.fine_init
-        self.pga = np.full(self.rows, 16, dtype=np.int64)
-        self.power = {kind: np.zeros((self.rows, 2)) for kind in ("echo", "far")}
-        self.measured = {kind: np.zeros(self.rows) for kind in ("echo", "far")}
-        self.measured_code = {kind: np.full(self.rows, 16) for kind in ("echo", "far")}
-        self.clip_flag = np.zeros(self.rows, dtype=bool)
+        self.pga = np.full(n, 16, dtype=np.int64)
+        self.power = {kind: np.zeros((n, 2)) for kind in ("echo", "far")}
+        self.measured = {kind: np.zeros(n) for kind in ("echo", "far")}
+        self.measured_code = {kind: np.full(n, 16) for kind in ("echo", "far")}
+        self.clip_flag = np.zeros(n, dtype=bool)
         self.gears = [0, 0]
         self.events = []
-        self.switch = np.full(self.rows, 1 << 40)
+        self.switch = np.full(n, 1 << 40)
         self.delay = None
         count = 2 * self.clocks
-        self.dec_log = np.zeros((self.rows, count), dtype=np.int8)
-        self.err_log = np.zeros((self.rows, count), dtype=np.float32)
-        self.clips = np.zeros((self.rows, count // 256 + 1), dtype=np.int64)
+        self.dec_log = np.zeros((n, count), dtype=np.int8)
+        self.err_log = np.zeros((n, count), dtype=np.float32)
+        self.clips = np.zeros((n, count // 256 + 1), dtype=np.int64)
         self.coef_marks = {}
-        self.peaks = {name: np.zeros(self.rows) for name in ("y", "ec_est", "next_est", "residual", "eq_err")}
-        self.canc_used = {name: np.zeros((self.rows, taps)) for name, taps in (("ec", 96), ("next", 120))}
-        self.cerr_count = np.zeros((self.rows, 4, 2))
-        n = self.rows
+        self.peaks = {name: np.zeros(n) for name in ("y", "ec_est", "next_est", "residual", "eq_err", "blw_acc")}
+        self.canc_used = {name: np.zeros((n, taps)) for name, taps in (("ec", 96), ("next", 120))}
+        self.cerr_count = np.zeros((n, 4, 2))
         self.last_mse = np.full(n, np.inf)
         self.last_zero = np.zeros(n)
         self.stage = np.zeros(n, dtype=np.int64)
         self.stage_start = np.zeros(n, dtype=np.int64)
-        self.clear_until = np.zeros(n, dtype=np.int64)
-        self.switch_clock = np.full(n, -1, dtype=np.int64)
+        self.clear_until = np.full(n, -(1 << 40), dtype=np.int64)
+        self.retry_pulse = np.zeros(n, dtype=bool)
         self.starts = np.zeros(n, dtype=np.int64)
         self.win_err = np.zeros(n)
         self.win_zero = np.zeros(n)
         self.win_count = np.zeros(n)
-        self.cursor_preset = np.full(n, float(self.s.ffe_init))
-        self.cursor_preset[self.end_of_row == SLAVE] = np.rint(self.s.ffe_init * self.acq.preset_gain)
-        self.cursor_held = np.zeros(n, dtype=bool)
-        self.tilt_ref = np.zeros((self.n, PAIRS))
-        self.tilt_set = np.zeros((self.n, PAIRS), dtype=bool)
-        self.cursor_value = np.zeros(n, dtype=np.float64 if self.exact else np.int64)
+        # The slave's preset is scaled by r_max, because its fine gain starts W1 at 1 / r_max
+        self.cursor_preset = np.full(n, float(s.ffe_init))
+        self.cursor_preset[self.end_of_row == SLAVE] = self._preset(s.ffe_init * FINE_ONE / s.fine_init)
         self.step = np.full(self.n, WAIT, dtype=np.int64)
         self.step_start = np.zeros(self.n, dtype=np.int64)
-        self.gear_edges = np.cumsum(self.s.gear_timers)
+        self.gear_edges = np.cumsum(s.gear_timers)
         self.best_a = np.array([self.case_list[index].best_phase("through_0") for index, _, _ in self.instances])
         self.step_log = []
         self.check_log = []
         self.loop = TimingLoop(self.n, self.exact)
-        self.search = PhaseSearch(self.n, self.exact)
-        self.master_search = PhaseSearch(self.n, self.exact)
+        self.master_loop = TimingLoop(self.n, self.exact)
         self.code_history = [[np.zeros((self.n, PAIRS), dtype=np.int64) for _ in range(4)] for _ in range(ENDS)]
         self.loop_trace = []
         self.ring = {name: np.zeros((self.rows, 2 * ECHO_RING), dtype=np.float32) for name in ("y", "res", "near")}
 
+    def _tilt(self, rows):
+        """ffe_tilt of the chosen rows: FFE tap (cursor - 1) minus tap (cursor + 1) in coefficient LSBs."""
+        cursor = self.s.ffe_cursor
+        coef = self.slice.ffe.coef[rows]
+        return coef[..., cursor - 1] - coef[..., cursor + 1]
+
     def _loop_controls(self, clock):
-        """Loop run, hold, included pairs and gains per instance."""
+        """Slave common loop run, hold, gear, common mask and offset loops per instance."""
         t = self.timeline
         a = self.acq
-        slave_rows = self._rows(SLAVE)
-        include = self.stage[slave_rows] == PASSED
+        rows = self._rows(SLAVE)
+        stage = self.stage[rows]
+        started = clock >= self.clear_until[rows]
+        mask = stage == PASSED
+        offset_run = np.zeros((self.n, PAIRS), dtype=bool)
         run = np.zeros(self.n, dtype=bool)
         hold = np.zeros(self.n, dtype=bool)
-        gear = np.zeros(self.n, dtype=np.int64)
+        gear = np.full(self.n, a.loop_gears[3])
         if clock < t.s_tx2:
-            run = np.isin(self.step, (LOCK, SEARCH_A, PAIR_A, SEARCH, OTHERS, NARROW, FROZEN))
-            # Hold the frequency during the pair A search, its training and after W1
-            hold = np.isin(self.step, (SEARCH_A, PAIR_A, FROZEN) + ((SEARCH, OTHERS) if a.hold_until_all else ()))
-            include[self.step == LOCK, 0] = True
-            if a.track_a:
-                # Keep the loop on pair A while it trains, so a lock step's frequency error cannot slide its phase
-                hold &= self.step != PAIR_A
-                include[self.step == PAIR_A, 0] = True
+            acquiring = np.isin(self.step, (PAIR_A, OTHERS, NARROW))
+            run = acquiring | (self.step == FROZEN)
+            hold = self.step == FROZEN
+            mask[:, 0] |= acquiring & (stage[:, 0] == DECIDED)
+            offset_run[:, 1:] = (acquiring & (clock < t.s_freeze))[:, None] & (stage[:, 1:] == DECIDED) & \
+                started[:, 1:]
             narrow = np.where(clock - self.step_start < a.narrow // 2, a.loop_gears[2], a.loop_gears[3])
-            gear = np.select([np.isin(self.step, (LOCK, PAIR_A)), np.isin(self.step, (SEARCH, OTHERS)),
-                              self.step == NARROW],
+            gear = np.select([self.step == PAIR_A, self.step == OTHERS, self.step == NARROW],
                              [a.loop_gears[0], a.loop_gears[1], narrow], a.loop_gears[3])
         elif clock < t.s_w2_end:
-            run[:] = True
+            run = self.step == FROZEN
             hold[:] = True
-            gear[:] = a.loop_gears[3]
         else:
-            ok = self.step == FROZEN
-            run = ok
+            run = self.step == FROZEN
             gear[:] = self.gears[SLAVE]
-        return include, run & (self.step != FAILED), hold, np.asarray(a.kp)[gear], np.asarray(a.ki)[gear]
+        return mask, offset_run, run, hold, gear
+
+    def _master_offsets(self, clock):
+        """Master offset loops run while a pair acquires in W2."""
+        t = self.timeline
+        rows = self._rows(MASTER)
+        if not t.m_w2_train <= clock < t.m_w3:
+            return np.zeros((self.n, PAIRS), dtype=bool)
+        return (self.stage[rows] == DECIDED) & (clock >= self.clear_until[rows])
+
+    def _w1_settled(self, clock):
+        """Every instance has failed or has run its narrow gear, so the W1 outcome is known."""
+        settled = (self.step == FAILED) | (self.step == FROZEN)
+        settled |= (self.step == NARROW) & (clock - self.step_start >= self.acq.narrow)
+        return bool(settled.all())
 
     # Run
 
-    def run(self, until=None, start=0):
-        s = self.s
+    def run(self, until=None, start=0, w1_only=False):
         t = self.timeline
         a = self.acq
         self._reset()
         ctl = self.ctl
         self._apply(0, ctl)
-        boundaries = self._boundaries() | {t.m_search, t.m_w2_train, t.s_freeze}
+        boundaries = self._boundaries() | {t.m_w2_train, t.s_freeze}
         deskew_clock = min(t.eot.values()) - 4 * FRAME_CLKS
-        clear_starts = {MASTER: (0,), SLAVE: (0,)}
-        clears = {end: set().union(*(range(first, first + 8) for first in clear_starts[end])) for end in clear_starts}
+        clears = set(range(CLEAR_CLOCKS))
         marks = {t.m_w3 - 1: "master W3 start", t.m_w4 - 1: "master W3 end", t.s_w2_end - 1: "slave W2 end",
                  t.s_w4 - 1: "slave W3 end"}
         slave_rows = self._rows(SLAVE)
+        master_rows = self._rows(MASTER)
         started = time.time()
         window_err = np.zeros(self.rows)
         stop = until or self.clocks
         self.phase_at = {}
+        self.w1_only = w1_only
+        ka = np.full(self.n, a.ka)
+        ko_offset = a.ko[a.loop_gears[1]]
         for clock in range(start, stop):
             self.clock_now = clock
-            if clock in boundaries or clock < 9:
+            if clock in boundaries or clock < CLEAR_CLOCKS + 1:
                 self._apply(clock, ctl)
-                for end in (MASTER, SLAVE):
-                    rows = self._end_rows(end)
-                    ctl.eq_clear[rows] = clock in clears[end]
+                ctl.eq_clear[:] = clock in clears
+            self.retry_pulse[:] = False
             self._master_steps(clock)
             if clock < t.s_tx2:
                 self._slave_steps(clock)
@@ -445,23 +435,17 @@ class TimedLink(Link):
                 self._deskew(clock)
             ctl.canc_clear[:] = clock < 8
             ctl.five_level = (2 * clock + np.arange(2))[None, :] >= self.switch[:, None]
+            tilt = self._tilt(np.arange(self.rows))
+            pair_start = (clock == self.clear_until) & (self.stage == DECIDED)
 
             # Sample the ADC on the grid
             index = 2 * clock
             adc, near = self._adc(clock)
             self.clips[:, index // 256] += np.sum((adc <= -512) | (adc >= 511), axis=1)
 
-            # Step the pair slices with the blind error into the FFE of blind rows
+            # Step the pair slices
             own, others = self.lines(clock)
-            dec, soft, err, cerr = self.slice.dfe.outputs()
-            blind = self.stage == BLIND
-            ffe_err = err
-            if blind.any():
-                z = err + 128 * dec
-                reduced = z - 256 * np.where(z >= 0, 1, -1)
-                ffe_err = np.where(blind[:, None], reduced, err)
-            ports = self._slice_clock(adc, own, others, ctl, ffe_err)
-            self._hold_cursor(ctl)
+            ports = self.slice.clock(adc, own, others, ctl)
             self._agc(clock, ports["rx_dc"], adc)
             dec, _, err = self.slice.dfe.out
             residual, _ = self.slice.dfe.last
@@ -475,18 +459,22 @@ class TimedLink(Link):
             self._account(clock, ports["dec_sym"], ports["eq_err"])
             window_err += np.sum(np.asarray(err, dtype=np.float64) ** 2, axis=1)
 
-            # Close the slave loop and place the next slave edge
-            include, run, hold, kp, ki = self._loop_controls(clock)
-            dec_s = ports["dec_sym"][slave_rows]
-            err_s = ports["eq_err"][slave_rows]
-            code_a = self.loop.clock(dec_s, err_s, include, kp, ki, run, hold)
-            if a.anchor == "imbalance" and a.anchor_gain:
-                self.loop.detector = self.loop.detector + self._imbalance(run)
-            slave_codes = self.search.clock(ports["ffe_x"][slave_rows])
-            # The pair A search steps the steered clock itself
-            code_a = (code_a + slave_codes[:, 0]) % CODES
+            # Close the timing loops of both ends and place the next slave edge
+            mask, offset_run, run, hold, gear = self._loop_controls(clock)
+            kp, ki, ko = (np.asarray(words)[gear] for words in (a.kp, a.ki, a.ko))
+            ko = np.where(offset_run.any(axis=1), ko_offset, ko)
+            slave_codes = self.loop.clock(ports["dec_sym"][slave_rows], ports["eq_err"][slave_rows],
+                                          tilt[slave_rows], mask, offset_run, pair_start[slave_rows],
+                                          self.retry_pulse[slave_rows], run, hold, True, kp, ki, ko, ka)
+            if clock >= t.m_w2_train:
+                master_codes = self.master_loop.clock(ports["dec_sym"][master_rows], ports["eq_err"][master_rows],
+                                                      tilt[master_rows], False, self._master_offsets(clock),
+                                                      pair_start[master_rows], self.retry_pulse[master_rows],
+                                                      False, False, False, kp, ki, ko_offset, ka)
+            else:
+                master_codes = self.master_loop.code.copy()
+            code_a = slave_codes[:, 0].copy()
             slave_codes[:, 0] = 0
-            master_codes = self.master_search.clock(ports["ffe_x"][self._rows(MASTER)])
             for end, codes in ((MASTER, master_codes), (SLAVE, slave_codes)):
                 self.code_history[end][(clock + 1) % 4] = codes
             self.clock_of[SLAVE].steer(code_a)
@@ -495,11 +483,17 @@ class TimedLink(Link):
                 self.channel.place(SLAVE, edge, self.clock_of[SLAVE].dac_instants(edge))
             if clock % 256 == 0:
                 self.loop_trace.append((clock, self.loop.steps.copy(), self.loop.loop_freq().copy(),
-                                        self._phase_error()))
+                                        self._phase_error(), self.loop.code.copy(), self.master_loop.code.copy()))
             for name, when in (("W1 end", t.s_tx2 - 1), ("W2 start", t.s_w2_train), ("W2 end", t.s_w2_end - 1)):
                 if clock == when:
                     self.phase_at[name] = (self._phase_error(), self.loop.loop_freq().copy(),
-                                           self.slice.ffe.coef[self._rows(SLAVE)].copy())
+                                           self.slice.ffe.coef[slave_rows].copy())
+            if w1_only and clock < t.s_tx2 - 1 and clock % 256 == 255 and self._w1_settled(clock):
+                # Stop once every W1 outcome is known, and give the loop's state of this clock as W1's end
+                self.phase_at["W1 end"] = (self._phase_error(), self.loop.loop_freq().copy(),
+                                           self.slice.ffe.coef[slave_rows].copy())
+                self.w1_stop = clock
+                break
 
             if clock in marks or (clock % 4096 == 4095 and clock > min(t.data.values())):
                 self._record_coefficients()
@@ -514,56 +508,7 @@ class TimedLink(Link):
                       f"slave {steps}, SNR min {snr.min():.1f} median {np.median(snr):.1f} dB, "
                       f"{time.time() - started:.0f} s", flush=True)
                 window_err[:] = 0
-        return None if until else self.results()
-
-    def _slice_clock(self, adc, own, others, ctl, ffe_err):
-        """One clock of the pair slices, with the FFE adapting on ffe_err instead of the port error."""
-        piece = self.slice
-        dec, soft, err, cerr = piece.dfe.outputs()
-        ec_est = piece.ec.clock(own, cerr, ctl.ec_mu, piece.group, piece.dither, ctl.canc_adapt, ctl.canc_clear)
-        next_est = piece.next.clock(others, cerr, ctl.next_mu, piece.group, piece.dither, ctl.canc_adapt,
-                                    ctl.canc_clear)
-        fine = ctl.fine_gain if self.exact else ctl.fine_gain.astype(np.int64)
-        ffe_x, rx_dc = piece.afe.clock(adc, ctl.dc_hold, fine, ctl.blw_run, ctl.blw_mu, dec, err, ctl.blw_gain)
-        if ctl.eq_clear.any():
-            preset = self.cursor_preset if self.exact else self.cursor_preset.astype(np.int64)
-            piece.ffe.init = preset
-            piece.ffe.post = (-preset / 2 if self.exact else -(preset >> 1)) if self.acq.post else 0
-        y = piece.ffe.clock(ffe_x, ffe_err, ctl.ffe_mu, piece.group, ctl.ffe_adapt, ctl.eq_clear)
-        piece.dfe.clock(y, ec_est, next_est, ctl.far_silent, ctl.five_level, ctl.err_shift, ctl.dfe_mu, piece.group,
-                        ctl.dfe_adapt, ctl.eq_clear)
-        piece.dither = lfsr17_step(piece.dither, 4)
-        piece.group = (piece.group + 1) % 4
-        return dict(rx_dc=rx_dc, ffe_x=ffe_x, y=y, ec_est=ec_est, next_est=next_est, dec_sym=dec, dec_soft=soft,
-                    eq_err=err, canc_err=cerr)
-
-    def _hold_cursor(self, ctl):
-        """Hold the cursor tap of every pair that has passed its check at its value from that clock."""
-        if self.acq.anchor != "hold":
-            return
-        cursor = self.s.ffe_cursor
-        coef = self.slice.ffe.coef
-        held = self.stage == PASSED
-        newly = held & ~self.cursor_held
-        self.cursor_value[newly] = coef[newly, cursor]
-        self.cursor_held = held.copy()
-        coef[held, cursor] = self.cursor_value[held]
-
-    def _imbalance(self, run):
-        """Detector term from the FFE taps either side of the cursor of the included slave pairs.
-
-        A late sampling phase makes the FFE shift weight to the tap after the cursor, so the change of the
-        difference since the pair passed its check falls, and a positive gain then steps the code back.
-        """
-        cursor = self.s.ffe_cursor
-        coef = self.slice.ffe.coef[self._rows(SLAVE)].astype(np.float64)
-        tilt = (coef[:, :, cursor - 1] - coef[:, :, cursor + 1]) / np.maximum(np.abs(coef[:, :, cursor]), 1)
-        include = self.stage[self._rows(SLAVE)] == PASSED
-        newly = include & ~self.tilt_set
-        self.tilt_ref[newly] = tilt[newly]
-        self.tilt_set = include.copy()
-        value = self.acq.anchor_gain * np.sum(np.where(include & run[:, None], tilt - self.tilt_ref, 0), axis=1)
-        return value if self.exact else np.rint(value).astype(np.int64)
+        return None if until or w1_only else self.results()
 
     def _phase_error(self):
         """Slave pair A sampling instant minus the best instant for the master's signal, in grid steps, mod 128."""
@@ -594,25 +539,6 @@ class TimedLink(Link):
             figures[row] = 10 * np.log10(np.mean(y_clean ** 2) / np.mean(residual ** 2))
         return figures
 
-    def timing_results(self):
-        """Per instance: W1 steps, frequency error at the end of W1, phase drift over the slave's W2."""
-        out = []
-        ppm_unit = 1e6 / (1 << 24)
-        for i, (index, ppb, start) in enumerate(self.instances):
-            entry = dict(ppb=ppb, start_fs=start)
-            w1 = self.phase_at.get("W1 end")
-            if w1:
-                entry["freq_error_ppm_w1"] = float(w1[1][i] * ppm_unit - ppb / 1000.0)
-            if "W2 start" in self.phase_at and "W2 end" in self.phase_at:
-                entry["w2_drift_grid"] = int(self.phase_at["W2 end"][0][i] - self.phase_at["W2 start"][0][i])
-            entry["steps"] = [(c, name) for c, j, name in self.step_log if j == i]
-            entry["starts"] = self.starts[self._rows(SLAVE)[i]].tolist() + self.starts[self._rows(MASTER)[i]].tolist()
-            entry["final_step"] = STEP_NAMES[self.step[i]]
-            entry["slave_codes"] = self.search.codes[i].tolist()
-            entry["master_codes"] = self.master_search.codes[i].tolist()
-            out.append(entry)
-        return out
-
     def _initial_phase(self, i):
         """Initial sampling phase of slave pair A after the best phase of its through path, in grid steps."""
         index, _, start = self.instances[i]
@@ -625,6 +551,9 @@ class TimedLink(Link):
         entry = dict(case=self.case_list[index].name, ppm=ppb / 1000, phase=self._initial_phase(i))
         entry["w1_step"] = STEP_NAMES[self.step[i]]
         entry["starts"] = self.starts[self._rows(SLAVE)[i]].tolist()
+        entry["slave_codes"] = self.loop.code[i].tolist()
+        entry["master_starts"] = self.starts[self._rows(MASTER)[i]].tolist()
+        entry["master_codes"] = self.master_loop.code[i].tolist()
         w1 = self.phase_at.get("W1 end")
         if w1 is not None:
             entry["freq_error_ppm"] = round(float(w1[1][i] * 1e6 / (1 << 24) - ppb / 1000), 3)
@@ -635,11 +564,11 @@ class TimedLink(Link):
         return entry
 
     def w1_results(self):
-        """Slave W1 outcome per instance: passed when every pair passed and the loop froze in time."""
+        """Slave W1 outcome per instance: passed when every pair passed and the loop ran its narrow gear."""
         out = []
         for i in range(self.n):
             entry = self._instance_timing(i)
-            entry["passed"] = entry["w1_step"] == "frozen" and not entry["late"]
+            entry["passed"] = entry["w1_step"] in ("frozen", "narrow") and not entry["late"]
             out.append(entry)
         return out
 
