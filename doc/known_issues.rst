@@ -70,6 +70,37 @@ Failing tests
        on two pairs as well, so the schedule and the spans (the echo through
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
+   * - ``model_acquire_twin``, ``model_acquire_fixed``
+     - With the start of every pair decision-directed from the held cursor
+       preset and the loops closed from the first symbol, the slave's W1 on
+       ``short_5m`` with W1 shortened to 34,816 clocks passes in none of the
+       twin's four runs (+200 and -200 ppm, two phases) and in one of the
+       fixed point's. In the twin pair A fails all three starts in three runs,
+       with the loop frequency 425 to 590 ppm off. In the other runs pairs B
+       to D are still retrying at the freeze. The anchor's reference is the
+       tilt of the preset, which the trained FFE on this case does not have,
+       so the anchor drives the loops while the equalizers converge. The lever
+       that remains is a reference that matches the trained FFE (for example
+       taken when the pair passes), or a preset of the tap after the cursor
+       nearer the trained one.
+   * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_twin_m200``
+       (long list)
+     - The twin's slave W1 passes from 21 of 32 runs at +200 ppm and 23 of 32
+       at -200 ppm over ``short_5m``, ``long_100m``, ``long_100m_refl`` and
+       ``long_100m_rmax`` and eight phases each (table in the model guide,
+       *Timed link results*). In 11 failures pair A fails all three starts
+       with the loop frequency run off by 44 to 2,150 ppm, and in 9 a pair B to
+       D fails all four starts, seven of them on ``short_5m``. A larger
+       ``ka`` passes ``short_5m`` more often and ``long_100m`` far less, so
+       the lever is the anchor's reference, as above.
+   * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
+       ``model_link_timed_twin_long_100m_refl``, ``model_twin_snr_long_100m``
+       (long list)
+     - Not run with the new start, because its W1 sweep does not pass and a
+       whole timed link takes over an hour on the shared machine. The timed
+       twin therefore gives no link-up time, W2 drift or SNR at 200 ppm yet,
+       and the master's W2 start with its offset loops has not run in a whole
+       link.
    * - ``model_link_twin`` (long list, not in CI)
      - On ``long_100m`` the slave's pair D collapses during its
        decision-directed start in W1: its decisions go to 0 and its equalizer
@@ -398,21 +429,17 @@ Weaknesses
 * ACQ_CTRL.EN resets to 0, so the default startup is still the
   decision-directed start of the rows above, because the acquisition has not
   yet linked at 200 ppm. ``top_b2b_long_100m`` and its replay run with it off.
-* The slave's acquisition has no energy search of pair A: the loop locks on
-  pair A's preset, where the twin finds the phase about 30 grid steps from the
-  best one on ``long_100m``, and a decision-directed start there collapses in
-  the twin. The twin searches code A with the loop frequency held and adds the
-  best code to the loop's code, which alp_timing cannot do yet.
-* The slave's lock step can lock falsely on ``long_100m``. In the twin at
-  +200 ppm two of four initial phases lock on pair A's preset about 48 grid
-  steps from the best phase with the loop frequency 35 to 66 ppm off, and
-  the held frequency then slides pair A's phase out of its decision-directed
-  start. Keeping the loop on pair A while it trains, with the cursor preset
-  at 1.4 times ``ffe_init``, lets pair A pass from all four phases, but pairs
-  B and C still fail at the codes of their energy search. Retrying them at
-  offsets of -12, +12, -24 and +24 codes passes W1 on ``long_100m`` at
-  +200 ppm from 4 of 8 phases only, so the W1 sweep on the 100 m cases still
-  fails (see *Start on the 100 m cases* in the model guide).
+* The anchor's reference is the FFE tilt of the preset, taken at the pair's
+  start. The loop settles where the trained FFE has that tilt again, so the
+  anchor pulls every pair toward the phase at which the preset's tilt (the
+  tap after the cursor at minus half the cursor) is the trained one. Until the
+  equalizer has converged, the difference drives the loop's integrator, and
+  the gear 0 integral shift and ``ka`` must keep that below the pull-in of the
+  Mueller-Muller term (see *Start on the 100 m cases* in the model guide).
+* The model's start needs a preset of the tap after the cursor at minus half
+  the cursor preset. Without it the twin's pair A did not pass on
+  ``long_100m`` at +200 ppm in 8 runs. The specified FFE clear loads only the
+  cursor tap, so the RTL start lacks it.
 * The master's cursor preset is not scaled by its far-end to summed power
   ratio. A scaling would also need room: with the default preset of 2.25 and
   FFE coefficients of at most 4.0, a ratio above about 3.2 (5 dB) saturates
