@@ -70,6 +70,37 @@ Failing tests
        on two pairs as well, so the schedule and the spans (the echo through
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
+   * - ``model_acquire_twin``, ``model_acquire_fixed``
+     - With the start of every pair decision-directed from the held cursor
+       preset and the loops closed from the first symbol, the slave's W1 on
+       ``short_5m`` with W1 shortened to 34,816 clocks passes in none of the
+       twin's four runs (+200 and -200 ppm, two phases) and in one of the
+       fixed point's. In the twin pair A fails all three starts in three runs,
+       with the loop frequency 425 to 590 ppm off. In the other runs pairs B
+       to D are still retrying at the freeze. The anchor's reference is the
+       tilt of the preset, which the trained FFE on this case does not have,
+       so the anchor drives the loops while the equalizers converge. The lever
+       that remains is a reference that matches the trained FFE (for example
+       taken when the pair passes), or a preset of the tap after the cursor
+       nearer the trained one.
+   * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_twin_m200``
+       (long list)
+     - The twin's slave W1 passes from 21 of 32 runs at +200 ppm and 23 of 32
+       at -200 ppm over ``short_5m``, ``long_100m``, ``long_100m_refl`` and
+       ``long_100m_rmax`` and eight phases each (table in the model guide,
+       *Timed link results*). In 11 failures pair A fails all three starts
+       with the loop frequency run off by 44 to 2,150 ppm, and in 9 a pair B to
+       D fails all four starts, seven of them on ``short_5m``. A larger
+       ``ka`` passes ``short_5m`` more often and ``long_100m`` far less, so
+       the lever is the anchor's reference, as above.
+   * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
+       ``model_link_timed_twin_long_100m_refl``, ``model_twin_snr_long_100m``
+       (long list)
+     - Not run with the new start, because its W1 sweep does not pass and a
+       whole timed link takes over an hour on the shared machine. The timed
+       twin therefore gives no link-up time, W2 drift or SNR at 200 ppm yet,
+       and the master's W2 start with its offset loops has not run in a whole
+       link.
    * - ``model_link_twin`` (long list, not in CI)
      - On ``long_100m`` the slave's pair D collapses during its
        decision-directed start in W1: its decisions go to 0 and its equalizer
@@ -137,18 +168,6 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``top_irq_sources``
-     - Every interrupt source except CLIP is raised, masked, kept by a
-       write of 0 and cleared by a write of 1 as specified, with ``irq`` in
-       step, and no bound checker fires. After the cable diagnostic, run with
-       DIAG_CTRL.PGA 0, the test sets AGC.PGA_MANUAL to 31 in idle, but the
-       PGA codes stay 0, so no sample clips and CLIP is never raised.
-       *Startup sequencer* holds the diagnostic's PGA code from its start
-       until the next entry to the quiet state, which the design follows, so
-       the test expects the manual code earlier than the specification gives
-       it.
-   * - ``top_irq_sources_t``
-     - As ``top_irq_sources`` on build T.
    * - ``top_100tx_m100``
      - Build T as 100BASE-TX slave against the standard transmitter model at
        -100 ppm on ``tx100_100m`` (seed 52) links at clock 81,926, and its
@@ -481,6 +500,13 @@ Weaknesses
   to about 100 timer units (1,600 clocks) after the master's next W1 began.
   With the default T_W1 of 0x1000 and T_ACQ of 0xE00 that still leaves about
   400 units of margin, but no back-to-back run has exercised it.
+* The anchor's reference is the FFE tilt of the preset, taken at the pair's
+  start. The loop settles where the trained FFE has that tilt again, so the
+  anchor pulls every pair toward the phase at which the preset's tilt (the
+  tap after the cursor at minus half the cursor) is the trained one. Until the
+  equalizer has converged, the difference drives the loop's integrator, and
+  the gear 0 integral shift and ``ka`` must keep that below the pull-in of the
+  Mueller-Muller term (see *Start on the 100 m cases* in the model guide).
 * *Startup sequencer* ignores a cable diagnostic start in 100BASE-TX mode,
   while the interface page refuses the request at once with DIAG_DONE. The
   two agree only for a mode switch after the start, which is the case that
