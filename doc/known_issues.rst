@@ -34,23 +34,20 @@ Failing tests
        range in segments 6 to 11.
    * - ``top_b2b_long_100m_p200``
      - At +200 ppm, with the slave free-running from a phase drawn from seed
-       18 and ACQ_CTRL.EN set, no link within 557,056 clocks (1,081,532
-       symbols after the master's first W1 entry, against 2^20). In every
-       attempt the slave restarts on its acquisition (``ALP_RSN_ACQ``) or on
-       its W1 timeout, and the master on its short W2 wait. A probe run of
-       the first 120,000 clocks shows why: after the lock step pair A failed
-       its check three times with a decision-directed error power of 80 to
-       98 (1/16 slicer unit)^2 and passed on its fourth start with 0.2 and a
-       zero share of 0.48, about 45,000 clocks after the slave's W1 entry, so
-       the search of codes B to D and the start of pairs B to D did not fit
-       in T_ACQ. The twin needs an energy search of pair A before it adapts
-       (Weaknesses), which alp_timing does not have.
+       18, no link within 557,056 clocks (1,081,678 symbols after the
+       master's first W1 entry, against 2^20). The new start acquires in the
+       first attempt: the slave's pairs pass in W1 after three retries
+       (ACQ_STATUS 0x130f at clock 66,068), the master's pairs pass in W2
+       without a retry, and both ends run W3 and W4. Between clocks 393,848
+       (both in W4) and 426,626 both ends restart on lost far-end energy
+       (``ALP_RSN_ENERGY``) before the link, and the second attempt had reached the master's W2 when the
+       budget ended. The energy loss was not traced.
    * - ``top_b2b_long_100m_p200_retry``
-     - Long list. At +200 ppm (seed 19) a check threshold of 0 fails pair A's
-       first check and the slave retries (ACQ_STATUS 0x0100 at clock 29,706),
-       but as in ``top_b2b_long_100m_p200`` the pairs do not all pass within
-       the budget, so there is no link within 586,850 clocks (1,140,886
-       symbols after the master's first W1 entry).
+     - Long list, not run with the new start. Before it, at +200 ppm (seed
+       19) a check threshold of 0 failed pair A's first check and the slave
+       retried (ACQ_STATUS 0x0100 at clock 29,706), but the pairs did not all
+       pass within the budget, so there was no link within 586,850 clocks
+       (1,140,886 symbols after the master's first W1 entry).
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -233,12 +230,11 @@ Targets
        start (``eq_err`` power stays near 5,500 squared slicer units) and
        slave pair C collapses to all-zero decisions in W1, and in the seed-16
        run master pair C collapses in W2. ``make test`` runs seed 9, which links. The fixed-point model links on all three channels. The levers
-       are a per-pair acquisition check in W1 with a retry of that pair's
-       equalizer (eq_err or the fraction of zero decisions), and a phase
-       search of pair A before the slave's equalizers start. The check and
-       retry now exist behind ACQ_CTRL.EN, and at +200 ppm with a
-       free-running slave (``top_b2b_long_100m_p200``) the RTL does not link
-       within 2^20 symbols.
+       were a per-pair acquisition check with a retry of that pair's
+       equalizer. The check and retry now run in every attempt, and
+       ``top_b2b_long_100m`` links with them (every slave pair passed at
+       its first start, the master retried one pair once), but the seeds 8
+       to 16 have not been run again with them.
 
 Not built yet
 -------------
@@ -250,13 +246,16 @@ Not built yet
 * The 100BASE-TX receive mode of build T has unit tests only, and no channel
   case.
 * Of the back-to-back runs that the design review names for the slave
-  acquisition, only the forced failure of pair A's first check has run
-  (``top_b2b_long_100m_p200_retry`` in the long list, which forces it through
-  a check threshold of 0): the slave retried, and the run does not link, as
-  below. A pair C failure, a fractional skew of 3.5 symbols, a master-side
-  failure, a slave that fails every retry, and the sweep over offsets,
-  phases and seeds are not run. The build T receive at 100 ppm is not run
-  either.
+  acquisition, only ``top_b2b_long_100m`` (0 ppm, slave at the best phase)
+  and ``top_b2b_long_100m_p200`` (+200 ppm) have run with the decision-directed
+  start and its offset loops, and the retries in the latter came from the
+  channel, not from a forced fault. A forced failure of pair A or pair C, a
+  fractional skew of 3.5 symbols, a master-side forced failure and its wait
+  for the slave's W2 (finding 28), a held retrain at 200 ppm with its codes
+  checked, build T against build T in 100BASE-TX, and the sweep over
+  offsets, phases and seeds are not run. The sequencer's unit tests
+  (``seq_acq``, ``seq_acq_fail_master``, ``seq_acq_fail_slave``) cover those
+  orders against a scripted line only.
 * The model has no snapshot or preload operation, no per-canceller clear and no
   restart. Its timing loop and acquisition steps run only in the timed link,
   which the replay does not use. The replay applies the preloads, captures and
@@ -444,6 +443,12 @@ Weaknesses
   from 7 to over 20 minutes, so the proof shortens the wait to one unit, as it
   shortens the timer unit and the guard, and the full wait is checked by the
   simulation checker alone.
+* With the acquisition running in every attempt, the sequencer progress proof
+  took 545 s of process time (958 s of wall time at a load of about 14 on
+  eight cores) in a run of ``sby`` on ``dv/formal/seq/seq.sby`` without a
+  limit, and proved every property. A run of ``dv/formal/seq/run.sh`` at a
+  load of about 16 reached the script's 20-minute limit with one property
+  undecided, so the proof can fail on a loaded machine.
 * The acquisition defaults of the anchor gain (ACQ_CTRL.KA 6) and of the
   offset loop gains (GEAR_KO 6, 7, 8 and 9 for gears 0 to 3) are starting
   values, the gains with which the timing unit tests lock. They have not been
