@@ -317,7 +317,7 @@ synthesized in the new formats.
 Format                       Change                  Unit figure (four pairs)     Estimate
 ===========================  ======================  ===========================  =================
 DFE coefficient              12 to 16 bits           alp_dfe 0.328 mm^2           at most 0.11 mm^2,
-                                                                                  measured 0.021 mm^2
+                                                                                  measured 0.020 mm^2
 FFE input ``ffe_x``          10 to 12 bits           alp_ffe 0.658 mm^2           at most 0.13 mm^2
 FFE coefficient              14 to 16 bits           alp_ffe 0.658 mm^2           at most 0.09 mm^2
 canceller error              6 to 8 bits             alp_ec 1.034, alp_next       not estimated
@@ -327,8 +327,8 @@ canceller error              6 to 8 bits             alp_ec 1.034, alp_next     
 The canceller error reaches only the update lanes of alp_ec and alp_next, for
 which the README gives no figure of their own. The DFE coefficient was then
 synthesized alone (``ALP_TOP=alp_dfe`` with ``syn/synth.tcl``): alp_dfe grows
-from 82,208 um^2 with 12-bit coefficients to 87,352 um^2 with 16-bit
-coefficients and taps 4 to 15 at 12 bits, and would reach 97,459 um^2 with 16
+from 82,208 um^2 with 12-bit coefficients to 87,237 um^2 with 16-bit
+coefficients and taps 4 to 15 at 12 bits, and would reach 97,755 um^2 with 16
 bits on every tap, so the taper pays for two thirds of the growth. The 16-bit DFE coefficient
 and the 12-bit FFE input add up to about 0.24 mm^2 at most, on top of a build
 G area that already misses its budget.

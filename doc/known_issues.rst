@@ -161,9 +161,9 @@ Targets
        for ABC. A delay line of latches needs two latches per position
        (54.4 um^2 against 49.0 um^2 for a flip-flop), so it does not pay
        either. The 16-bit DFE coefficient of the slicer SNR row below grows
-       alp_dfe alone from 82,208 to 87,352 um^2 (about 0.021 mm^2 for four
+       alp_dfe alone from 82,208 to 87,237 um^2 (about 0.020 mm^2 for four
        pairs, ``syn/synth.tcl`` with ``ALP_TOP=alp_dfe``), after the taper
-       of taps 4 to 15 to 12 bits, which saves 10,107 um^2 per DFE against
+       of taps 4 to 15 to 12 bits, which saves 10,518 um^2 per DFE against
        16 bits on every tap. ``make synth`` was not run with it. The levers
        that remain change formats: a taper of the FFE taps far from the
        cursor (about 0.019 mm^2 per pair), one AGC measurement and log block
@@ -174,19 +174,20 @@ Targets
        a change of behaviour.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - likely missed with the 16-bit DFE coefficient, not measured
-     - The 16-bit DFE coefficient lengthens the DFE path of the worst path
+     - met before the DFE format change, not measured since
+     - The 16-bit DFE coefficient widened the lane adders on the worst path
        below. Synthesized and timed alone at the slow corner with 1.5 ns of
        input delay and the same setup uncertainty (``syn/synth.tcl`` with
        ``ALP_TOP=alp_dfe`` and an OpenROAD script that reads the platform
        LEF files, since ``syn/sta_unit.tcl`` stops on a missing technology),
-       the worst flop path from ``mu`` falls from 4.62 to 3.69 ns of slack,
-       so the path below would end near -0.47 ns. ``make synth`` was not run
-       with the new format. The carry of the wider lane adder is the cost: a
-       carry-select form of ``alp_sat_add`` was tried and gained 0.04 ns. A
-       carry-in form that adds the dither carry in the lane adder instead of
-       before the shift would keep the same results, and the register on the
-       step exponents named below remains. Before the format change:
+       the worst flop path from ``mu`` had 4.62 ns of slack with 12-bit
+       coefficients and 3.69 ns with 16-bit ones and the step added as
+       before. The lanes now add the dither carry as their carry-in, after
+       the shift, so the step exponent selects a carry and a shift that are
+       formed ahead of it, and that path has 8.10 ns. The worst path of
+       alp_dfe alone is then the feedback tree, at 4.25 ns against 4.83 ns
+       with 12-bit coefficients. ``make synth`` was not run with the new
+       format. Before the format change:
        ``make synth`` reports +0.462 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
        path runs from a configuration register of alp_regs through the

@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/alp_clock_gate.v
-rtl/alp_sat_add.v
 rtl/alp_coef_bank.v
 rtl/alp_tx.v
 rtl/alp_afe_clamp.v

@@ -1,7 +1,6 @@
 +incdir+rtl
 +define+ALP_BUILD_T_DEFAULT=1
 rtl/alp_clock_gate.v
-rtl/alp_sat_add.v
 rtl/alp_coef_bank.v
 rtl/alp_tx.v
 rtl/alp_afe_clamp.v

@@ -104,8 +104,6 @@ module alp_dfe #(
     localparam integer LFSR_W = 16;
     localparam [LFSR_W-1:0] LFSR_SEED = 16'h1D0F;
     localparam integer Q_W = ERR_W + C_FRAC;
-    localparam integer DITHER_W = ((Q_W > LFSR_W - 1) ? Q_W : (LFSR_W - 1)) + 1;
-    localparam integer STEP_W = Q_W + 2;
 
     // Feedback and slicer
     wire [     HISTORY*SYM_W-1:0] history;
@@ -132,14 +130,11 @@ module alp_dfe #(
     // Step scaling
     reg  [            LFSR_W-1:0] lfsr_reg;
     wire [             ERR_W-1:0] error_slot;
-    wire [          DITHER_W-1:0] dither;
-    wire [          DITHER_W-1:0] dithered;
-    wire [          DITHER_W-1:0] scaled;
-    wire [      DITHER_W-Q_W-1:0] unused_scaled_high;
-    wire [            STEP_W-1:0] step_single;
-    wire [            STEP_W-1:0] step_single_neg;
-    wire [            STEP_W-1:0] step_double;
-    wire [            STEP_W-1:0] step_double_neg;
+    wire [               Q_W-1:0] error_wide;
+    wire [               Q_W-1:0] dither_sum;
+    wire [               Q_W-1:0] dither_carries;
+    wire                          dither_carry;
+    wire [               Q_W-1:0] shifted_error;
 
     // Status and capture
     reg  [       `ALP_GROUPS-1:0] group_loaded_reg;
@@ -315,16 +310,15 @@ module alp_dfe #(
         end
     endgenerate
 
-    // Scale the error of this slot with dither, in coefficient LSBs
+    // Scale the error of this slot in coefficient LSBs. The dithered step (e + r) >>> mu equals
+    // (e >>> mu) plus the carry into bit mu of e + lfsr, so the carries are formed before the step
+    // exponent arrives and the lanes add the selected one as their carry-in.
     assign error_slot = grp_phase[0] ? eq_err[2*ERR_W-1:ERR_W] : eq_err[ERR_W-1:0];
-    assign dither = {{(DITHER_W - LFSR_W + 1) {1'b0}}, lfsr_reg[LFSR_W-2:0] & ~({(LFSR_W - 1) {1'b1}} << mu)};
-    assign dithered = {{(DITHER_W - ERR_W - C_FRAC) {error_slot[ERR_W-1]}}, error_slot, {C_FRAC{1'b0}}} + dither;
-    assign scaled = $unsigned($signed(dithered) >>> mu);
-    assign unused_scaled_high = scaled[DITHER_W-1:Q_W];
-    assign step_single = {{(STEP_W - Q_W) {scaled[Q_W-1]}}, scaled[Q_W-1:0]};
-    assign step_single_neg = -step_single;
-    assign step_double = {step_single[STEP_W-2:0], 1'b0};
-    assign step_double_neg = {step_single_neg[STEP_W-2:0], 1'b0};
+    assign error_wide = {error_slot, {C_FRAC{1'b0}}};
+    assign dither_sum = error_wide + {{(Q_W - LFSR_W + 1) {1'b0}}, lfsr_reg[LFSR_W-2:0]};
+    assign dither_carries = dither_sum ^ error_wide ^ {{(Q_W - LFSR_W + 1) {1'b0}}, lfsr_reg[LFSR_W-2:0]};
+    assign dither_carry = dither_carries[mu];
+    assign shifted_error = $unsigned($signed(error_wide) >>> mu);
 
     // Advance the dither register
     always @(posedge clk) begin
@@ -341,15 +335,24 @@ module alp_dfe #(
             localparam integer W = lane_width(l);
             localparam integer OFFSET = lane_offset(l);
 
-            wire        [     W-1:0] read_value;
-            wire signed [     W-1:0] adapted;
-            wire        [     W-1:0] preload_value;
-            wire                     preload_saturated;
-            wire        [ SYM_W-1:0] decision;
-            reg         [STEP_W-1:0] step;
-            wire                     adapt_saturated;
+            wire [    W-1:0] read_value;
+            wire [    W-1:0] adapted;
+            wire [    W-1:0] preload_value;
+            wire             preload_saturated;
+            wire [SYM_W-1:0] decision;
+            wire             adapt_saturated;
+            reg  [    W-1:0] group_value;
 
-            reg         [     W-1:0] group_value;
+            localparam integer SUM_W = ((W > Q_W) ? W : Q_W) + 1;
+            localparam integer RESULT_W = SUM_W + 1;
+
+            reg  [   SUM_W-1:0] operand_read;
+            reg  [   SUM_W-1:0] operand_step;
+            reg                 carry_in;
+            reg                 doubled;
+            wire [   SUM_W-1:0] partial_sum;
+            wire [RESULT_W-1:0] full_sum;
+            wire                fits;
 
             // Read tap 4l + g
             always @(*) begin
@@ -366,26 +369,44 @@ module alp_dfe #(
             // Take the decision that met tap 4l + g in the error of this slot
             assign decision   = grp_phase[1] ? history[(4*l+4)*SYM_W+:SYM_W] : history[(4*l+2)*SYM_W+:SYM_W];
 
+            // Add the step times the decision. A doubled step adds to the read value halved, which
+            // keeps its lowest bit, and a negative one adds the inverted step with the inverted carry.
             always @(*) begin
+                operand_read = {{(SUM_W - W) {read_value[W-1]}}, read_value};
+                operand_step = {{(SUM_W - Q_W) {shifted_error[Q_W-1]}}, shifted_error};
+                carry_in     = dither_carry;
+                doubled      = 1'b0;
                 case (decision)
-                    3'd1: step = step_single;
-                    3'd2: step = step_double;
-                    3'b111: step = step_single_neg;
-                    3'b110: step = step_double_neg;
-                    default: step = {STEP_W{1'b0}};
+                    3'd1: begin
+                    end
+                    3'd2: begin
+                        operand_read = {{(SUM_W - W + 1) {read_value[W-1]}}, read_value[W-1:1]};
+                        doubled      = 1'b1;
+                    end
+                    3'b111: begin
+                        operand_step = ~operand_step;
+                        carry_in     = ~dither_carry;
+                    end
+                    3'b110: begin
+                        operand_read = {{(SUM_W - W + 1) {read_value[W-1]}}, read_value[W-1:1]};
+                        operand_step = ~operand_step;
+                        carry_in     = ~dither_carry;
+                        doubled      = 1'b1;
+                    end
+                    default: begin
+                        operand_step = {SUM_W{1'b0}};
+                        carry_in     = 1'b0;
+                    end
                 endcase
             end
 
-            alp_sat_add #(
-                .A_W  (W),
-                .B_W  (STEP_W),
-                .OUT_W(W)
-            ) u_adapt (
-                .a        ($signed(read_value)),
-                .b        ($signed(step)),
-                .sum      (adapted),
-                .saturated(adapt_saturated)
-            );
+            assign partial_sum = operand_read + operand_step + {{(SUM_W - 1) {1'b0}}, carry_in};
+            assign full_sum = doubled ? {partial_sum, read_value[0]} : {partial_sum[SUM_W-1], partial_sum};
+
+            // Saturate to the used width of the lane
+            assign fits = full_sum[RESULT_W-1:W-1] == {(RESULT_W - W + 1) {full_sum[RESULT_W-1]}};
+            assign adapted = fits ? full_sum[W-1:0] : {full_sum[RESULT_W-1], {(W - 1) {~full_sum[RESULT_W-1]}}};
+            assign adapt_saturated = ~fits;
 
             alp_ffe_clamp #(
                 .IN_W (WORD_W),
@@ -401,7 +422,7 @@ module alp_dfe #(
             assign unused_preload_saturated = preload_saturated;
 
             // Pick by slot priority
-            assign write_next[OFFSET+:W] = preload ? preload_value : clear ? {W{1'b0}} : $unsigned(adapted);
+            assign write_next[OFFSET+:W] = preload ? preload_value : clear ? {W{1'b0}} : adapted;
             assign lane_saturated[l] = adapt_saturated;
             assign read_data[OFFSET+:W] = read_value;
         end

@@ -11,7 +11,6 @@ binary="$build/Vtb_canc"
 
 sources=(
     rtl/alp_clock_gate.v
-    rtl/alp_sat_add.v
     rtl/alp_coef_bank.v
     rtl/alp_sum_tree.v
     rtl/alp_canc_select.v

@@ -17,7 +17,7 @@ verilator --binary --timing --assert -j 2 \
     -Wno-fatal -Wno-lint -Wno-style \
     --top-module "tb_$test_name" -Mdir "$build" -o "tb_$test_name" \
     +incdir+"$rtl" \
-    "$rtl/alp_clock_gate.v" "$rtl/alp_sat_add.v" "$rtl/alp_coef_bank.v" \
+    "$rtl/alp_clock_gate.v" "$rtl/alp_coef_bank.v" \
     "$rtl/alp_ffe_clamp.v" "$rtl/alp_ffe_tree.v" "$rtl/alp_ffe.v" "$rtl/alp_dfe_core.v" "$rtl/alp_dfe.v" \
     dv/checkers/alp_dfe_serial_check.sv dv/checkers/alp_ffe_hold_check.sv \
     "dv/tests/unit/eq/tb_$test_name.sv" > "$build/build.log" 2>&1 || {
