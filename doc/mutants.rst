@@ -51,7 +51,7 @@ from, so you can repeat it on a checkout of that commit.
 The candidate lines are the logic lines of every unit file. Comments,
 declarations, blank lines, generated tables, table entries, generate-block
 headers and lines with a trailing comment are skipped. So are the shared
-primitives (``alp_clock_gate``, ``alp_coef_bank``, ``alp_sat_add``) and the
+primitives (``alp_clock_gate``, ``alp_coef_bank``) and the
 wiring files ``alp_top.v`` and ``alp_pair_slice.v``. A line counts as control
 if it is a branch condition, assigns a one-bit signal, or names a state,
 counter, timer, enable or handshake. Every other line counts as datapath.
