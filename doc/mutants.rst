@@ -171,7 +171,7 @@ Entry                       Rows run                              Time
 ``mutants_tx_deskew``       m01 to m04, m06 to m08, m32           15 min 30 s, with ``--baseline``
 ``mutants_canc``            m37 to m40                            5 min 50 s
 ``mutants_seq_diag``        m13 to m15, m33 to m36, m47           2 min 49 s
-``mutants_eq``              m21, m41, m43, m49                    5 min 14 s, one at a time (``--jobs 1``)
+``mutants_eq``              m21, m41, m43, m49                    2 min 26 s, one at a time (``--jobs 1``)
 ``mutants_afe_timing``      m25 to m27                            2 min 17 s
 ``mutants_regs``            m44 to m46                            2 min 35 s
 ``seq_slave_mse_recover``   added sequencer test, with its build  38 s
@@ -179,7 +179,7 @@ Entry                       Rows run                              Time
 
 The proofs of the equivalent rows took these times one at a time
 (``python3 dv/mutants/run.py --ids m07,m39,m41,m42,m43 --jobs 1``) at a load of
-about 20, before m42 left the table. m43 took 45 s on the DFE with 16-bit
+about 20, before m42 left the table. m43 took 33 s on the DFE with 16-bit
 coefficients.
 
 ======  ==============  =====
@@ -259,7 +259,7 @@ above.
   so the extra high bits never reach the target. eqy proves both, and the
   slicer trees next to ``m43`` need the ``pdr`` engine. On the DFE with
   16-bit coefficients, ``python3 dv/mutants/run.py --ids m43 --jobs 1`` proved
-  m43 in 45 s.
+  m43 in 33 s.
 * ``m49`` declares the slicer input clamp four bits wider than the slicer
   input it takes, so a negative input is read as a large positive one. The
   serial checker in ``eq_dfe_serial`` fails on the first negative slicer
