@@ -51,6 +51,69 @@ Failing tests
        but as in ``top_b2b_long_100m_p200`` the pairs do not all pass within
        the budget, so there is no link within 586,850 clocks (1,140,886
        symbols after the master's first W1 entry).
+   * - ``top_snr_long_100m_p200``
+     - At +200 ppm from the phase of seed 18, as in ``top_b2b_long_100m_p200``,
+       there is no link within 557,056 clocks. The master entered W1 seven
+       times and the slave eight, the slave restarting on its acquisition
+       (``ALP_RSN_ACQ``) or its W1 timeout and the master on its W2 wait.
+       Slave code A stepped singly through 138 wraps from 127 to 0, but the
+       phase step checker fired 30 times on slave codes B to D, which jump at
+       every code search (for example from 127 to 22, 99 and 55) and back to 0
+       at every restart. The twin gives no figures yet:
+       ``python3 dv/model/twin_case.py --case long_100m --ppm 200`` ran the
+       twin for 4,164 s, its slave failed W1 and it did not link (slave SNR
+       29.4, 13.3, 13.2 and 13.2 dB), so no case file was written and the SNR
+       comparison cannot run.
+   * - ``top_diag_mse_energy``
+     - The test's own checks pass, but the phase step checker fires four
+       times at clock 32, when the quiet state loads the HELD_PHASE that the
+       test wrote and the master's codes move from 0 to 2, 26, 47 and 12 in
+       one clock. *Timing and the AFE clock* allows at most one step per clock
+       with no exception for a held load, so the load has to walk the codes.
+   * - ``top_retrain_held_p200`` and the ``top_robust_*_p200`` runs of the
+       long list
+     - Not run. They start the slave free-running at +200 or -200 ppm with
+       the acquisition registers of ``top_b2b_long_100m_p200``, which does
+       not link on the present design, so none can reach its first link
+       before the sequencer and timing recovery of the architecture's *Slave
+       acquisition* land. Each is listed in
+       ``dv/tests/known_failures.txt`` until it has run.
+   * - The sweep ``robust_*`` (long list, 140 runs)
+     - Not run. The runs at 200 ppm cannot link on the present design for
+       the reason above, and the slave has not been run free-running at 0,
+       10 or 50 ppm with the acquisition on. ``python3
+       dv/scripts/gen_sweep.py --report build/logs-long`` gives the share
+       that linked once ``make test-long`` has run them.
+   * - ``top_robust_retrain_held_fixed_phase`` (long list)
+     - The first link is not reached, as in ``top_b2b_long_100m`` below, so
+       the cut and the held retrain do not run.
+   * - ``top_b2b_long_100m``
+     - On the probe build of this testbench (seed 9, 0 ppm, fixed best slave
+       phase) there is no link within 557,056 clocks. The slave restarts on
+       lost energy at the end of its W3 near clock 361,000, and the second
+       attempt does not link within the budget. The phase step checker also
+       fires 12 times, on slave codes B to D at the W1 search and at the
+       restart and on master codes at the W2 search. The run gives none of
+       the new plusargs, the channel sums the same paths, and Verilator draws
+       each variable's random initial value from its own scope, so the
+       stimulus is that of the earlier passing runs. The run was not repeated
+       on a build without the new testbench files, so whether the present
+       design still links here is not shown.
+   * - ``top_deskew_skew8``, ``top_deskew_skew9``
+     - The tests' own checks pass (skew 8: link up 798,468 symbols after the
+       master's W1 entry with the expected offsets and no symbol error; skew
+       9: first restart by the slave from the ready state with reason 7), but
+       the phase step checker fires seven times in each.
+       Slave codes B to D jump at the W1 code search (127 to 4, 89 and 42)
+       and master codes A to D at the W2 search (127 to 14, 29, 53 and 15).
+       The offset loops of *Timing and the AFE clock* step a code by at most
+       one per clock, and the present search is superseded logic.
+   * - ``replay_b2b_long_100m``, ``top_b2b_short_5m``,
+       ``replay_b2b_short_5m``, ``replay_b2b_negative_cursor``
+     - Not run with the phase step checker. Every link attempt of these runs
+       passes the slave's W1 code search and the master's W2 search, which
+       jump codes in one clock on the present design, and a run with any
+       assertion error fails.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -265,6 +328,21 @@ Not built yet
 Weaknesses
 ----------
 
+* The architecture's *Verification architecture* says that a forward step
+  of code A shortens one slave clock, while *Timing and the AFE clock* gives
+  both signs and the AFE model and the reference model lengthen the clock on
+  a forward step. The wrap runs follow the AFE model, so a slave 200 ppm fast
+  (``+ppb_slave=200000``) must wrap code A from 127 to 0
+  (``top_robust_wrap_p200``) and a slow one from 0 to 127.
+* ``+slave_start_grid`` places the slave's phase for the slave clock given by
+  ``+slave_phase_clock``, about the master's first W1 entry, and not for the
+  slave's own W1 entry, which depends on its energy detect. At 200 ppm the
+  phase walks about 1/40 symbol per 1,000 clocks, so the grid points of the
+  sweep at that offset are starting phases near W1, not exact phases at it.
+* The forced failures zero a pair's ADC samples on the port, because the
+  registers give no per-pair control of the check. A zeroed slave pair A also
+  leaves its provisional PGA at the top of its range until the retry sets it
+  again.
 * Cable fault location does not fit the taper. Even at PGA code 0, the lowest
   code and the default of DIAG_CTRL.PGA, the reflection of an open or a short
   at 75 m and 100 m on pair A is 6.3 and 7.1 times the range of its canceller

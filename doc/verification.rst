@@ -25,6 +25,7 @@ File                                      Contents
 ``dv/tb/alp_apb_bfm.sv``                  APB tasks: write, read, read with expected data and PSLVERR
 ``dv/checkers/alp_apb_check.sv``          APB protocol rules of both sides, bound to ``alp_top``
 ``dv/checkers/alp_pcs_check.sv``          PCS and reset rules at the ports, bound to ``alp_top``
+``dv/checkers/alp_phase_step_check.sv``   at most one phase code step per clock, on each end's port
 ``dv/tests/top/*.svh``                    the top-level tests, included by the testbench
 ``dv/tests/top/alp_afe_model_test.sv``    the AFE model contract test
 ``dv/tb/run.sh``                          builds a testbench once into ``build/tb/`` and runs it
@@ -44,6 +45,13 @@ last lines hold a PASS line. Every run starts from random initial state
 Assertions are enabled from the third clock of the power-up reset on, because
 nothing is defined before the first reset edge.
 
+``alp_phase_step_check`` watches ``afe_phase_code`` of both ends in every
+top-level test. Every code of both ends may move by at most one step per
+clock, modulo 128, so a wrap is one step. The only exception is the clock in
+which ``core_rst_n`` is low or was low in the clock before, because the reset
+returns the codes to 0. A held load, a code search, a retry offset or a
+restart must therefore walk a code to its new value.
+
 The top-level testbench takes these plusargs.
 
 ===================  ===============================================  ==============================
@@ -62,6 +70,30 @@ Plusarg              Meaning                                          Default
 ``+pair_delay=``     extra delay of each pair's through path, both    0,0,0,0
                      directions, in whole symbols (pairs A to D)
 ===================  ===============================================  ==============================
+
+The tests of ``top_robust`` take these as well.
+
+=======================  ===============================================  ==============================
+Plusarg                  Meaning                                          Default
+=======================  ===============================================  ==============================
+``+slave_start_grid=``   free-running slave's pair A phase from its best  none (start at the edge)
+                         phase, in grid steps (64 is half a symbol)
+``+slave_phase_clock=``  slave clock at which that phase holds            16384
+``+pair_delay_grid=``    through path delays in grid steps (A to D)       0,0,0,0
+``+force_fail=``         ``slave_a``, ``slave_c``, ``slave_c_every`` or   none
+                         ``master_b`` (see below)
+``+ready_last=``         end held unready until the other is ready        none
+                         (0 master, 1 slave)
+``+reset_end=``          end reset for four clocks in link                none
+``+retrain=``            ``cleared``, ``held`` or ``preloaded`` retrain   none
+                         after a cut in link
+``+cut_symbols=``        length of that cut                               8192
+``+cable_change=``       case folder swapped in during the cut            none
+``+expect_wrap=``        slave code A wraps ``forward`` or ``backward``   none
+``+twin_snr_file=``      the twin's SNR case file to compare with         none
+``+default_acq``         leave the acquisition registers and gears at     off
+                         their defaults
+=======================  ===============================================  ==============================
 
 The environment variable ``TB_BUILD_DIR`` moves the build folder, so that a
 second binary can be built while runs of the first continue.
@@ -108,6 +140,18 @@ the reference model's back-to-back link. The back-to-back link tests run this
 way, because the slave's decision-directed start in W1 collapses on pairs
 whose sampling phase lies far from that phase (see the known-issues page).
 
+With ``+slave_start_grid=G`` and no fixed phase, the slave starts so that its
+pair A samples G grid steps after that pair's best phase at slave clock
+``+slave_phase_clock`` (about the master's first W1 entry), the phase walk of
+``+ppb_slave`` up to that clock included. At 0 ppm the phase then holds until
+the loop moves it, and G = 64 is the point half a symbol from lock.
+
+A test can force the ADC samples of any pair of either end to zero on
+``afe_adc_sample`` (``adc_mute`` of the AFE model). The forced failures of the
+acquisition use this, because the registers have no per-pair check control. A
+pair that sees only zeros decides zero on every symbol, so its zero share lies
+outside the check band and it fails its check.
+
 The test ``tb_afe_contract`` checks every row of this table against the
 architecture's contract (Timing and the AFE clock). It drives a time probe
 instead of a channel, so that each ADC code reveals its sampling instant, and
@@ -126,6 +170,16 @@ steering step of the slave appear in the far end's signal. White Gaussian
 noise with the case's ``noise_rms_q16`` is added per sample from a generator
 seeded by ``+seed`` and the end and pair, and is scaled by the PGA with the
 signal.
+
+Three hooks change the cable during a run. ``alp_channel_cut`` removes every
+path across the cable (the through path of every pair, both directions) from
+a grid instant until it is restored, and a symbol sent while the cable is cut
+never arrives, so the far-end signal returns cleanly after the restore. Echo,
+NEXT and noise stay, because they arise at the own end.
+``alp_channel_switch`` loads every path and the noise level of another case
+folder while the symbols on the line and the noise streams carry on, as a
+cable change does. ``alp_channel_delay_grid`` delays one pair's through path
+in grid steps, so a skew can be a fraction of a symbol.
 
 PCS source and checker
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -334,6 +388,40 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        link, both retrain and pass data again.
      - review finding 10
      - 6 to 14 min
+   * - ``tb_phase_step_check``
+     - A second phase step checker, driven by the test, counts no violation
+       for single steps and wraps both ways, exactly one for each jump of two
+       codes or more, and none for the jump to the reset value across a core
+       reset edge. The master's own checker counts none.
+     - architecture (Timing and the AFE clock), review finding 12
+     - 1 s
+   * - ``top_channel_hooks``
+     - With the slave sending its training pattern, the master's mean ADC
+       magnitude falls to the noise when the cable is cut and returns within
+       20 % when it is restored, a pair forced to zero delivers only zeros
+       while the others do not, a swap to ``short_5m`` changes every pair's
+       level and a swap back restores it, and a delay of 448 grid steps moves
+       pair B's peak by exactly that and its best phase by half a symbol.
+     - the testbench hooks
+     - 10 s
+   * - ``top_snr_long_100m_p200``
+     - The stimulus of ``top_b2b_long_100m_p200`` (slave at +200 ppm from the
+       phase of seed 18). After link, every pair's slicer SNR at both ends
+       over at least 2^16 symbols must be at most 1 dB below the twin's figure
+       for the same case in ``dv/tests/cases/long_100m/twin_snr_p200.txt``,
+       which ``python3 dv/model/twin_case.py --case long_100m --ppm 200``
+       writes. A missing case file fails the test.
+     - requirements (SNR target), review finding 15
+     - 7 to 12 min
+   * - ``top_retrain_held_p200``
+     - Link at +200 ppm, then CTRL.RETRAIN_HELD at both ends and the cable cut
+       for 8,192 symbols. Both ends leave the link and must link again
+       within 2^20 symbols of the master's first training symbol after the
+       cut, with no move of an offset code (slave codes B to D, master codes
+       A to D) from each end's W1 entry to its link, then pass data.
+     - requirements (retrain with stale coefficients), review findings 11
+       and 29
+     - 15 to 25 min
 
 Long runs
 ---------
@@ -344,6 +432,60 @@ them all, and ``make test-long TESTS=name`` runs one. Two ends simulate at about
 of CPU time on this machine and one end at about 6,500. A back-to-back run
 with its budget of 2^19 clocks plus the quiet time therefore takes about four
 minutes of CPU time, and 6 to 14 minutes on a machine loaded by other builds.
+
+Acquisition robustness
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_robust`` runs of the long list start the slave free-running at a
+frequency offset with the acquisition registers of ``top_b2b_long_100m_p200``.
+Each counts link-up from the master's first training symbol, across every
+restart, and fails above 2^20 symbols. A run with a forced failure also
+requires both ends to restart in step: one slave W1 entry per master W1 entry,
+each at most 8,192 clocks after the master's.
+
+==============================================  ==========================================================
+Runs                                            What they force and check
+==============================================  ==========================================================
+``top_robust_master_last_p200``                 one end held unready by MSE_THRESH 0 until the other waits
+                                                in the ready state (review finding 1), master or slave last
+``top_robust_slave_last_p200``                  the same with the slave last
+``top_robust_reset_master_p200``                a four-clock core reset of one end in link, then link again
+                                                within 2^20 symbols (review finding 10)
+``top_robust_reset_slave_p200``                 the same for the slave
+``top_robust_echo_rmax_p200``                   ``long_100m_rmax``, no clipping after W2 (finding 27)
+``top_robust_any_phase_p200``                   slave pair A half a symbol from its best phase
+``top_robust_wrap_p200``                        slave code A wraps 127 to 0 at +200 ppm, step checker on
+``top_robust_wrap_m200``                        slave code A wraps 0 to 127 at -200 ppm
+``top_robust_skew_3p5_p200``                    through paths delayed 0, 3.5, 1.5 and 0.5 symbols
+                                                (review finding 20)
+``top_robust_fail_slave_a_p200``                slave pair A at zero from its W1 entry to its first retry
+``top_robust_fail_slave_c_p200``                slave pair C at zero from W1 until a retry after pair A
+                                                passed (review findings 19 and 21)
+``top_robust_fail_slave_c_every_p200``          slave pair C at zero for its whole W1, so every retry
+                                                fails and the slave restarts
+``top_robust_fail_master_b_p200``               master pair B at zero for its whole W2 start (finding 28)
+``top_robust_retrain_cleared_p200``             cut of 8,192 symbols in link, then a cleared retrain
+``top_robust_retrain_preloaded_p200``           the same with every bank snapshot and the live registers
+                                                written back as held state in idle, then a preloaded
+                                                retrain
+``top_robust_cable_change_held_p200``           held retrain after the cable changes from ``long_100m`` to
+                                                ``short_5m`` during a cut, which must link on its second
+                                                attempt at most (finding 29)
+``top_robust_retrain_held_fixed_phase``         the held retrain of ``top_retrain_held_p200`` at 0 ppm with
+                                                the fixed best slave phase and default registers, the
+                                                geometry in which the fixed-phase link tests run
+==============================================  ==========================================================
+
+The sweep ``robust_<case>_<offset>_g<phase>`` covers the five gigabit cases,
+offsets of 0, 10, 50 and 200 ppm of both signs, and slave phases of 0, 32,
+64 and 96 grid steps from lock, with a seed of its own per run. You write its
+140 lines into ``dv/tests/long.list`` and their time limits into
+``dv/tests/timeouts.txt`` with ``python3 dv/scripts/gen_sweep.py``, and after
+``make test-long`` you get the share that linked within 2^20 symbols per case
+and offset with ``python3 dv/scripts/gen_sweep.py --report build/logs-long``.
+The report fails unless every run linked. With ``--known-reason TEXT`` the
+script also lists every sweep run in ``dv/tests/known_failures.txt`` with that
+reason, and without it it takes them out.
 
 Coverage
 --------
@@ -401,7 +543,13 @@ Checker                     Cover point                                         
 ``alp_pcs_check``           ready high without valid (symbol 0 sent)              6,933
 ``alp_pcs_check``           ready falling while the core is not in reset          2
 ``alp_pcs_check``           receive valid rising                                  2
+``alp_phase_step_check``    a phase code wrapping 127 to 0                        not measured
+``alp_phase_step_check``    a phase code wrapping 0 to 127                        not measured
 ==========================  ====================================================  =======
+
+The counts above were taken before ``alp_phase_step_check`` was added, and
+``make coverage`` has not run since. ``tb_phase_step_check`` drives both of its
+wraps through the self-test instance, which shares the lines of the checker.
 
 ``tb_afe_contract`` counts its own cases and fails when one is missing:
 forward wraps 127 to 0, backward wraps 0 to 127, steered clocks and clipped

@@ -35,6 +35,13 @@ module alp_afe_model
   real phase_fraction;
   longint start_delay_fs;
   int fixed_offset[`ALP_PAIRS];
+  int start_grid;
+  longint start_clock;
+  real start_walk;
+  int start_best;
+
+  // Pairs whose ADC samples a test forces to zero on the port
+  logic [`ALP_PAIRS-1:0] adc_mute;
 
   // Sample pipeline: index 0 is the newest clock
   longint instant_grid[ADC_LATENCY][`ALP_PAIRS][2];
@@ -92,6 +99,7 @@ module alp_afe_model
     afe_adc_sample = '0;
     ppb_remainder = 0;
     phase_previous = 0;
+    adc_mute = '0;
 
     // A slave with a fixed phase ignores its phase codes
     fixed_phase = $test$plusargs("fixed_slave_phase");
@@ -111,6 +119,23 @@ module alp_afe_model
       phase_fraction = real'((longint'(phase_seed) * 40503 + 12345) % 4096) / 4096.0;
       start_delay_fs = longint'(phase_fraction * real'(CLOCK_FS));
       $display("afe: end %0d starts %.4f of a clock late", END_INDEX, phase_fraction);
+      #(start_delay_fs);
+    end
+
+    // Start a free-running slave so that its pair A samples +slave_start_grid=G grid steps after
+    // that pair's best phase at its clock +slave_phase_clock=N, the walk of its offset included
+    if (!master_mode && !fixed_phase && !random_phase && $value$plusargs("slave_start_grid=%d", start_grid)) begin
+      if (!$value$plusargs("slave_phase_clock=%d", start_clock)) begin
+        start_clock = 16384;
+      end
+      start_best = int'((grid_of(PEER_START_FS) + alp_channel_best_phase(END_INDEX, 0) - grid_of(START_FS)) %
+                        GRID_PER_SYMBOL);
+      start_walk = real'(start_clock) * real'(CLOCK_FS) * real'(offset_ppb) / 1.0e9 / real'(GRID_FS);
+      start_delay_fs = longint'($floor(real'(start_grid + start_best) + start_walk + 0.5));
+      start_delay_fs = ((start_delay_fs % GRID_PER_SYMBOL) + GRID_PER_SYMBOL) % GRID_PER_SYMBOL;
+      $display("afe: end %0d starts %0d grid steps late, pair A %0d steps after its best phase at clock %0d",
+               END_INDEX, start_delay_fs, start_grid, start_clock);
+      start_delay_fs *= GRID_FS;
       #(start_delay_fs);
     end
 
@@ -160,7 +185,7 @@ module alp_afe_model
       // Produce the samples of the oldest clock in the pipeline
       for (int p = 0; p < `ALP_PAIRS; p++) begin
         for (int s = 0; s < 2; s++) begin
-          if (instant_grid[ADC_LATENCY-1][p][s] < 0) begin
+          if (instant_grid[ADC_LATENCY-1][p][s] < 0 || adc_mute[p]) begin
             samples[(2*p+s)*`ALP_ADC_W+:`ALP_ADC_W] = '0;
           end else begin
             samples[(2*p+s)*`ALP_ADC_W+:`ALP_ADC_W] = adc_quantize(

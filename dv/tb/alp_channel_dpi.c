@@ -40,6 +40,9 @@ static uint64_t noise_state[ENDS][PAIRS];
 static int probe_mode;
 static double probe_value;
 static int through_delay[PAIRS];
+static double noise_scale_open;
+static long long cut_begin = -1;
+static long long cut_end = -1;
 
 // Fixed-seed noise
 static uint64_t next_random(uint64_t *state) {
@@ -132,18 +135,29 @@ static int read_response(const char *folder, const char *name, response_t *respo
     return 1;
 }
 
-// Open a channel folder and load every path
-int alp_channel_open(const char *folder, int seed, double noise_scale) {
+// Free the responses of every path
+static void free_paths(void) {
+    for (int src_end = 0; src_end < ENDS; src_end++) {
+        for (int src = 0; src < PAIRS; src++) {
+            for (int dst_end = 0; dst_end < ENDS; dst_end++) {
+                for (int dst = 0; dst < PAIRS; dst++) {
+                    free(paths[src_end][src][dst_end][dst].taps);
+                }
+            }
+        }
+    }
     memset(paths, 0, sizeof(paths));
-    memset(history, 0, sizeof(history));
-    memset(through_delay, 0, sizeof(through_delay));
-    probe_mode = PROBE_OFF;
+}
+
+// Load every path and the noise level of a channel folder
+static int load_paths(const char *folder) {
     long noise_q16 = 0;
     if (read_meta(folder, "noise_rms_q16", &noise_q16) != 1) {
         fprintf(stderr, "channel: no noise_rms_q16 in %s/meta.txt\n", folder);
         return -1;
     }
-    noise_rms = noise_scale * (double)noise_q16 / SCALE;
+    free_paths();
+    noise_rms = noise_scale_open * (double)noise_q16 / SCALE;
     int loaded = 0;
     for (int src_end = 0; src_end < ENDS; src_end++) {
         for (int src = 0; src < PAIRS; src++) {
@@ -168,6 +182,22 @@ int alp_channel_open(const char *folder, int seed, double noise_scale) {
             }
         }
     }
+    if (loaded == 0) {
+        fprintf(stderr, "channel: no response files in %s\n", folder);
+        return -1;
+    }
+    printf("channel: %s, %d paths, noise rms %.4f LSB\n", folder, loaded, noise_rms);
+    return 0;
+}
+
+// Open a channel folder and load every path
+int alp_channel_open(const char *folder, int seed, double noise_scale) {
+    memset(history, 0, sizeof(history));
+    memset(through_delay, 0, sizeof(through_delay));
+    probe_mode = PROBE_OFF;
+    noise_scale_open = noise_scale;
+    cut_begin = -1;
+    cut_end = -1;
     for (int end = 0; end < ENDS; end++) {
         for (int pair = 0; pair < PAIRS; pair++) {
             noise_state[end][pair] = 0x9e3779b97f4a7c15ull ^ ((uint64_t)seed << 8) ^ (uint64_t)(end * PAIRS + pair + 1);
@@ -176,12 +206,24 @@ int alp_channel_open(const char *folder, int seed, double noise_scale) {
             }
         }
     }
-    if (loaded == 0) {
-        fprintf(stderr, "channel: no response files in %s\n", folder);
-        return -1;
+    return load_paths(folder);
+}
+
+// Swap in the paths of another channel folder, keeping the symbols on the line and the noise
+// streams, as a cable change does
+int alp_channel_switch(const char *folder) {
+    return load_paths(folder);
+}
+
+// Cut every path across the cable, both directions, from a grid instant on (cut 1), or restore
+// it (cut 0); a symbol sent while the cable is cut never arrives
+void alp_channel_cut(int cut, long long grid) {
+    if (cut) {
+        cut_begin = grid;
+        cut_end = -1;
+    } else if (cut_begin >= 0 && cut_end < 0) {
+        cut_end = grid;
     }
-    printf("channel: %s, %d paths, noise rms %.4f LSB\n", folder, loaded, noise_rms);
-    return 0;
 }
 
 // Select a probe source for the AFE model unit test
@@ -231,7 +273,10 @@ double alp_channel_sample(int end, int pair, long long grid) {
             const dac_history_t *line = &history[src_end][src];
             long long start = response->start;
             if (src_end != end) {
-                start += (long long)through_delay[pair] * 128;
+                start += through_delay[pair];
+                if (cut_begin >= 0 && grid >= cut_begin && (cut_end < 0 || grid < cut_end)) {
+                    continue;
+                }
             }
             long oldest = line->count > HISTORY ? line->count - HISTORY : 0;
             for (long i = line->count - 1; i >= oldest; i--) {
@@ -242,6 +287,9 @@ double alp_channel_sample(int end, int pair, long long grid) {
                 }
                 if (index >= response->length) {
                     break;
+                }
+                if (src_end != end && cut_end >= 0 && line->grid[slot] < cut_end && grid >= cut_end) {
+                    continue;
                 }
                 sum += line->code[slot] * response->taps[index];
             }
@@ -257,7 +305,7 @@ int alp_channel_best_phase(int end, int pair) {
     double energy[128];
     memset(energy, 0, sizeof(energy));
     for (int i = 0; i < response->length; i++) {
-        energy[(i + response->start) % 128] += response->taps[i] * response->taps[i];
+        energy[(i + response->start + through_delay[pair]) % 128] += response->taps[i] * response->taps[i];
     }
     int best = 0;
     for (int phase = 1; phase < 128; phase++) {
@@ -270,7 +318,12 @@ int alp_channel_best_phase(int end, int pair) {
 
 // Delay the through path of one pair, both directions, by whole symbols
 void alp_channel_delay(int pair, int symbols) {
-    through_delay[pair] = symbols;
+    through_delay[pair] = symbols * 128;
+}
+
+// Delay the through path of one pair, both directions, in grid steps of 1/128 symbol
+void alp_channel_delay_grid(int pair, int grid) {
+    through_delay[pair] = grid;
 }
 
 // Grid position of the largest tap of a through path, delay included
@@ -282,7 +335,7 @@ long long alp_channel_peak(int end, int pair) {
             largest = i;
         }
     }
-    return (long long)response->start + largest + (long long)through_delay[pair] * 128;
+    return (long long)response->start + largest + (long long)through_delay[pair];
 }
 
 #ifdef __cplusplus

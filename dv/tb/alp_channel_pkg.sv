@@ -50,6 +50,18 @@ package alp_channel_pkg;
     input int symbols
   );
 
+  import "DPI-C" function void alp_channel_delay_grid(
+    input int pair,
+    input int grid
+  );
+
+  import "DPI-C" function int alp_channel_switch(input string folder);
+
+  import "DPI-C" function void alp_channel_cut(
+    input int cut,
+    input longint grid
+  );
+
   import "DPI-C" function longint alp_channel_peak(
     input int end_index,
     input int pair

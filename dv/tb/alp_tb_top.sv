@@ -203,6 +203,13 @@ module alp_tb_top;
         .rx_valid (m_pcs_rx_valid[e])
     );
 
+    // Check the phase code steps of every end in every test
+    alp_phase_step_check u_phase_step_check (
+        .clk           (clk[e]),
+        .core_rst_n    (core_rst_n[e]),
+        .afe_phase_code(afe_phase_code[e])
+    );
+
     // Count clocks and log the ports for replay
     always @(posedge clk[e]) begin
       cycles[e] <= cycles[e] + 1;
@@ -246,6 +253,18 @@ module alp_tb_top;
       .afe_phase_code (afe_phase_code)
   );
 
+  // Phase step checker driven by its own self-test, counting instead of reporting
+  logic phase_selftest_rst_n;
+  logic [PHASE_BUS_W-1:0] phase_selftest_code;
+
+  alp_phase_step_check #(
+      .REPORT(1'b0)
+  ) u_phase_step_selftest (
+      .clk           (clk[MASTER]),
+      .core_rst_n    (phase_selftest_rst_n),
+      .afe_phase_code(phase_selftest_code)
+  );
+
 `ifdef ALP_PROBE
   // Probe log of the replay
   alp_probe_log #(
@@ -275,6 +294,7 @@ module alp_tb_top;
   `include "tb_diag_mse.svh"
   `include "tb_irq.svh"
   `include "tb_deskew.svh"
+  `include "tb_robust.svh"
 
   // Select and run one test
   initial begin
@@ -287,6 +307,8 @@ module alp_tb_top;
     apb_rst_n = '0;
     master_mode = 2'b01;
     end_run = 2'b11;
+    phase_selftest_rst_n = 1'b0;
+    phase_selftest_code = '0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_regs";
     end
@@ -345,6 +367,9 @@ module alp_tb_top;
       "top_irq_sources", "top_irq_sources_t": test_irq_sources();
       "top_deskew_skew8": test_deskew_link(8);
       "top_deskew_skew9": test_deskew_link(9);
+      "tb_phase_step_check": test_phase_step_check();
+      "top_channel_hooks": test_channel_hooks();
+      "top_robust": test_robust_link();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
