@@ -77,7 +77,12 @@ Failing tests
        not link on the present design, so none can reach its first link
        before the sequencer and timing recovery of the architecture's *Slave
        acquisition* land. Each is listed in
-       ``dv/tests/known_failures.txt`` until it has run.
+       ``dv/tests/known_failures.txt`` until it has run. A run of
+       ``top_robust_fail_slave_a_p200`` cut to 110,000 clocks by hand showed
+       the forced failure working: slave pair A read zero from the slave's W1
+       entry at clock 16,671 until its first retry at clock 29,883
+       (ACQ_STATUS 0x0100), and the slave then restarted on its acquisition
+       near clock 98,800, as in ``top_b2b_long_100m_p200``.
    * - The sweep ``robust_*`` (long list, 140 runs)
      - Not run. The runs at 200 ppm cannot link on the present design for
        the reason above, and the slave has not been run free-running at 0,
