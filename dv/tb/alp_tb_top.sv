@@ -202,6 +202,13 @@ module alp_tb_top;
         .rx_valid (m_pcs_rx_valid[e])
     );
 
+    // Check the phase code steps of every end in every test
+    alp_phase_step_check u_phase_step_check (
+        .clk           (clk[e]),
+        .core_rst_n    (core_rst_n[e]),
+        .afe_phase_code(afe_phase_code[e])
+    );
+
     // Count clocks and log the ports for replay
     always @(posedge clk[e]) begin
       cycles[e] <= cycles[e] + 1;
@@ -316,6 +323,18 @@ module alp_tb_top;
       .rx_valid(m_pcs_rx_valid[MASTER])
   );
 
+  // Phase step checker driven by its own self-test, counting instead of reporting
+  logic phase_selftest_rst_n;
+  logic [PHASE_BUS_W-1:0] phase_selftest_code;
+
+  alp_phase_step_check #(
+      .REPORT(1'b0)
+  ) u_phase_step_selftest (
+      .clk           (clk[MASTER]),
+      .core_rst_n    (phase_selftest_rst_n),
+      .afe_phase_code(phase_selftest_code)
+  );
+
 `ifdef ALP_PROBE
   // Probe log of the replay
   alp_probe_log #(
@@ -346,6 +365,7 @@ module alp_tb_top;
   `include "tb_irq.svh"
   `include "tb_deskew.svh"
   `include "tb_fx.svh"
+  `include "tb_robust.svh"
 
   // Select and run one test
   initial begin
@@ -358,6 +378,8 @@ module alp_tb_top;
     apb_rst_n = '0;
     master_mode = 2'b01;
     end_run = 2'b11;
+    phase_selftest_rst_n = 1'b0;
+    phase_selftest_code = '0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_regs";
     end
@@ -418,6 +440,9 @@ module alp_tb_top;
       "top_deskew_skew9": test_deskew_link(9);
       "top_100tx_p100", "top_100tx_m100", "top_100tx_blw", "top_100tx_blw_link": test_fx_receive();
       "top_100tx_b2b": test_fx_b2b();
+      "tb_phase_step_check": test_phase_step_check();
+      "top_channel_hooks": test_channel_hooks();
+      "top_robust": test_robust_link();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
