@@ -14,6 +14,9 @@ OPENROAD   ?= openroad
 
 # Python environment in the build folder, first on the path of every recipe, because the
 # system Python is externally managed and refuses pip installs
+# The distribution's interpreter makes the environment even where another Python comes first
+# on the path, because the pinned packages are built for it
+SYSTEM_PYTHON ?= /usr/bin/python3
 VENV       := $(CURDIR)/$(BUILD_DIR)/venv
 PYTHON     := $(VENV)/bin/python3
 BASE_PATH  := $(PATH)
@@ -44,7 +47,7 @@ venv:
 	  echo "venv: $(VENV) is current"; \
 	else \
 	  echo "venv: creating $(VENV)"; \
-	  PATH="$(BASE_PATH)" python3 -m venv --clear $(VENV); \
+	  $(SYSTEM_PYTHON) -m venv --clear $(VENV); \
 	  $(PYTHON) -m pip install --quiet --disable-pip-version-check --no-cache-dir -r dv/requirements.txt; \
 	  cp dv/requirements.txt $(VENV)/requirements.txt; \
 	  echo "venv: $$($(PYTHON) --version) with $$(tr '\n' ' ' < dv/requirements.txt)"; \
