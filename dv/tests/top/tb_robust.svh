@@ -106,23 +106,17 @@ endtask
 // Configure the acquisition as the 200 ppm link test does
 task automatic robust_configure();
   logic [31:0] acq_ctrl;
-  logic [31:0] dwell;
 
   // Keep every register at its default, as the fixed-phase link tests do
   if ($test$plusargs("default_acq")) begin
     $display("%s: acquisition registers and gears at their defaults", test_name);
     return;
   end
-  if (!$value$plusargs("acq_ctrl=%h", acq_ctrl)) begin
-    acq_ctrl = ACQ_CTRL_ON;
-  end
-  if (!$value$plusargs("t_dwell=%h", dwell)) begin
-    dwell = ACQ_DWELL;
-  end
-  $display("%s: ACQ_CTRL 0x%08x and T_DWELL 0x%08x at both ends", test_name, acq_ctrl, dwell);
-  for (int e = 0; e < ENDS; e++) begin
-    reg_write(e, REG_ACQ_CTRL, acq_ctrl);
-    reg_write(e, REG_T_DWELL, dwell);
+  if ($value$plusargs("acq_ctrl=%h", acq_ctrl)) begin
+    $display("%s: ACQ_CTRL 0x%08x at both ends", test_name, acq_ctrl);
+    for (int e = 0; e < ENDS; e++) begin
+      reg_write(e, REG_ACQ_CTRL, acq_ctrl);
+    end
   end
   reg_write(SLAVE, REG_GEAR0, 32'h466741DD);
   reg_write(SLAVE, REG_GEAR0 + 12'h4, 32'h577942BB);
