@@ -84,7 +84,8 @@ Failing tests
        taken when the pair passes), or a preset of the tap after the cursor
        nearer the trained one.
    * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_twin_m200``,
-       ``model_acquire_sweep_fixed_p200`` (long list)
+       ``model_acquire_sweep_fixed_p200``, ``model_acquire_sweep_fixed_m200``
+       (long list)
      - The twin's slave W1 passes from 21 of 32 runs at +200 ppm and 23 of 32
        at -200 ppm over ``short_5m``, ``long_100m``, ``long_100m_refl`` and
        ``long_100m_rmax`` and eight phases each (table in the model guide,
@@ -95,8 +96,8 @@ Failing tests
        the lever is the anchor's reference, as above. A fourth start of pair
        A changes nothing (21 of 32 at +200 ppm), because the failed starts
        leave the loop's integral term run off, which the interface cannot
-       clear. The fixed-point sweep at +200 ppm passes from 18 of 32 runs, 1
-       of 8 on ``short_5m``.
+       clear. The fixed-point sweeps pass from 18 of 32 runs at +200 ppm and
+       21 of 32 at -200 ppm, with 1 and 3 of 8 on ``short_5m``.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl``, ``model_twin_snr_long_100m``
        (long list)
