@@ -235,41 +235,44 @@ Where this table says that a run is not done, no test covers the case yet.
        quiet time. The master waits T_W2WAIT for the slave's W2 transmission
        and then restarts. The rules that tie T_ACQ, T_W2WAIT, T_W1 and T_QUIET
        together are in *Startup sequencer*, Equalizer acquisition.
-     - ``seq_acq`` (freeze, retries running out).
-       ``top_b2b_long_100m_p200_retry`` forces pair A's first check to fail
-       and shows the retry, but does not link (known issues). A slave that
-       fails every retry is not run at the top level.
+     - ``seq_acq`` (freeze, retries running out), ``seq_acq_fail_slave``.
+       At the top level ``top_robust_fail_slave_a_p200`` and
+       ``top_robust_fail_slave_c_every_p200`` (long list) force the
+       failures; neither has run to a link yet (known issues).
    * - 20
-     - Codes B to D were searched after those pairs had trained, so their
+     - Codes B to D were set after those pairs had trained, so their
        equalizers resumed up to half a symbol from their training phase.
      - high
-     - The search of codes B to D starts when pair A passes its check, with
-       B to D idle, and B to D start blind at their codes when the search
-       ends.
+     - Pairs B to D start only once pair A has passed, and each finds its
+       code with its own offset loop during its own start, which then holds
+       the code until retrain.
      - ``seq_acq`` and the bound ``alp_seq_acq_check`` (no pair B to D active
-       before pair A passed or before the search ended). The back-to-back run
-       with a fractional skew of 3.5 symbols at 200 ppm is not done.
+       before pair A passed), ``timing_slave_p200`` (offset loops). The
+       fractional skew of 3.5 symbols at 200 ppm is
+       ``top_robust_skew_3p5_p200`` (long list, not run yet).
    * - 21
      - A per-pair retry moved the shared clock under pairs that had passed.
      - high
      - A failure of pair A restarts every pair. A retry of B to D clears that
-       pair alone, and a pair's detector joins ``det_mask`` only after it
-       passes.
-     - ``seq_acq`` (pair A failing once, pair C collapsing once) and the
-       detector-mask assertion of ``alp_seq_acq_check``. At the top level only
-       the forced failure of pair A has run (``top_b2b_long_100m_p200_retry``,
-       no link), not that of pair C.
+       pair alone and walks its own code, and a pair's detector joins the
+       common sum only after it passes and its offset loop is held.
+     - ``seq_acq`` (pair A failing once, pair B retried at +32 codes), the
+       common-sum assertion of ``alp_timing_check`` and ``timing_retry``.
+       At the top level ``top_robust_fail_slave_a_p200`` and
+       ``top_robust_fail_slave_c_p200`` (long list, not run yet).
    * - 22
      - The master's W2 equalizer start was the decision-directed start that
        collapses, with no check or retry, and its FFE preset started at a
        gain near 0.45.
      - high
-     - The master runs the same blind start, check and retry on all four
-       pairs at once in W2 and restarts with ``ALP_RSN_ACQ`` if the slave
-       goes silent first. The cursor preset scaled by the ratio of far-end to
-       summed power is not implemented: the master still loads ``cfg_init``.
-     - ``seq_acq`` (master start with a retry). No back-to-back run and no
-       master-side forced failure are done.
+     - The master runs the decision-directed start from the held cursor
+       preset, with an offset loop per pair, check and retry, on all four
+       pairs at once in W2. The preset scaled by the ratio of far-end to
+       summed power is not built: the master loads FFE_INIT.INIT (known
+       issues).
+     - ``seq_acq`` (master start with a retry), ``seq_acq_fail_master``,
+       ``timing_master``. ``top_robust_fail_master_b_p200`` (long list, not
+       run yet).
    * - 23
      - The measurement list could pass while the requirement was missed: 200
        ppm only, no time limit, link-up timed in one attempt.
@@ -291,17 +294,82 @@ Where this table says that a run is not done, no test covers the case yet.
      - In 100BASE-TX the acquisition named pair A, which carries only the own
        echo in build T.
      - low
-     - In 100BASE-TX mode the lead pair is the receive pair, there is no code
-       search, the check covers the receive pair only and the loop steers
-       code A from the receive pair's detector.
-     - ``seq_acq`` (receive pair alone), ``timing_slave_100tx``. The build T
-       top-level receive at 100 ppm is not run.
+     - In 100BASE-TX mode the lead pair is the receive pair, the check covers
+       the receive pair only and, in slave role, the common loop steers code
+       A from the receive pair's detector.
+     - ``seq_acq`` (receive pair alone), ``timing_slave_100tx``,
+       ``top_100tx_p100`` (passes) and ``top_100tx_m100`` (fails, known
+       issues).
    * - 26
      - Each forward code step shortens one slave clock by 62.5 ps.
      - low
      - The SDC carries 0.3 ns of setup uncertainty, with that reason.
      - ``make synth`` and ``make pnr`` with that SDC (not rerun for this
        change)
+
+Phase from each pair's detector
+-------------------------------
+
+The slave acquisition above did not link at 200 ppm in the twin or in the
+RTL. The reduced-constellation blind error does not converge on the training
+alphabet, and the energy search cannot find a phase at one sample per symbol
+on a 100 m cable. The architecture now gives every pair its own
+Mueller-Muller detector, finds the offset codes by first-order offset loops
+that are held after each pair's start, and starts every pair
+decision-directed from a held cursor preset with its loop closed. The energy
+search, the blind step and the lock step were removed. The revision was
+reviewed in the same way, with these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 27
+     - The slave's cursor preset ignored its W1 fine gain of 1/r_max. With
+       the echo 10 dB above the far end, a symbol of 2 reaches the slicer at
+       about 0.6, inside the zero band, so the start collapses on every
+       retry.
+     - high
+     - The slave's preset is scaled by r_max, and the FFE coefficient range
+       holds the larger of the two ends' presets.
+     - ``seq_acq`` (slave preset) and ``top_robust_echo_rmax_p200`` on
+       ``long_100m_rmax`` (long list, not run yet). The preset is scaled by
+       software through FFE_INIT (*Registers*)
+   * - 28
+     - A master whose W2 start failed restarted at once, while the slave
+       still transmitted in W2, so the slave's cancellers took in the
+       master's signal and the ends fell to their timers out of step.
+     - high
+     - A master whose start fails stays silent until the slave's W2
+       transmission ends and then restarts, and the slave restarts on lost
+       energy in W3.
+     - ``seq_acq_fail_master``; at the top level
+       ``top_robust_fail_master_b_p200`` (long list, not run yet)
+   * - 29
+     - A held retrain reran the offset loops under held cancellers, and one
+       code moved leaves a held echo canceller at 37 to 40 dB.
+     - medium
+     - In a held retrain every offset code keeps its held value and only the
+       check runs. A pair that fails retries as in a cleared start, with its
+       canceller banks cleared.
+     - ``seq_acq`` (held retrain keeps the codes, held failure);
+       ``top_retrain_held_p200`` and ``top_robust_cable_change_held_p200``
+       (long list, not run yet)
+   * - 30
+     - Two build T ends in 100BASE-TX both loop-time their transmitters, so
+       their loop integrators ramp together to the limit.
+     - medium
+     - The role register applies in 100BASE-TX: slave against a standard
+       transmitter, master with a free-running clock and the receive code
+       found once by its offset loop.
+     - ``seq_acq`` (both roles in 100BASE-TX),
+       ``timing_master_100tx``; ``top_100tx_b2b`` (long list, fails, known
+       issues)
 
 Second reading
 --------------
