@@ -394,8 +394,6 @@ module alp_timing (
             always @(posedge clk) begin
                 if (!rst_n) begin
                     phase_reg[p*PHASE_W+:PHASE_W] <= {PHASE_W{1'b0}};
-                end else if (held_load) begin
-                    phase_reg[p*PHASE_W+:PHASE_W] <= held_phase[p*PHASE_W+:PHASE_W];
                 end else if (walk_step[p] || step_up[p]) begin
                     phase_reg[p*PHASE_W+:PHASE_W] <= code + 1'b1;
                 end else if (step_down[p]) begin
@@ -403,14 +401,15 @@ module alp_timing (
                 end
             end
 
-            // Keep the start code, which a retry moves a quarter symbol on before the code walks there
+            // Keep the start code, which a retry moves a quarter symbol on before the code walks there.
+            // A held load walks to its code as well, because the AFE takes one step per clock at most.
             always @(posedge clk) begin
                 if (!rst_n) begin
                     start_reg[p*PHASE_W+:PHASE_W] <= {PHASE_W{1'b0}};
                     walking_reg[p]                <= 1'b0;
                 end else if (held_load) begin
                     start_reg[p*PHASE_W+:PHASE_W] <= held_phase[p*PHASE_W+:PHASE_W];
-                    walking_reg[p]                <= 1'b0;
+                    walking_reg[p]                <= 1'b1;
                 end else if (pair_start[p]) begin
                     start_reg[p*PHASE_W+:PHASE_W] <= code;
                     walking_reg[p]                <= 1'b0;

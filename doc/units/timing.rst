@@ -13,8 +13,7 @@ pair acquire, and the code is held otherwise.
 
 Code 0 is the reset value, and a higher code samples later by 1/128 symbol per
 step. A code moves by at most one step per clock, modulo 128, whatever its
-source (common loop, offset loop or retry walk). Only ``held_load`` may move a
-code further in one clock.
+source (common loop, offset loop, retry walk or held load).
 
 In the formulas below, ``>>>`` is an arithmetic right shift (floor), and
 ``sat_n(v)`` clamps *v* to the range of an *n*-bit two's complement number.
@@ -197,15 +196,18 @@ loop's fraction still loses it. A ``pair_retry`` in the same clock as a
 ``pair_start`` of the same pair is ignored, and a second retry during a walk
 moves the target a further 32 codes.
 
-The code of each pair takes, in order of priority: ``held_load``, a walk step,
-a loop step up, a loop step down.
+The code of each pair takes, in order of priority: a walk step, a loop step
+up, a loop step down.
 
 Held state
 ----------
 
-``held_load`` sets the four codes and the four start codes to
-``held_phase``, *F* to ``held_freq`` times 256, and *P* and every *O_p* to zero,
-and stops every walk. The anchor references keep their values.
+``held_load`` sets the four start codes to ``held_phase``, *F* to
+``held_freq`` times 256, and *P* and every *O_p* to zero, and starts a walk of
+every code to its start code, one step forward per clock, as a retry walk
+does. The codes therefore reach the held codes within 127 clocks, which the
+sequencer's quiet state covers, and no code jumps at the AFE. The anchor
+references keep their values.
 
 Saturation and reset
 --------------------
@@ -267,7 +269,7 @@ timing_slave_m200               the same at -200 ppm, with wraps from 0 to 127
 timing_master                   master role with ``loop_run`` and every mask bit high: the four
                                 offset loops bring the phase errors of pairs A to D within 4 codes, then
                                 every code holds exactly for 10,000 clocks and ``loop_freq`` stays 0
-timing_retry                    ``held_load`` loads the codes; a retry of pair B walks it from 110
+timing_retry                    ``held_load`` walks the codes to the held codes; a retry of pair B walks it from 110
                                 through 127 and 0 to 14 one step per clock with ``code_walking`` high
                                 for exactly those 32 clocks, and a second retry ends at 46; a retry of
                                 pair A in slave role walks the steered code to its start plus 32 while

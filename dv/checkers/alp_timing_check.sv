@@ -22,7 +22,7 @@ module alp_timing_check #(
     // Keep the previous codes and whether a load replaced them
     always @(posedge clk) begin
         codes_prev   <= codes;
-        step_checked <= rst_n & ~held_load;
+        step_checked <= rst_n;
     end
 
     for (genvar p = 0; p < PAIRS; p++) begin : g_pair

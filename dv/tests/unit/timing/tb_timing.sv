@@ -419,7 +419,10 @@ module tb_timing;
         held_freq  = 16'd0;
         held_load  = 1'b1;
         tick();
-        expect_true(phase_code == {7'd0, 7'd64, 7'd110, 7'd5}, "held_load did not load the codes");
+        held_load = 1'b0;
+        repeat (128) tick();
+        expect_true(phase_code == {7'd0, 7'd64, 7'd110, 7'd5}, "held_load did not walk to the codes");
+        expect_true(code_walking == 4'b0000, "a walk to the held codes did not end");
         check_walk(1);
 
         // A second retry goes a further quarter symbol from the new start

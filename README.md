@@ -28,19 +28,25 @@ SG13G2 with least standard-cell area as the design goal.
   update, 16-bit coefficient state in latch banks, tap-tapered rows and
   dithered rounding.
 - Four 12-tap 2-parallel FFEs built as fast FIRs with one compressor tree per
-  subfilter, four 16-tap DFEs with the first tap unrolled, three-level
-  training and five-level data slicers, and 8-bit soft values.
-- Master phase search and slave Mueller-Muller timing loop that holds its
-  frequency on lost energy, AGC with a PGA set once for summed echo and
-  far-end power and a fine gain of at most 1, DC offset removal, and
-  baseline-wander correction whose sign follows the FFE cursor, so it stays
-  negative feedback on a pair received inverted.
-- Per-pair acquisition for the slave's W1 and the master's W2: a lock step,
-  a reduced-constellation blind start, a decision-directed check of error power
-  and zero-decision share with retry, a detector mask of the pairs that passed,
-  and a held FFE cursor. It is built and unit-tested but off by default
-  (ACQ_CTRL.EN), because it does not yet link at 200 ppm (see the known
-  issues).
+  subfilter, four 16-tap DFEs with the first tap unrolled and 16-bit
+  coefficients at 1/64 slicer unit, three-level training and five-level data
+  slicers, and 8-bit soft values.
+- Timing recovery with a Mueller-Muller detector per pair, each anchored
+  against its own FFE's taps around the cursor. In the slave a common
+  proportional-integral loop over the pairs that passed steers code A, and
+  the offset codes (B to D in the slave, all four in the master) are found by
+  first-order offset loops during each pair's start and then held. No code
+  moves more than one step per clock.
+- The acquisition of *Slave acquisition* in every attempt: each pair starts
+  decision-directed from the held cursor preset with its loop closed, passes a
+  check of error power and zero-decision share, or is retried a quarter symbol
+  further on; a master whose start fails waits out the slave's W2, and a held
+  retrain keeps its codes and runs only the check.
+- AGC with a PGA set once for summed echo and far-end power and a fine gain
+  of at most 1, DC offset removal, and baseline-wander correction whose sign
+  follows the FFE cursor, so it stays negative feedback on a pair received
+  inverted. Deskew finds each pair's sign from its training markers and
+  negates the output of a pair received inverted.
 - Zero-mean training frame with balanced marker and flags (ready, short
   retrain, end of training), deskew of up to 8 symbols, startup sequencer for
   master and slave with gears, retrain and held state.
