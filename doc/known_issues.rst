@@ -621,6 +621,21 @@ Weaknesses
   undecided, so the proof can fail on a loaded machine.
 * The acquisition defaults of the anchor gain (ACQ_CTRL.KA 6) and of the
   offset loop gains (GEAR_KO 6, 7, 8 and 9 for gears 0 to 3) are starting
-  values, the gains with which the timing unit tests lock. They have not been
-  tuned against the twin, which tunes the same scheme, and must be aligned
-  with the values that the model guide gives.
+  values, the gains with which the timing unit tests lock. The twin proposes
+  ``ka`` 8, ``kp`` 5, 6, 7 and 8, ``ki`` 6, 4, 5 and 7 and ``ko`` 6, 6, 8 and
+  10 (*Start on the 100 m cases* in the model guide). The RTL keeps its
+  values until the twin's W1 sweep passes, because the RTL takes the twin's
+  schedule only then, so the two have not been run with the same gains.
+* The anchor's reference is each pair's tilt at its start, which is the
+  preset's tilt. The loop therefore pulls each pair toward the phase at which
+  the trained FFE has the preset's tilt, which on ``short_5m`` is far from
+  the best phase, and the offset loops of pairs B to D walk there. The twin
+  finds no single ``ka`` that serves ``short_5m`` and the 100 m cases. The
+  lever that remains is a reference taken from the trained FFE, for example
+  when the pair passes its check, which needs a change of the architecture's
+  anchor.
+* The sequencer checker reported a clear of a bank shorter than four clocks
+  47 times in a preloaded retrain on ``short_5m`` at 0 ppm (a run of the
+  ``top_robust`` sequence with ``+retrain=preloaded``), when the link was
+  disabled during the quiet state's bank clear. It was not traced to the
+  RTL, and no test of ``make test`` runs that order.

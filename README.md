@@ -119,11 +119,11 @@ acquisition, timing, format and DFE work changes them.
 | Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) | earlier, not rerun |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | earlier, not rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
-| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm | within 1 dB | 30.7 to 33.0 dB against 38.5 to 41.1 dB, missed. In shortened runs the DFE coefficient in double precision recovers 6.3 of 7.8 dB, and the six switched quantities together leave the worst pair 1.2 dB below the twin | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | earlier, not rerun |
+| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients | within 1 dB | master 39.1 37.5 39.2 39.0, slave 37.7 37.1 38.5 37.9 dB against the twin's 40.2 38.4 41.1 40.3 and 39.4 38.6 41.0 dB (the twin's slave pair D collapsed), 0.9 to 2.5 dB below, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) | rerun |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) | earlier, not rerun |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) | earlier, not rerun |
-| Slave W1 acquisition of the twin at +200 and -200 ppm from eight initial phases (timed link) | every attempt passes | `short_5m` 16 of 16; `long_100m` and `long_100m_refl` 0 of 32, missed (`long_100m` at +200 ppm with non-default acquisition fields: 4 of 8 phases, see the model guide) | `make test-long` (`model_acquire_sweep_twin_p200`, `model_acquire_sweep_twin_m200`) | earlier, not rerun |
-| Whole link of the timed twin on `short_5m` from the testbench's start phase, slave drift over its W2 | at most 1/16 symbol | +200 ppm: links with no symbol error, drift 0.10 symbol, missed, SNR 22.9 to 47.9 dB; -200 ppm: the slave fails W1 | `python3 dv/model/twin_snr.py --case short_5m --ppm 200` (and `--ppm -200`) | earlier, not rerun |
+| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax` | every attempt passes | twin 21 of 32 (+200) and 23 of 32 (-200); fixed point 18 of 32 and 21 of 32; missed, see the model guide | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`) | rerun |
+| Whole link of the timed twin with the new start, slave drift over its W2, slicer SNR at 200 ppm | at most 1/16 symbol, within 1 dB | not run, because the W1 sweep does not pass yet and one whole timed link takes over an hour | `make test-long` (`model_link_timed_twin_*`, `model_twin_snr_long_100m`) | not run |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) | earlier, not rerun |
 | Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) | earlier, not rerun |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) | earlier, not rerun |
