@@ -202,19 +202,6 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``top_100tx_m100``
-     - Build T as 100BASE-TX slave against the standard transmitter model at
-       -100 ppm on ``tx100_100m`` (seed 52) links at clock 81,926, and its
-       decisions match the far end's symbols for 18,600 symbols from 8,192
-       clocks after the link entry. LIVE_FREQ meanwhile reads 1454 to 1490
-       LSB (87 to 89 ppm) where 100 ppm is 1678. The slicer error of pair B
-       then grows, symbol errors start, the loop turns round and LIVE_FREQ
-       runs to -32768 LSB (-1953 ppm), with 28,754 errors in 65,584 symbols
-       and a slicer SNR of 5.9 dB. At +100 ppm (``top_100tx_p100``) the same
-       setup passes, with LIVE_FREQ at -98.8 ppm. The model replay of this
-       run (``replay_100tx_m100``) matches every pair slice output, so the
-       fault lies in the timing loop or the controls that the replay takes
-       from the log.
    * - ``top_100tx_blw``
      - Long list. With the baseline-wander pattern from the far end's first
        frame (runs of up to 57 symbols at one level) build T as 100BASE-TX

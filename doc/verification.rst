@@ -843,13 +843,12 @@ Test                               Result     Figure or reason
 ``top_b2b_negative_cursor``        pass       every FFE starts at a negative cursor, all
                                               eight pairs decide inverted, link at 798,468
                                               symbols, no symbol error
-``top_100tx_p100``                 pass       link at clock 81,926, 65,584 symbols without
-                                              error, SNR 29.6 dB, loop at -98.8 ppm
-``top_100tx_m100``                 fail       no error for 18,600 symbols, then the loop
-                                              runs to -1953 ppm, 28,754 errors
+``top_100tx_p100``                 pass       65,584 symbols without error, SNR 39.9 dB,
+                                              loop at -100.25 ppm
+``top_100tx_m100``                 pass       65,584 symbols without error, SNR 37.9 dB,
+                                              loop at +98.65 ppm
 ``top_100tx_blw_link``             pass       runs of 57 symbols at one level, 65,584
-                                              symbols without error, SNR 25.3 dB, loop at
-                                              -101.2 ppm
+                                              symbols without error, loop at -101.39 ppm
 ``top_100tx_blw``                  fail       the pattern from the start: no link, restart
                                               on lost energy at the end of every W1
 ``top_100tx_b2b``                  fail       both ends stay in the listening state

@@ -96,36 +96,33 @@ Each figure names the command that measured it. Area is Yosys with ABC on the
 IHP SG13G2 typical library, before placement.
 
 The Run column says where each figure comes from. The rows marked *rerun*
-were measured again with the command named, on the revision that lets a
-manual PGA code replace the cable diagnostic's code in idle, one or two tests
-at a time beside other builds. The same round ran 150 of the 164 tests of
-`make test`, and every one passed except the known failure
-`tb_diag_no_fault_master`. It left out `tb_echo_target`,
-`top_b2b_long_100m`, `top_b2b_long_100m_p200`, `replay_b2b_long_100m`, the
-four model links of `dv/tests/model.tests` and the six mutant groups. The
-rows marked *earlier, not rerun* give the last recorded run of the same
-command on an earlier revision. They were not rerun this time, either because
-the run does not fit in two cores beside that work (synthesis, coverage, the
-back-to-back links and their replays, the long model runs) or because the
-acquisition, timing, format and DFE work changes them.
+were measured in this round: the `make test` rows by `.ci/run` on a clean
+clone of this revision, the `make synth` rows on this revision, and the model
+rows on the revision that brought the change they describe (the DFE format,
+the acquisition with offset loops). The rows marked *earlier, not rerun* give
+the last recorded run of the same command on an earlier revision. They were
+not rerun, because the run is a long one (coverage, the long list) and did
+not fit beside this round's work.
 
 | Figure | Target | Measured | Command | Run |
 | --- | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 3.989 mm^2 (3.929 before the fine bit of the echo filter); missed | `make synth` | earlier, not rerun |
-| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | earlier, not rerun |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.658 / 0.328 / 0.175 mm^2 | `make synth` | earlier, not rerun |
-| Control and register units (budget 0.42) | | 0.526 mm^2 | `make synth` | earlier, not rerun |
+| Build G standard-cell area | at most 3.5 mm^2 | 4.086 mm^2 (3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.677 / 0.347 / 0.177 mm^2 | `make synth` | rerun |
+| Control and register units (budget 0.42) | | 0.583 mm^2, of which alp_timing 0.059 | `make synth` | rerun |
 | Build T standard-cell area | | 3.995 mm^2 | `make synth` | earlier, not rerun |
 | Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) | earlier, not rerun |
-| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | earlier, not rerun |
+| Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients | within 1 dB | master 39.1 37.5 39.2 39.0, slave 37.7 37.1 38.5 37.9 dB against the twin's 40.2 38.4 41.1 40.3 and 39.4 38.6 41.0 dB (the twin's slave pair D collapsed), 0.9 to 2.5 dB below, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) | rerun |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) | earlier, not rerun |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) | earlier, not rerun |
 | Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax` | every attempt passes | twin 21 of 32 (+200) and 23 of 32 (-200); fixed point 18 of 32 and 21 of 32; missed, see the model guide | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`) | rerun |
 | Whole link of the timed twin with the new start, slave drift over its W2, slicer SNR at 200 ppm | at most 1/16 symbol, within 1 dB | not run, because the W1 sweep does not pass yet and one whole timed link takes over an hour | `make test-long` (`model_link_timed_twin_*`, `model_twin_snr_long_100m`) | not run |
-| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over about 69,000 symbols each way | `make test` (`top_b2b_long_100m`) | earlier, not rerun |
-| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, acquisition check on, counted across restarts | at most 2^20 symbols | no link within 1,081,532 symbols; missed | `make test` (`top_b2b_long_100m_p200`) | earlier, not rerun |
+| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase, acquisition with offset loops, FFE_INIT 3.15 | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over 69,022 and 69,454 symbols | `make test` (`top_b2b_long_100m`) | rerun |
+| The same on `long_100m_inv` (pair C received inverted), and with every FFE started at a negative cursor so that every pair decides inverted | link, zero symbol errors | `long_100m_inv`: no link, pair C fails its start at both ends, missed; negative cursor: link at 798,468 symbols, 0 errors. Both ran before the acquisition with offset loops was merged | `make test-long` (`top_b2b_long_100m_inv`, `top_b2b_negative_cursor`) | earlier, not rerun |
+| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | no link within 1,081,680 symbols, missed. Both ends pass their acquisition in the first attempt and restart on lost far-end energy in W4; the second attempt reaches the ready state when the budget ends | `make test` (`top_b2b_long_100m_p200`) | rerun |
+| 100BASE-TX receive of build T as slave against the standard transmitter model on `tx100_100m`, +100 and -100 ppm, and with runs of one MLT-3 level after the link | zero symbol errors over 2^16 symbols | 0 errors in 65,584 symbols in each, loop at -100.25, +98.65 and -101.39 ppm, SNR 39.9 and 37.9 dB; the same pattern from the far end's start and build T facing build T do not link, missed | `make test` (`top_100tx_p100`, `top_100tx_m100`, `top_100tx_blw_link`), `make test-long` (`top_100tx_blw`, `top_100tx_b2b`) | rerun, the last two earlier |
 | The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) | earlier, not rerun |
 | The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` | earlier, not rerun |
@@ -140,7 +137,7 @@ acquisition, timing, format and DFE work changes them.
 | Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | valid one clock after the forced link entry, latency 13 clocks as specified, 0 symbol errors after settling over 262,152 symbols in gigabit mode on both builds and 65,538 symbols in 100BASE-TX mode, met | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) | rerun |
 | Every interrupt source raised, masked and cleared, both builds | as specified | as specified on both builds, with no bound checker firing. CLIP comes from a manual PGA code of 31 set in idle after the cable diagnostic, in force in the clock after its write (12,006 and 12,004 clipped samples), met | `make test` (`top_irq_sources`, `top_irq_sources_t`) | rerun |
 | Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved (the sequencer proof in 233 s), and the snapshot and sequencer proofs fail on their planted faults | the five scripts of `make formal` through the runner (`formal_snapshot`, `formal_seq_progress`, `timing_formal_step`, `eq_dfe_formal`, `deskew_formal_fifo`), and `formal_*_fault` | rerun |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m`: 34.0 28.1 32.0 31.0 / 31.8 32.4 33.0 32.8 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB; `short_5m`: 34.1 34.7 34.3 35.1 / 34.3 34.5 34.9 35.0 dB against 47.8 to 50.2 dB; missed | `make test` (`top_b2b_long_100m`), `make test-long` (`top_b2b_short_5m`) | earlier, not rerun |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at 0 ppm: 39.3 37.5 39.9 36.0 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 0.8 to 4.0 dB below on seven pairs, missed; at 200 ppm not measured, because the link is not reached (`top_snr_long_100m_p200`) | `make test` (`top_b2b_long_100m`) | rerun |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
