@@ -277,8 +277,17 @@ module alp_ffe (
 
     assign tilt_pre_index = {1'b0, cfg_cursor};
     assign tilt_post_index = {1'b0, cfg_cursor} + 5'd2;
-    assign ffe_tilt = {tilt_tap[tilt_pre_index][C_W-1], tilt_tap[tilt_pre_index]} -
-                      {tilt_tap[tilt_post_index][C_W-1], tilt_tap[tilt_post_index]};
+
+    // Register the tilt, because the tap select and the anchor arithmetic behind it do not fit
+    // one clock. The taps move slowly, so the extra clock does not matter to the anchor.
+    reg [`ALP_TILT_W-1:0] tilt_reg;
+
+    always @(posedge clk) begin
+        tilt_reg <= {tilt_tap[tilt_pre_index][C_W-1], tilt_tap[tilt_pre_index]} -
+                    {tilt_tap[tilt_post_index][C_W-1], tilt_tap[tilt_post_index]};
+    end
+
+    assign ffe_tilt = tilt_reg;
 
     // Decode the slot. Writes are held off in reset, so the bank keeps its values.
     assign preload    = op_sel & op_preload;

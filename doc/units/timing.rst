@@ -72,7 +72,8 @@ decision codes -4, -3 and +3 count as zero. Because the soft value is
 ``128 * a + e``, this is the Mueller-Muller detector on the soft values.
 
 The anchor compares the pair's FFE tilt with the reference *R_p* that the unit
-took at the pair's start:
+took at the pair's start. ``ffe_tilt`` is registered in alp_ffe, so it gives
+the taps of the clock before:
 
 ``T_p = tilt_p - R_p`` (16 bits)
 

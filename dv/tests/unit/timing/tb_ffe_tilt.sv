@@ -82,6 +82,9 @@ module tb_ffe_tilt;
     task automatic check_at(int cursor, int cleared);
         int expected;
         cfg_cursor = 4'(cursor);
+
+        // Wait for the registered export
+        @(posedge clk);
         #1;
         expected = tap_at(cursor - 1) - tap_at(cursor + 1);
         $display("tilt: bank cleared at cursor %0d, read at cursor %0d: %0d, expected %0d", cleared, cursor,
