@@ -231,31 +231,33 @@ Targets
      - Status
      - Figure and reason
    * - Build G area at most 3.5 mm^2
-     - missed, third attempt
-     - ``make synth`` gives 3.989 mm^2 for build G (3.929 before the fine
-       bit of the echo filter, 4.636 before the receiver revision). Against
-       the budget per unit: alp_ec 1.092 of 1.05, alp_next 1.211 of 1.10,
-       alp_ffe 0.658 of 0.60, alp_dfe 0.328 of 0.20, alp_afe_ctl 0.175 of
-       0.08, and the control and register units 0.526 of 0.42 mm^2. The fine
-       bit costs 0.058 mm^2. Levers tried that keep the behaviour gained
-       nothing: a carry-save form of the canceller trees with one tree per
-       canceller (272,817 against 272,959 um^2 for alp_ec alone, because ABC
-       already maps the adder trees to about one full adder per input bit),
+     - missed, fourth attempt
+     - ``make synth`` gives 4.089 mm^2 for build G (3.989 before the 16-bit
+       DFE coefficients, the per-pair detectors and offset loops of
+       alp_timing and the registered FFE tilt; 4.636 before the receiver
+       revision). Against the budget per unit: alp_ec 1.092 of 1.05,
+       alp_next 1.211 of 1.10, alp_ffe 0.680 of 0.60, alp_dfe 0.347 of 0.20,
+       alp_afe_ctl 0.177 of 0.08, and the control and register units 0.583
+       of 0.42 mm^2 (alp_timing 0.059 of it, the anchor about 0.015). The
+       16-bit DFE coefficient, which brought the slicer SNR about 6 dB closer
+       to the twin, costs about 0.019 mm^2 after the taper of taps 4 to 15 to
+       12 bits. Levers tried that keep the behaviour gained nothing: a
+       carry-save form of the canceller trees with one tree per canceller
+       (272,817 against 272,959 um^2 for alp_ec alone, because ABC already
+       maps the adder trees to about one full adder per input bit),
        area-oriented ABC mapping (``map -a``, 1 % larger) and a delay target
        for ABC. A delay line of latches needs two latches per position
        (54.4 um^2 against 49.0 um^2 for a flip-flop), so it does not pay
-       either. The 16-bit DFE coefficient of the slicer SNR row below grows
-       alp_dfe alone from 82,208 to 87,237 um^2 (about 0.020 mm^2 for four
-       pairs, ``syn/synth.tcl`` with ``ALP_TOP=alp_dfe``), after the taper
-       of taps 4 to 15 to 12 bits, which saves 10,518 um^2 per DFE against
-       16 bits on every tap. ``make synth`` was not run with it. The levers
-       that remain change formats: a taper of the FFE taps far from the
-       cursor (about 0.019 mm^2 per pair), one AGC measurement and log block
-       shared by the four pairs (about 0.016 mm^2 per pair), merged DC and
-       baseline integrators, and the fine bit on the five tail segments of
-       the echo filter only (about 0.03 mm^2). Configuration registers as
-       latches behind one write register would save about 0.02 mm^2 without
-       a change of behaviour.
+       either. The levers that remain change formats or spans, and together
+       they come to about 0.2 mm^2, short of the 0.59 mm^2 gap: a taper of
+       the FFE taps far from the cursor (about 0.019 mm^2 per pair), one AGC
+       measurement and log block shared by the four pairs (about 0.016 mm^2
+       per pair), merged DC and baseline integrators, the fine bit on the
+       five tail segments of the echo filter only (about 0.03 mm^2), and
+       configuration registers as latches behind one write register (about
+       0.02 mm^2 without a change of behaviour). Closing the rest needs
+       narrower canceller coefficient state or shorter spans than the
+       requirements fix.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
      - met before the DFE format change, not measured since
@@ -301,8 +303,13 @@ Targets
        44.6 dB. ``canc_ec_echo`` reaches 49.1 dB on its synthetic echo
        with the fine bit of the echo filter (44.6 dB without it).
    * - Slicer SNR within 1 dB of the double-precision model at 200 ppm
-     - missed in the model at 0 ppm
-     - On the 100 m-class channel the fixed-point model in the specified
+     - missed in the model and the RTL at 0 ppm, not measured at 200 ppm
+     - In the RTL link at 0 ppm (``top_b2b_long_100m``) the pairs reach
+       39.4, 37.4, 40.0 and 37.0 dB at the master and 37.3, 36.9, 38.3 and
+       38.0 dB at the slave, against the twin's 40.1, 38.5, 41.1, 40.0 and
+       39.5, 38.8, 40.9 and 28.4 dB, so seven pairs are 0.7 to 3.0 dB below.
+       At 200 ppm the RTL does not link yet (``top_snr_long_100m_p200``).
+       On the 100 m-class channel the fixed-point model in the specified
        formats, with the DFE coefficient of 16 bits at 1/64 slicer unit,
        reaches 37.1 to 39.2 dB and the twin 38.4 to 41.1 dB, 0.9 to 2.5 dB
        apart on the seven pairs whose start did not collapse in the twin

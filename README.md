@@ -106,9 +106,9 @@ not fit beside this round's work.
 
 | Figure | Target | Measured | Command | Run |
 | --- | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 4.086 mm^2 (3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
+| Build G standard-cell area | at most 3.5 mm^2 | 4.089 mm^2 (3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
 | Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.677 / 0.347 / 0.177 mm^2 | `make synth` | rerun |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.680 / 0.347 / 0.177 mm^2 | `make synth` | rerun |
 | Control and register units (budget 0.42) | | 0.583 mm^2, of which alp_timing 0.059 | `make synth` | rerun |
 | Build T standard-cell area | | 3.995 mm^2 | `make synth` | earlier, not rerun |
 | Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) | earlier, not rerun |
@@ -137,7 +137,7 @@ not fit beside this round's work.
 | Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | valid one clock after the forced link entry, latency 13 clocks as specified, 0 symbol errors after settling over 262,152 symbols in gigabit mode on both builds and 65,538 symbols in 100BASE-TX mode, met | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) | rerun |
 | Every interrupt source raised, masked and cleared, both builds | as specified | as specified on both builds, with no bound checker firing. CLIP comes from a manual PGA code of 31 set in idle after the cable diagnostic, in force in the clock after its write (12,006 and 12,004 clipped samples), met | `make test` (`top_irq_sources`, `top_irq_sources_t`) | rerun |
 | Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved (the sequencer proof in 233 s), and the snapshot and sequencer proofs fail on their planted faults | the five scripts of `make formal` through the runner (`formal_snapshot`, `formal_seq_progress`, `timing_formal_step`, `eq_dfe_formal`, `deskew_formal_fifo`), and `formal_*_fault` | rerun |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at 0 ppm: 39.3 37.5 39.9 36.0 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 0.8 to 4.0 dB below on seven pairs, missed; at 200 ppm not measured, because the link is not reached (`top_snr_long_100m_p200`) | `make test` (`top_b2b_long_100m`) | rerun |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at 0 ppm: 39.4 37.4 40.0 37.0 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 0.7 to 3.0 dB below on seven pairs, missed; at 200 ppm not measured, because the link is not reached (`top_snr_long_100m_p200`) | `make test` (`top_b2b_long_100m`) | rerun |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
