@@ -260,36 +260,16 @@ Targets
        requirements fix.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - met before the DFE format change, not measured since
-     - The 16-bit DFE coefficient widened the lane adders on the worst path
-       below. Synthesized and timed alone at the slow corner with 1.5 ns of
-       input delay and the same setup uncertainty (``syn/synth.tcl`` with
-       ``ALP_TOP=alp_dfe`` and an OpenROAD script that reads the platform
-       LEF files, since ``syn/sta_unit.tcl`` stops on a missing technology),
-       the worst flop path from ``mu`` had 4.62 ns of slack with 12-bit
-       coefficients and 3.69 ns with 16-bit ones and the step added as
-       before. The lanes now add the dither carry as their carry-in, after
-       the shift, so the step exponent selects a carry and a shift that are
-       formed ahead of it, and that path has 8.10 ns. The worst path of
-       alp_dfe alone is then the feedback tree, at 4.25 ns against 4.83 ns
-       with 12-bit coefficients. ``make synth`` was not run with the new
-       format. Before the format change:
-       ``make synth`` reports +0.462 ns over the flop data pins, with 0.3625
+     - met, with a small margin
+     - ``make synth`` reports +0.672 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
-       path runs from a configuration register of alp_regs through the
-       sequencer's gear multiplexer into the error scaling and a lane
-       saturation flag of alp_dfe, and alp_ffe follows with 1.764 ns. The
-       group slot no longer drives every lane and bank from one register:
-       alp_coef_ctl sends the next slot and every canceller core, alp_ec,
-       alp_next and pair slice registers its own copy. The same script on
-       the branch before that change gave +0.788 ns, so the -8.10 ns of the
-       earlier run, whose buffering step left the slot net alone, did not
-       recur with this OpenROAD build. Why it differed was not traced. Wire
-       delay is not included before
-       placement, so the DFE path may fail after it. The lever is a register
-       on the step exponents behind the gear multiplexer, which delays a
-       gear change by one clock and so changes the specification and the
-       model.
+       path runs from a configuration register into the anchor arithmetic of
+       alp_timing, behind the registered FFE tilt. With the tilt taken
+       straight from the FFE taps the same path had -1.810 ns, so alp_ffe
+       now registers it. alp_afe_ctl follows with 1.337 ns and alp_regs with
+       1.484 ns. Wire delay is not included before placement, so these paths
+       may fail after it. The lever is a register on the anchor's shifted
+       term, which delays the anchor by one more clock.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers

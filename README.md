@@ -110,8 +110,8 @@ not fit beside this round's work.
 | Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
 | Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.680 / 0.347 / 0.177 mm^2 | `make synth` | rerun |
 | Control and register units (budget 0.42) | | 0.583 mm^2, of which alp_timing 0.059 | `make synth` | rerun |
-| Build T standard-cell area | | 3.995 mm^2 | `make synth` | earlier, not rerun |
-| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.462 ns, met. Worst per unit: alp_dfe 0.462, alp_ffe 1.764, alp_ec 2.801, alp_afe_ctl 3.011, alp_regs 3.271, alp_next 3.548, alp_diag 4.139, alp_tx 5.466, alp_seq 6.209, alp_timing 7.321 ns. The worst path runs from a configuration register through the sequencer's gear multiplexer into the DFE error scaling | `make synth` (report in `build/synth/sta_top_g.log`) | earlier, not rerun |
+| Build T standard-cell area | | 4.094 mm^2 | `make synth` | rerun |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.672 ns, met. Worst per unit: alp_timing 0.672, alp_afe_ctl 1.337, alp_regs 1.484, alp_ffe 1.600, alp_next 2.529, alp_ec 2.564, alp_dfe 3.134, alp_diag 4.337, alp_seq 5.467, alp_tx 7.675, alp_deskew 8.771 ns. The worst path runs from a configuration register through the registered FFE tilt's anchor arithmetic in alp_timing. Before the tilt was registered the same path had -1.810 ns | `make synth` (report in `build/synth/sta_top_g.log`) | rerun |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients | within 1 dB | master 39.1 37.5 39.2 39.0, slave 37.7 37.1 38.5 37.9 dB against the twin's 40.2 38.4 41.1 40.3 and 39.4 38.6 41.0 dB (the twin's slave pair D collapsed), 0.9 to 2.5 dB below, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) | rerun |
