@@ -144,7 +144,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 165 registered tests and reports the failures listed in
+`make test` runs 177 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
@@ -173,7 +173,7 @@ The times below were taken on the 8-core machine while other builds ran on it
 
 | Run | Time | Command |
 | --- | --- | --- |
-| `make test`, in `.ci/run` on a clean clone while other runs loaded the machine | 1,491 s for 164 tests (158 passed, 5 known failures), with the probe build, `replay_b2b_long_100m` (669 s) and the sequencer proof the longest parts. In that run the proof, still with the diagnostic's full refill wait, reached its 20-minute limit and failed; with the shortened wait it took 297 s alone | `.ci/run` |
+| `.ci/run` on a clean clone under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, with a synthesis run beside it | 2,395 s in all; `make test` 2,297 s for 177 tests (171 passed, 6 known failures), with the probe builds, `replay_b2b_long_100m` (1,199 s), the two 200 ppm link runs (635 and 671 s) and the mutant groups the longest parts. This is past the half-hour aim | `.ci/run` |
 | every test of `dv/tests/*.tests` but the six mutant entries, on a clean clone, two at a time with one compile job for the probe testbench | 1,412 s (118 passed, 2 known failures), with the probe build 345 s and `replay_b2b_long_100m` 789 s | `TB_JOBS=1 python3 dv/scripts/run_tests.py --jobs 2 --list` with those lines |
 | probe testbench build with 2 compile jobs (load 5 to 8) | 366 s | `bash dv/tb/run.sh probe --build-only` |
 | the same at load 14 to 36 | 1,365 s, 797 s of it in Verilator | `bash dv/tb/run.sh probe --build-only` |
