@@ -87,6 +87,8 @@ def main():
                         help="leave one unit output out of the comparison (repeatable)")
     parser.add_argument("--jobs", type=int, default=10,
                         help="replay processes; with more than the number of ends, each end's unit groups run apart")
+    parser.add_argument("--readbacks", type=int, default=0,
+                        help="banks read back by the test that every replayed end must compare with the model")
     argv = sys.argv[1:]
     if "--" not in argv:
         parser.error("give the plusargs of the test after --")
@@ -103,7 +105,7 @@ def main():
     def replay(beside):
         try:
             return replay_top.replay_log(log_path, skip=args.skip, ends=args.end, jobs=args.jobs, follow=True,
-                                         beside=beside)
+                                         beside=beside, readbacks=args.readbacks)
         except (replay_top.ProbeError, OSError, KeyError, ValueError) as error:
             return error
 

@@ -14,7 +14,7 @@ from alphard_model.equalizer import DFE_SEED, FFE_SEED, dfe_preload  # noqa: E40
 from alphard_model.pairslice import Controls, PairSlice  # noqa: E402
 from replay_probe import ENDS, PAIRS, REC_TIMING, ProbeError, ProbeWriter  # noqa: E402
 from replay_timing import TIMING_FIELDS, SpecTiming, ffe_tilt  # noqa: E402
-from replay_top import WIDTHS, replay_log  # noqa: E402
+from replay_top import TAG_READBACK, WIDTHS, replay_log  # noqa: E402
 
 END_FIELDS = ["core_rst_n", "state", "gear", "reason", "link_up", "tx_mode", "rx_valid", "seen", "grp_phase"]
 PAIR_FIELDS = ["adc_even", "adc_odd", "line_even", "line_odd", "ffe_x_even", "ffe_x_odd", "y_even", "y_odd",
@@ -201,6 +201,7 @@ class EndWriter:
         self.snapshot_index = 0
         self.timing = SpecTiming()
         self.tilt = np.zeros(PAIRS, dtype=np.int64)
+        self.readbacks = 0
 
     def schedule(self, step):
         """Snapshot (pair, select) and preload (pair, select) of this step, if any."""
@@ -237,6 +238,11 @@ class EndWriter:
             if values[pair] != self.previous[pair]:
                 self.writer.control(self.end, clock, pair, [values[pair].get(name, 0) for name in self.controls])
                 self.previous[pair] = values[pair]
+
+        # Keep the bank at the first snapshot clock, before its update, for the words read back
+        slot = (step - SNAPSHOT_FROM) % SNAPSHOT_EVERY
+        if snapshot is not None and slot == 0:
+            self.bank_before = self.bank_copy(*snapshot)
 
         # Give the model new arrays every clock, because its pipelines keep the ones it was given
         ctl = Controls(PAIRS)
@@ -277,7 +283,39 @@ class EndWriter:
             self.reset_load()
         if snapshot is not None:
             self.capture(clock, group, snapshot, ffe_before, dfe_before, ec_read)
+            if slot == 3:
+                self.read_back(clock - 3, step - 3, snapshot)
         self.write_clock(clock, step, in_reset, group, adc, heads, fine, ports)
+
+    def bank_copy(self, pair, select):
+        model = self.model
+        if select & 0x01:
+            return model.ec.coef[pair, 0].copy()
+        if select & 0x0E:
+            return model.next.coef[pair, (select >> 1).bit_length() - 1].copy()
+        return (model.ffe.coef[pair] if select & 0x10 else model.dfe.coef[pair]).copy()
+
+    def read_back(self, first, step, snapshot):
+        """Words of a whole snapshot as the test reads them back: a canceller bank with the updates of the four
+        snapshot slots, an FFE or DFE bank as it stood before them."""
+        pair, select = snapshot
+        index = (step - SNAPSHOT_FROM) // SNAPSHOT_EVERY
+        filter_index = (index + 5 * self.end) % 24
+        bank = self.bank_copy(pair, select) if select & 0x0F else self.bank_before
+        words = np.zeros(96, dtype=np.int64)
+        words[: len(bank)] = bank
+        clock = first
+        if self.fault == ("readback", self.end, index):
+            words[4 * 3 + 1] += 1
+            self.fault_clock = first
+        if self.fault == ("readback_stopped", self.end, index):
+            words[: len(bank)] = self.bank_before
+            self.fault_clock = first
+        if self.fault == ("readback_clock", self.end, index):
+            clock = first + 1
+            self.fault_clock = first + 1
+        self.writer.words(self.end, clock, TAG_READBACK + filter_index, words)
+        self.readbacks += 1
 
     def write_timing(self, clock, step, in_reset, ports, ffe_before):
         """The timing record of this clock from the timing unit of the specification, on the model's slicer values."""
@@ -368,8 +406,9 @@ class EndWriter:
                                                 seen=1), pairs)
 
 
-def write_log(path, fault=None, seed=3, controls=CONTROLS):
-    """Both ends of the model, their own outputs logged; return the clock of the fault, if one was placed."""
+def write_log(path, fault=None, seed=3, controls=CONTROLS, readbacks=None):
+    """Both ends of the model, their own outputs logged; return the clock of the fault, if one was placed. The
+    count of banks read back at each end goes into readbacks, if given."""
     rng = np.random.default_rng(seed)
     writer = ProbeWriter(path, END_FIELDS, PAIR_FIELDS, controls, WIDTHS)
     writer.text(255, "timing_fields " + " ".join(TIMING_FIELDS))
@@ -378,12 +417,14 @@ def write_log(path, fault=None, seed=3, controls=CONTROLS):
         for end in ends:
             end.clock(clock)
     writer.close()
+    if readbacks is not None:
+        readbacks.extend(end.readbacks for end in ends)
     placed = [getattr(end, "fault_clock", None) for end in ends]
     return next((clock for clock in placed if clock is not None), None)
 
 
-def replay(path, chained):
-    return replay_log(path, chained=chained, jobs=1 if chained else 10)
+def replay(path, chained, readbacks=0):
+    return replay_log(path, chained=chained, jobs=1 if chained else 10, readbacks=readbacks)
 
 
 def main():
@@ -400,9 +441,10 @@ def main():
     with tempfile.TemporaryDirectory() as scratch:
         clean = os.path.join(scratch, "clean.bin.gz")
         print(f"replay self-test ({mode}): writing a model log of {CLOCKS} clocks of both ends", flush=True)
-        write_log(clean)
-        cases = replay(clean, args.chained)
-        print(f"replay self-test: clean log: {len(cases)} mismatches", flush=True)
+        counts = []
+        write_log(clean, readbacks=counts)
+        cases = replay(clean, args.chained, readbacks=min(counts))
+        print(f"replay self-test: clean log: {len(cases)} mismatches, {counts} banks read back", flush=True)
         failures += len(cases) != 0
 
         # Replay a log with the blind controls of earlier designs, which stay at 0
@@ -426,6 +468,9 @@ def main():
             (("timing", 1, 470), dict(end=1, unit="timing phase_code")),
             (("timing", 0, 210), dict(end=0, unit="timing phase_code")),
             (("tilt", 0, 350), dict(end=0, pair=3, unit="ffe_tilt")),
+            (("readback", 0, 2), dict(end=0, pair=2, unit="read-back of filter 2", field="tap 13")),
+            (("readback_stopped", 1, 1), dict(end=1, pair=0, unit="read-back of filter 6")),
+            (("readback_clock", 0, 3), dict(end=0, pair=3, unit="read-back of filter 3", field="snapshot")),
         ]
         for number, (fault, want) in enumerate(faults):
             path = os.path.join(scratch, f"fault{number}.bin")

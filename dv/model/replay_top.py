@@ -29,6 +29,11 @@ FFE_C_BITS = 14
 GROUPS = 4
 TAG_PRELOAD = 0
 TAG_CHECK_FROM = 200
+# Words records of a bank read back through COEF_DATA while it adapts, one tag per filter index, logged at the
+# snapshot's first transfer clock
+TAG_READBACK = 300
+FILTERS = 24
+SHADOW_WORDS = 96
 SETTLE_CLOCKS = 64
 CLEAR_CLOCKS = 8
 # Clocks after a core reset before the outputs are compared again, through the AFE and FFE pipelines
@@ -61,12 +66,37 @@ FOLLOW_ROWS = 16384
 FOLLOW_POLL = 2.0
 FOLLOW_STALL = 600.0
 GROUP_OF_BANK = dict(ec="ec", next0="next", next1="next", next2="next", ffe="front", dfe="dfe")
+FIRST_NEXT, FIRST_FFE, FIRST_DFE = 4, 16, 20
 
 
 class Mismatch(Exception):
     def __init__(self, case):
         super().__init__(case["unit"])
         self.case = case
+
+
+def filter_group(index):
+    """Unit group that holds the bank of a filter index."""
+    if index < FIRST_NEXT:
+        return "ec"
+    if index < FIRST_FFE:
+        return "next"
+    return "front" if index < FIRST_DFE else "dfe"
+
+
+def filter_pair(index):
+    if index < FIRST_NEXT:
+        return index
+    if index < FIRST_FFE:
+        return (index - FIRST_NEXT) // 3
+    return (index - FIRST_FFE) % PAIRS
+
+
+def filter_of_select(pair, select):
+    """Filter index of a pair slice's op_sel, or None unless exactly one bank is selected."""
+    banks = {SEL_EC: pair, 0x2: FIRST_NEXT + 3 * pair, 0x4: FIRST_NEXT + 3 * pair + 1, 0x8: FIRST_NEXT + 3 * pair + 2,
+             SEL_FFE: FIRST_FFE + pair, SEL_DFE: FIRST_DFE + pair}
+    return banks.get(select)
 
 
 def window_name(state):
@@ -119,6 +149,10 @@ class EndReplay:
         self.capture_skipped = 0
         self.canc_err_from = 0
         self.model_group = 0
+        self.snapshot_open = {}
+        self.snapshot_banks = {}
+        self.readbacks = 0
+        self.readbacks_after = 0
 
     def load(self):
         """Take the logged values of the clocks that the log holds. A log that the testbench still writes holds
@@ -290,6 +324,8 @@ class EndReplay:
 
         self.ffe_before = self.ffe.coef.copy()
         self.dfe_before = self.dfe.coef.copy()
+        if not in_reset:
+            self.note_snapshot(index, False)
         if run_dfe:
             dec, soft, err, cerr = self.dfe.outputs()
             expected.update(dec_sym=dec, dec_soft=soft, eq_err=err, canc_err=cerr)
@@ -354,6 +390,8 @@ class EndReplay:
                            adapt=write & (ctl("dfe_adapt") != 0), clear=write & ((clear & SEL_DFE) != 0))
         self.dither = lfsr17_step(self.dither, 4)
         self.apply_preload(index, preload)
+        if not in_reset:
+            self.note_snapshot(index, True)
 
         if check:
             if run_front and int(self.grp_phase[index]) != group:
@@ -515,6 +553,91 @@ class EndReplay:
                 self.mismatch(self.case(index + 1, pair, f"snapshot of {name}", tap, int(model[lane]),
                                         int(words[lane])))
 
+    def bank_copy(self, index):
+        if index < FIRST_NEXT:
+            return self.ec.coef[index, 0].copy()
+        if index < FIRST_FFE:
+            pair, k = divmod(index - FIRST_NEXT, 3)
+            return self.next.coef[pair, k].copy()
+        if index < FIRST_DFE:
+            return self.ffe.coef[index - FIRST_FFE].copy()
+        return self.dfe.coef[index - FIRST_DFE].copy()
+
+    def note_snapshot(self, index, after):
+        """Keep the model's bank of every snapshot of this replay's groups, for a test that reads it back.
+
+        Called before the clock's bank updates and after them. A snapshot in clocks t0 to t0 + 3 holds, for a
+        canceller, every update issued before t0 + 4, which is the bank after the update of t0 + 3, and for the
+        FFE and DFE every update issued before t0. The bank before the update of t0 is kept too, to count the
+        taps that the snapshot's own slots moved.
+        """
+        active = (self.control("op_snapshot", index) != 0) & (self.control("op_sel", index) != 0)
+        if not active.any():
+            return
+        clock = int(self.clocks[index])
+        for pair in np.nonzero(active)[0]:
+            index_of_bank = filter_of_select(int(pair), int(self.control("op_sel", index)[pair]))
+            if index_of_bank is None or filter_group(index_of_bank) not in self.groups:
+                continue
+            opened = self.snapshot_open.get(int(pair))
+            if not after:
+                # Start a new snapshot unless this clock continues the last one of the same bank
+                if opened is None or opened[1] != index_of_bank or clock != opened[2] + 1 \
+                        or clock - opened[0] >= GROUPS:
+                    opened = [clock, index_of_bank, clock]
+                    self.snapshot_open[int(pair)] = opened
+                    self.snapshot_banks[(clock, index_of_bank)] = dict(before=self.bank_copy(index_of_bank),
+                                                                       after=None, clocks=0)
+                opened[2] = clock
+                self.snapshot_banks[(opened[0], index_of_bank)]["clocks"] += 1
+            elif opened is not None and clock == opened[0] + GROUPS - 1:
+                self.snapshot_banks[(opened[0], index_of_bank)]["after"] = self.bank_copy(index_of_bank)
+
+    def check_readbacks(self, start, last):
+        """Every bank of this replay's groups that the test read back, tap for tap against the model's bank as
+        the snapshot of its clock holds it. A canceller read back while it adapts must also show that its own
+        snapshot slots moved at least one tap, or the comparison could not tell a snapshot that stopped the
+        adaptation from one that did not."""
+        first_clock, last_clock = int(self.clocks[start]), int(self.clocks[last - 1])
+        for clock, tag, words in self.log.words[self.end]:
+            if not TAG_READBACK <= tag < TAG_READBACK + FILTERS or filter_group(tag - TAG_READBACK) not in self.groups:
+                continue
+            index_of_bank = tag - TAG_READBACK
+            pair = filter_pair(index_of_bank)
+            unit = f"read-back of filter {index_of_bank}"
+            at = min(int(np.searchsorted(self.clocks, clock)), last - 1)
+            if len(words) != SHADOW_WORDS:
+                raise ProbeError(f"end {self.end}: {unit} at clock {clock} holds {len(words)} words, not "
+                                 f"{SHADOW_WORDS}")
+            if clock < first_clock:
+                self.mismatch(self.case(at, pair, unit, "snapshot clock", f"clock {first_clock} or later", clock))
+                continue
+            if clock + GROUPS - 1 > last_clock:
+                self.readbacks_after += 1
+                continue
+            record = self.snapshot_banks.get((clock, index_of_bank))
+            if record is None or record["clocks"] != GROUPS:
+                self.mismatch(self.case(at, pair, unit, "snapshot", f"{GROUPS} snapshot clocks from clock {clock}",
+                                        0 if record is None else record["clocks"]))
+                continue
+            canceller = index_of_bank < FIRST_FFE
+            bank = record["after"] if canceller else record["before"]
+            model = np.zeros(SHADOW_WORDS, dtype=np.int64)
+            model[: len(bank)] = bank
+            self.readbacks += 1
+            if (model != words).any():
+                word = int(np.nonzero(model != words)[0][0])
+                field = f"tap {word}" if word < len(bank) else f"word {word} beyond the taps"
+                self.mismatch(self.case(at, pair, unit, field, int(model[word]), int(words[word])))
+                continue
+            moved = int(np.count_nonzero(record["after"] != record["before"])) if canceller else 0
+            print(f"replay: end {self.end}, filter {index_of_bank} read back from snapshot clock {clock}: "
+                  f"{len(bank)} taps equal the model"
+                  + (f", {moved} moved by the updates of the snapshot's own slots" if canceller else ""), flush=True)
+            if canceller and moved == 0:
+                self.mismatch(self.case(at, pair, unit, "adaptation", "a tap moved in the snapshot slots",
+                                        "no tap moved"))
+
     def mismatch(self, case):
         if not self.every_unit:
             raise Mismatch(case)
@@ -587,6 +710,7 @@ class EndReplay:
             if start >= last:
                 raise ProbeError(f"end {self.end}: the log ends before its first compared clock")
             print(f"replay: end {self.end}, compared to clock {self.clocks[last - 1]}", flush=True)
+        self.check_readbacks(start, last)
         if self.timing_on and "timing" in self.groups:
             self.check_sequencer(start, last)
         return True
@@ -650,7 +774,8 @@ def wait_for_rows(log, end, rows):
 
 
 def replay_end(log, end, chained, skip, limit, every_unit, timing, groups=GROUP_NAMES):
-    """Replay one end's unit groups; return (cases, whether it had anything to compare).
+    """Replay one end's unit groups; return (cases, whether it had anything to compare, banks read back and
+    compared).
 
     With a path in place of the log, the process reads the log itself while the testbench writes it.
     """
@@ -670,18 +795,23 @@ def replay_end(log, end, chained, skip, limit, every_unit, timing, groups=GROUP_
     cases += list(replay.first_cases.values())
     print(f"replay: end {end}{label}, {replay.compared} unit output values and {replay.captured} captured bank "
           f"groups compared, {replay.capture_skipped} captured groups before the compared clocks", flush=True)
+    if replay.readbacks or replay.readbacks_after:
+        print(f"replay: end {end}{label}, {replay.readbacks} banks read back compared with the model, "
+              f"{replay.readbacks_after} after the compared clocks", flush=True)
     if timing and "timing" in replay.groups:
         print(f"replay: end {end}{label}, timing outputs compared in {replay.timing_compared} clocks", flush=True)
     if timing and "front" in replay.groups:
         print(f"replay: end {end}{label}, FFE tilt compared in {replay.tilt_compared} clocks", flush=True)
     usage = resource.getrusage(resource.RUSAGE_SELF)
     print(f"replay: end {end}{label}, {usage.ru_utime + usage.ru_stime:.0f} s of processor time", flush=True)
-    return cases, ran
+    return cases, ran, replay.readbacks
 
 
 def replay_log(path, chained=False, skip=(), ends=None, limit=None, every_unit=False, jobs=1, timing=True,
-               groups=GROUP_NAMES, follow=False, beside=None):
+               groups=GROUP_NAMES, follow=False, beside=None, readbacks=0):
     """Replay every requested end; return the list of mismatch cases. Raises ProbeError when it cannot run.
+
+    With readbacks above 0, every replayed end must compare at least that many banks read back by the test.
 
     With more jobs than ends, and the units fed from the log, every end runs as five processes, one per unit
     group, and the first mismatch of an end is the earliest that any of its groups reports. With follow set,
@@ -724,13 +854,17 @@ def replay_log(path, chained=False, skip=(), ends=None, limit=None, every_unit=F
     cases = []
     idle = []
     for end in ends:
-        found = [case for (task_end, _), (end_cases, _) in zip(tasks, results) if task_end == end
+        found = [case for (task_end, _), (end_cases, _, _) in zip(tasks, results) if task_end == end
                  for case in end_cases]
         if not every_unit:
             found = sorted(found, key=lambda case: case["clock"])[:1]
         cases += found
-        if not all(ran for (task_end, _), (_, ran) in zip(tasks, results) if task_end == end):
+        if not all(ran for (task_end, _), (_, ran, _) in zip(tasks, results) if task_end == end):
             idle.append(end)
+        compared = sum(count for (task_end, _), (_, _, count) in zip(tasks, results) if task_end == end)
+        if compared < readbacks and not found:
+            raise ProbeError(f"end {end}: {compared} banks read back were compared with the model, the test "
+                             f"reads back {readbacks}")
     if idle:
         raise ProbeError(f"nothing to compare at end {', '.join(str(end) for end in idle)}")
     return cases
@@ -755,10 +889,12 @@ def main():
                         help="read the log while the testbench still writes it, every unit group in its own process")
     parser.add_argument("--every-unit", action="store_true",
                         help="go on past a mismatch and report the first mismatch of every unit")
+    parser.add_argument("--readbacks", type=int, default=0,
+                        help="banks read back by the test that every replayed end must compare")
     args = parser.parse_args()
     try:
         cases = replay_log(args.log, args.chained, args.skip, args.end, args.clocks, args.every_unit, args.jobs,
-                           not args.no_timing, args.group or GROUP_NAMES, args.follow)
+                           not args.no_timing, args.group or GROUP_NAMES, args.follow, readbacks=args.readbacks)
     except (ProbeError, OSError, KeyError, ValueError) as error:
         print(f"FAIL: replay cannot run: {error}")
         return 1
