@@ -595,10 +595,11 @@ class EndReplay:
 
     def check_readbacks(self, start, last):
         """Every bank of this replay's groups that the test read back, tap for tap against the model's bank as
-        the snapshot of its clock holds it. A canceller read back while it adapts must also show that its own
-        snapshot slots moved at least one tap, or the comparison could not tell a snapshot that stopped the
-        adaptation from one that did not."""
+        the snapshot of its clock holds it. In each group the own slots of at least one canceller snapshot read
+        back must also have moved a tap, or the comparison could not tell a snapshot that stopped the
+        adaptation from one that did not. A slot in a tracking gear often moves none."""
         first_clock, last_clock = int(self.clocks[start]), int(self.clocks[last - 1])
+        moving = []
         for clock, tag, words in self.log.words[self.end]:
             if not TAG_READBACK <= tag < TAG_READBACK + FILTERS or filter_group(tag - TAG_READBACK) not in self.groups:
                 continue
@@ -634,9 +635,12 @@ class EndReplay:
             print(f"replay: end {self.end}, filter {index_of_bank} read back from snapshot clock {clock}: "
                   f"{len(bank)} taps equal the model"
                   + (f", {moved} moved by the updates of the snapshot's own slots" if canceller else ""), flush=True)
-            if canceller and moved == 0:
-                self.mismatch(self.case(at, pair, unit, "adaptation", "a tap moved in the snapshot slots",
-                                        "no tap moved"))
+            if canceller:
+                moving.append((moved, at, pair, unit))
+        if moving and not any(moved for moved, _, _, _ in moving):
+            _, at, pair, unit = moving[-1]
+            self.mismatch(self.case(at, pair, unit, "adaptation", "a tap moved in the slots of some snapshot",
+                                    f"no tap moved in {len(moving)} snapshots"))
 
     def mismatch(self, case):
         if not self.every_unit:

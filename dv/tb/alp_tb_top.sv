@@ -367,6 +367,7 @@ module alp_tb_top;
   `include "tb_fx.svh"
   `include "tb_robust.svh"
   `include "tb_corner.svh"
+  `include "tb_echo_snapshot.svh"
 
   // Select and run one test
   initial begin
@@ -446,6 +447,7 @@ module alp_tb_top;
       "top_robust": test_robust_link();
       "top_corner_agc_clip": test_corner_agc_clip();
       "tb_corner_snapshot": test_corner_snapshot();
+      "tb_echo_snapshot": test_echo_snapshot();
       "top_corner_link_mse": test_corner_link_mse();
       default: begin
         $display("FAIL: unknown test %s", test_name);
