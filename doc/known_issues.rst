@@ -789,11 +789,13 @@ Weaknesses
   but ``ffe_x``, because the log writer writes it at the first falling clock
   edge, before the unit probes have sampled. The replay checks a width only
   when it is reported and finds a missing probe point by the ``seen`` bits.
-* No top-level run snapshots a canceller bank while it adapts: the
-  back-to-back runs do not reach a canceller window and ``tb_echo_target``
-  takes no snapshot of its cancellers. The capture rule of the cancellers is
-  checked at the top level only with the banks at rest, and by
-  ``replay_selftest`` on logs of the model.
+* ``tb_corner_snapshot`` logs the words that it reads back (tags 100 to 123)
+  with a snapshot clock taken from the testbench's cycle count, which differs
+  from the clock numbers of the probe log by 0 or 1 from run to run (0 in its
+  seed-83 run, 1 in a seed-85 run of the same binary). No replay compares
+  those records, so its model check rests on the capture records, which
+  carry the log's own numbers. ``tb_echo_snapshot`` numbers its clocks by the
+  log writer's count.
 * The model and the RTL still differ in two sequencer details: the model
   raises the far-silent mode in master W1 and in master W2 before equalizer
   training, and it holds the slave's DC estimate from the start of its W2

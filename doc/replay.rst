@@ -119,8 +119,10 @@ both ends) takes about 100 MB.
 end, with the other records in lists.
 
 The tags of the words record are those of the tests: 0 to 23 for the words
-preloaded into a bank, 100 to 123 for a bank read back by snapshot, and 200 and
-201 for the first and last clock that a test wants checked.
+preloaded into a bank, 100 to 123 for a bank read back by snapshot, 200 and
+201 for the first and last clock that a test wants checked, and 300 to 323
+for a bank read back through COEF_DATA while it adapts. A record of the last
+kind carries the first snapshot clock *t0* as its clock and all 96 words.
 
 Frozen filters
 --------------
@@ -198,6 +200,20 @@ cancellers, the lane write registers, so they hold the update of slot *t*
 itself, and for the FFE and DFE the words that the lanes read in clock *t*,
 before its update. A snapshot taken while the banks adapt therefore compares
 word by word.
+
+A bank that the test read back through COEF_DATA (tags 300 to 323) is
+compared after the last clock, because the test logs it only once it has read
+every word. Its record must start a snapshot of that bank, that is
+``op_snapshot`` with the bank's ``op_sel`` in four consecutive compared clocks
+from *t0*. All 96 words must equal the model's bank as that snapshot holds
+it, which is for a canceller the bank after the update of slot *t0* + 3 and
+for the FFE and DFE the bank before slot *t0*, with 0 beyond the filter's
+taps. In each unit group, the model's updates in slots *t0* to *t0* + 3 of
+at least one canceller snapshot read back must also have moved a tap, or the
+words could not tell a snapshot that held the adaptation from one that did
+not. A single snapshot in a later gear can see no tap move (one of six NEXT
+snapshots in gear 1 of a seed-83 run of ``tb_echo_snapshot``). With ``--readbacks N`` (``replay_top.py``
+and ``replay_run.py``) every replayed end must compare at least *N* such banks.
 
 The preload records load the model's banks in the same clocks as the
 design's, with the FFE and DFE words saturated to their width. A slot that
@@ -299,6 +315,8 @@ Option              Effect
                     unit, the FFE tilt, the acquisition and the gears left out
 ``--follow``        read a log that the testbench still writes, every unit
                     group in a process of its own, see below
+``--readbacks N``   fail unless every replayed end compares at least *N* banks
+                    read back through COEF_DATA
 ==================  ===========================================================
 
 Because every unit takes its inputs from the log, the units need not run in
@@ -392,6 +410,8 @@ clock. That run starts the snapshots but does
 not read them through COEF_DATA. ``replay_corner_snapshot`` adds the APB
 path: its test checks every word read through COEF_DATA against the capture
 bus, and the replay checks the capture bus against the model.
+``replay_echo_snapshot`` compares the words read through COEF_DATA with the
+model's bank itself.
 
 ==============================  ==============  ====================  ====================
 Run                             Clocks per end  Compared per end      Result
@@ -420,6 +440,10 @@ slave's AGC steps
 ``replay_corner_snapshot``,     48,836          3.1 million output    every value matches
 seed 83, master only                            values, 64 captured
                                                 bank groups
+``replay_echo_snapshot``,       14,668          0.93 million output   every value matches
+seed 85, master only                            values, 48 captured
+                                                bank groups, 12
+                                                banks read back
 ==============================  ==============  ====================  ====================
 
 The log of ``replay_b2b_long_100m_p200`` (+200 ppm, slave free-running from the
@@ -476,15 +500,19 @@ Test                        What it runs
                             on a retry of pair A, the anchor hold-off, the anchor
                             drop with two zero decisions and the anchor's rest
                             after a core reset, then a model log of both ends, with a reset of one end in
-                            mid-run, baseline wander running, preloads and
-                            snapshots taken while the banks adapt, replays clean
+                            mid-run, baseline wander running, preloads, and
+                            snapshots taken while the banks adapt and each read
+                            back, replays clean
                             unit by unit, with timing records written by the
-                            replay's timing unit. Twelve copies with
+                            replay's timing unit. Fifteen copies with
                             one fault each (a unit output one LSB off, a wrong
                             ``grp_phase``, an illegal line symbol, a canceller
                             capture of the value read instead of the write
                             register, an FFE capture of the value written, a
-                            phase code of either end, an FFE tilt)
+                            phase code of either end, an FFE tilt, a word
+                            read back one LSB off, a canceller read back as it
+                            stood before its snapshot slots, a read-back
+                            logged one clock late)
                             report that clock, end, pair and unit, and a cut-off
                             log and a log without a probe point stop the replay
 ``model_replay_selftest``   the same with ``--chained``
@@ -508,6 +536,9 @@ Test                        What it runs
 ``replay_corner_snapshot``  the run of ``tb_corner_snapshot``, 16 snapshots of
                             echo and NEXT cancellers that adapt in a forced W3,
                             replayed at the master by ``replay_run.py``
+``replay_echo_snapshot``    the run of ``tb_echo_snapshot``, replayed at the
+                            master by ``replay_run.py`` with the 12 banks that
+                            it reads back compared with the model
 ``replay_b2b_long_100m_``   the run of ``top_b2b_long_100m_p200`` (+200 ppm,
 ``p200``                    slave free-running from the phase of seed 18) with a
                             snapshot every 4096 clocks, replayed by

@@ -575,6 +575,33 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - requirements (a coefficient snapshot taken mid-update), datapath
        page (Snapshot)
      - 1 to 2 min
+   * - ``tb_echo_snapshot``
+     - The master in forced W3 with the far end absent, as in
+       ``tb_echo_target``. At 1,024, 4,096 and 12,288 clocks after the W3
+       entry, in gears 0 and 1, the test snapshots the echo canceller of
+       pair B (filter 1) and its NEXT canceller of pair C's line (filter 8)
+       through COEF_CMD, each twice in turn, waits for COEF_STATUS.DONE and
+       reads all 96 words through COEF_DATA. Every snapshot must end with
+       DONE and without ERROR or ABORTED, set IRQ_STATUS.COEF_DONE and not
+       COEF_ERROR, and leave BANK_VALID as it was. From the probe points,
+       ``op_snapshot`` with that bank's ``op_sel`` must be high in exactly
+       four consecutive clocks *t0* to *t0* + 3, with the bank's adapt input
+       high in each, and the four captured groups must carry the
+       ``grp_phase`` of their slot. Every tap read back must equal its lane
+       on the capture bus, and NEXT words 40 to 95 must read 0. The echo
+       estimate of clock *t0* + 6, the first computed from the bank with
+       slot *t0* + 3 written, must equal its sum over the words read back
+       and the logged line, as *Echo and NEXT cancellers* gives it. The
+       second snapshot of a bank at one time must differ from the first. The
+       test prints *t0* and logs the words with it.
+       ``replay_echo_snapshot`` replays the run through the model and
+       compares every word read back with the model's bank after slot
+       *t0* + 3. For each of the two banks, the model's updates in slots
+       *t0* to *t0* + 3 of at least one snapshot must have moved a tap, so
+       that a snapshot that held the updates would not match.
+     - requirements (a coefficient snapshot taken mid-update), interface
+       page (Snapshot), datapath page (Snapshot)
+     - 17 s, and 41 s with the replay
    * - ``top_corner_link_mse``
      - The stimulus of ``top_b2b_long_100m``. After the link, with PCS data
        both ways, the test records ``eq_err`` and ``dec_soft`` of both ends
@@ -1100,6 +1127,16 @@ Test                               Result     Figure or reason
                                               taps changed between snapshots
 ``replay_corner_snapshot``         pass       all 64 captured groups equal the model's banks
                                               at the snapshot clock
+``tb_echo_snapshot``               pass       12 snapshots of filters 1 and 8 in gears 0
+                                              and 1, every word read back equals the
+                                              capture bus, the echo estimate at *t0* + 6
+                                              equals the sum over the words read back, 85
+                                              to 94 of 96 echo taps and 37 to 40 of 40
+                                              NEXT taps changed between two snapshots
+``replay_echo_snapshot``           pass       all 12 banks read back equal the model's bank
+                                              at their snapshot clock, and the snapshots'
+                                              own slots moved 12 to 54 echo taps and 6 to
+                                              23 NEXT taps
 ``top_corner_link_mse``            fail       MSE 3 to 6 in link is the floor of 3.38 to
                                               6.81, up to 1.04 dB low, six pairs miss the
                                               quarter dB; silent residual 1.40 to 2.02
