@@ -446,7 +446,7 @@ SEQ_THRESH    7:4     READY_K         RW     4          marker periods of own re
 SEQ_THRESH    11:8    MSE_WINDOWS     RW     2          MSE windows over threshold for loss
 SEQ_THRESH    15:12   MARKER_QUIET    RW     4          marker periods before the link check
 SEQ_THRESH    18:16   SHORT_SHIFT     RW     2          right shift of the short retrain timers
-MSE_THRESH    15:0    MSE_THRESH      RW     0x0400     link monitor MSE threshold
+MSE_THRESH    15:0    MSE_THRESH      RW     0x2000     link monitor MSE threshold, 1/8 slicer unit squared
 ENERGY_THRESH 15:0    ED_LO           RW     0x000C     energy detect release threshold
 ENERGY_THRESH 31:16   ED_HI           RW     0x0010     energy detect assert threshold
 SNR_REQ       7:0     SNR_REQ         RW     0x50       required SNR, quarter dB (20 dB)
@@ -461,8 +461,9 @@ FINE_INIT     11:0    FINE_INIT       RW     0x366      fine gain at the start o
 
 *Startup sequencer* defines how each timer and threshold is used, including
 where the short retrain timers apply. T_QUIET must be at least 0x40. MSE_THRESH
-is a mean square error in slicer units squared, so the default of 0x0400 is an
-SNR of 15 dB. ENERGY_THRESH compares the windowed mean magnitude of the
+is a mean square error in 1/8 slicer unit squared, the unit of MSE_AB and
+MSE_CD, so the default of 0x2000 (1024 slicer units squared) is an SNR of
+15 dB. ENERGY_THRESH compares the windowed mean magnitude of the
 slicer input, after the echo and NEXT subtraction, in slicer units, and SNR_REQ
 is in quarter dB, as *Link diagnostics* defines. A far end seen through a
 cleared FFE gives at least 27 slicer units on the channel cases, through a
@@ -644,10 +645,10 @@ PAIR_STATUS   7:4      PATTERN_OK    RO     0      training pattern good on pair
 PAIR_STATUS   11:8     INVERTED      RO     0      pair p received inverted (bit 8+p)
 PAIR_STATUS   4p+19:   OFFSET_p      RO     0      deskew offset of pair p, symbols
               4p+16
-MSE_AB        15:0     MSE_A         RO     0      MSE of pair A
-MSE_AB        31:16    MSE_B         RO     0      MSE of pair B
-MSE_CD        15:0     MSE_C         RO     0      MSE of pair C
-MSE_CD        31:16    MSE_D         RO     0      MSE of pair D
+MSE_AB        15:0     MSE_A         RO     0      MSE of pair A, 1/8 slicer unit squared
+MSE_AB        31:16    MSE_B         RO     0      MSE of pair B, 1/8 slicer unit squared
+MSE_CD        15:0     MSE_C         RO     0      MSE of pair C, 1/8 slicer unit squared
+MSE_CD        31:16    MSE_D         RO     0      MSE of pair D, 1/8 slicer unit squared
 SNR           8p+7:8p  SNR_p         RO     0      SNR of pair p, quarter dB
 SNR_MARGIN    8p+7:8p  MARGIN_p      RO     0      SNR margin of pair p, quarter dB
 CLIP_A..D     15:0     COUNT         WC     0      clipped ADC samples of the pair
@@ -660,7 +661,9 @@ The state codes, the restart reasons and the gear sequence are those of
 number of clipped samples of its pair in each clock (0 to 2), and ILLEGAL adds
 the number of illegal codes taken in each clock (0 to 8). The saturation
 classes are bit 0 echo canceller, 1 NEXT, 2 FFE, 3 DFE, 4 AFE control and
-5 timing recovery.
+5 timing recovery. MSE_AB, MSE_CD, SNR and SNR_MARGIN hold the last MSE window
+as *Link diagnostics* defines it. An MSE field of 65535 stands for 8191.875
+slicer units squared or more.
 
 Interrupts
 ----------

@@ -121,8 +121,9 @@
 #define ALP_SEQ_THRESH_SHORT_SHIFT_SHIFT 16
 #define ALP_SEQ_THRESH_SHORT_SHIFT_MASK 0x00070000u
 
+/* MSE threshold, in 1/8 slicer unit squared as MSE_AB and MSE_CD */
 #define ALP_REG_MSE_THRESH              0x064u
-#define ALP_MSE_THRESH_RESET            0x00000400u
+#define ALP_MSE_THRESH_RESET            0x00002000u
 #define ALP_MSE_THRESH_RW_MASK          0x0000FFFFu
 
 #define ALP_REG_ENERGY_THRESH           0x068u
@@ -357,6 +358,11 @@
 #define ALP_PAIR_STATUS_INVERTED_MASK   0x00000F00u
 #define ALP_PAIR_STATUS_OFFSET_SHIFT(p) (16 + 4 * (p))
 #define ALP_PAIR_STATUS_OFFSET_MASK(p)  (0xFu << (16 + 4 * (p)))
+
+/* MSE of each pair in 1/8 slicer unit squared, SNR and margin in quarter dB */
+#define ALP_MSE_FRACTION_BITS           3
+#define ALP_MSE_SHIFT(p)                (16 * ((p) & 1))
+#define ALP_MSE_MASK(p)                 (0xFFFFu << (16 * ((p) & 1)))
 
 #define ALP_REG_MSE_AB                  0x108u
 #define ALP_MSE_AB_RESET                0x00000000u

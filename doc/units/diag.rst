@@ -30,7 +30,8 @@ Ports
      - clips of one pair in an MSE window that are allowed
    * - ``mse``, ``mse_valid``
      - out
-     - 16-bit MSE per pair, pulse at every window end
+     - 16-bit MSE per pair in 1/8 slicer unit squared, pulse at every window
+       end
    * - ``clip_over``
      - out
      - pulse at a window end when some pair clipped more than
@@ -67,13 +68,21 @@ squarer counts it as 2047. At the window end the pair's MSE is
 
 .. math::
 
-   \mathrm{mse} = \min(\lfloor S / 2^{16} \rfloor, 65535)
+   \mathrm{mse} = \min(\lfloor (S + 2^{12}) / 2^{13} \rfloor, 65535)
 
-which is the mean square error per symbol in slicer units squared, saturated to
-``ALP_MSE_W`` bits. All four values change together in the third clock after
-the clock of the window's last symbol, and ``mse_valid`` is high for one clock
-in that clock. ``mse`` reads 0 until the first window
-has ended. The sequencer compares ``mse`` with ``cfg_mse_thresh``.
+which is the mean square error per symbol in 1/8 slicer unit squared, rounded
+to the nearest step (half a step rounds up) and saturated to ``ALP_MSE_W``
+bits. The largest value, 65535, stands for 8191.875 slicer units squared or
+more, which is an SNR of 6.0 dB or less. A receiver with a cleared FFE that
+sees raw far-end training has an MSE of about 4,150 slicer units squared
+(33,200), so it is not saturated. The rounding keeps ``mse`` within a quarter
+dB of the exact mean square error whenever that is 1.06 slicer units squared
+or more, which covers every SNR up to 44.9 dB.
+
+All four values change together in the third clock after the clock of the
+window's last symbol, and ``mse_valid`` is high for one clock in that clock.
+``mse`` reads 0 until the first window has ended. The sequencer compares
+``mse`` with ``cfg_mse_thresh``, which is in the same unit.
 
 Clip count
 ----------
@@ -88,26 +97,32 @@ as a cause of link loss.
 SNR and margin
 --------------
 
-The five PAM-5 levels 0, +-128 and +-256 have a mean power of 2^15 in slicer
-units, so the SNR of a pair in quarter dB is
+The five PAM-5 levels 0, +-128 and +-256 have a mean power of 2^15 slicer
+units squared, which is 2^18 in the unit of ``mse``, so the SNR of a pair in
+quarter dB is
 
 .. math::
 
-   \mathrm{snr} = 40 \log_{10}(2^{15} / \mathrm{mse})
+   \mathrm{snr} = 40 \log_{10}(2^{18} / \mathrm{mse})
 
-computed from a constant table. Write mse = 2^e (1 + m/32 + r) with the leading
-one at bit *e*, *m* the next five bits (zero-filled below bit 0) and
-0 <= r < 1/32. The result is
+computed from a constant table. Write mse = 2^e (1 + m/64 + r) with the leading
+one at bit *e*, *m* the next six bits (zero-filled below bit 0) and
+0 <= r < 1/64. The result is
 
 .. math::
 
-   \mathrm{snr} = \mathrm{clamp}_{0}^{255}\left(\left\lfloor
-   (2890 - A[e] - B[m] + 8) / 16 \right\rfloor\right)
+   \mathrm{snr} = \left\lfloor (3468 - A[e] - B[m] + 8) / 16 \right\rfloor
 
-with A[e] = round(16 * 40 log10(2) * e) and B[m] = round(16 * 40 log10(1 + m/32)).
-An mse of 0 gives 255. Truncating *r* makes the result at most 0.54 quarter dB
-high, and the rounding adds at most half a quarter dB. The tables are in
-``rtl/alp_diag_log.v``, which ``dv/scripts/gen_diag_log_table.py`` generates.
+with A[e] = round(16 * 40 log10(2) * e), B[m] = round(16 * 40 log10(1 + m/64))
+and 3468 = round(16 * 40 log10(2) * 18). An mse of 0 gives 255, and every other
+mse gives 24 to 217 (6.0 to 54.25 dB). Against the exact 40 log10(2^18 / mse)
+the result is at most 0.76 quarter dB high and 0.49 quarter dB low, because
+*r* is truncated (at most 0.27 quarter dB, and only for an mse of 128 or more)
+and the tables and the sum are rounded. Together with the rounding of ``mse``,
+``snr`` is within a quarter dB of the SNR of the window's exact mean square
+error whenever that is 1.57 slicer units squared or more (an SNR of 43.2 dB or
+less). The tables are in ``rtl/alp_diag_log.v``, which
+``dv/scripts/gen_diag_log_table.py`` generates.
 
 ``snr_margin`` is snr - ``cfg_snr_req`` as a signed 8-bit value, saturated to
 -128 and +127. The SNR is computed for one pair per clock, pair A in the clock
@@ -217,8 +232,8 @@ for the default transmit shaping on ``short_5m``, ``long_100m`` and
      - 0.15
    * - echo and NEXT cancelled by 30 dB, FFE trained, taken as a flat gain
      - 2.1
-   * - Gaussian residual of MSE 328 (SNR 20 dB), 1024 (the default
-       ``cfg_mse_thresh``)
+   * - Gaussian residual of MSE 328 (SNR 20 dB) and 1024 slicer units
+       squared (the default ``cfg_mse_thresh`` of 8192, 15 dB)
      - 14.5, 25.5
 
 The lowest far-end level is that of a receiver whose FFE is still cleared,
@@ -227,8 +242,8 @@ defaults ``cfg_ed_hi`` = 16 and ``cfg_ed_lo`` = 12 leave 4.7 dB below the
 cleared-FFE far end and 15.1 dB above a residual of 30 dB echo cancellation.
 The cleared-FFE level scales with FFE_INIT.INIT and FINE_INIT, so you lower
 ``cfg_ed_hi`` with them. A silent far end is missed when the residual alone
-has a mean magnitude of 12 slicer units or more (an MSE of about 230 for a
-Gaussian residual).
+has a mean magnitude of 12 slicer units or more (an MSE of about 230 slicer
+units squared for a Gaussian residual).
 
 Fault location
 --------------
@@ -421,10 +436,12 @@ reference written from this page. You run a test with
    * - Test
      - What it checks
    * - ``diag_unit_mse``
-     - MSE of three windows of random errors (small, full scale with
-       saturation, tiny) against the exact sum, SNR and margin of every pair,
-       every error value through the squarer, and the SNR of every MSE value
-       from 0 to 65535 against the formula above
+     - MSE of three windows of random errors (small with one pair near the
+       top of the range, full scale with saturation, tiny) and of one window
+       whose sums lie on either side of a rounding step (4096 and 4095, and
+       1000 steps plus 4095 and 4096) against the formula above, SNR and
+       margin of every pair, every error value through the squarer, and the
+       SNR of every MSE value from 0 to 65535 against the formula above
    * - ``diag_unit_energy``
      - 40 windows of random soft values per pair (including -128 and 127, and
        windows exactly at and one below each threshold) against the level
