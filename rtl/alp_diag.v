@@ -46,16 +46,20 @@ module alp_diag (
     localparam integer ED_WINDOW_W = 8;
     localparam integer MAG_W = ERR_W - 1;
     localparam integer SQ_W = 2 * MAG_W;
-    localparam integer MSE_ACC_W = 32;
     localparam integer SOFT_MAG_W = SOFT_W - 1;
     localparam integer ED_ACC_W = SOFT_MAG_W + ED_WINDOW_W + 1;
     localparam integer ED_SHIFT = ED_WINDOW_W - 1;
     localparam integer ED_LEVEL_W = ED_ACC_W - ED_SHIFT;
     localparam integer CLIP_W = WINDOW_W + 2;
 
-    // SNR of 2^15 over the MSE in sixteenths of a quarter dB
-    localparam [11:0] SNR_FULL = 12'd2890;
-    localparam integer SNR_SUM_W = 13;
+    // MSE in 1/8 slicer unit squared, the window sum over 2^13
+    localparam integer MSE_SHIFT = 13;
+    localparam integer MSE_ACC_W = MSE_SHIFT + MSE_W;
+    localparam [MSE_ACC_W-1:0] MSE_HALF = {{MSE_W{1'b0}}, 1'b1, {(MSE_SHIFT - 1) {1'b0}}};
+
+    // SNR of 2^18 over the MSE in sixteenths of a quarter dB
+    localparam [11:0] SNR_FULL = 12'd3468;
+    localparam integer SNR_SUM_W = 12;
     localparam integer LAST_TAP = `ALP_SHADOW_WORDS - 1;
     localparam [2:0] SNR_LAST = 3'd3;
     localparam [2:0] SNR_DONE = 3'd4;
@@ -169,8 +173,8 @@ module alp_diag (
                 level_reg  <= {1'b0, level_even} + {1'b0, level_odd};
             end
 
-            // Accumulate the squared error with a sticky overflow
-            assign mse_base = acc_first_reg ? {MSE_ACC_W{1'b0}} : mse_acc_reg;
+            // Accumulate the squared error with a sticky overflow, from half an MSE step to round
+            assign mse_base = acc_first_reg ? MSE_HALF : mse_acc_reg;
             assign mse_sum  = {1'b0, mse_base} + {{(MSE_ACC_W - SQ_W) {1'b0}}, err_sq_reg};
             assign mse_over = (mse_over_reg && !acc_first_reg) || mse_sum[MSE_ACC_W];
 
@@ -182,7 +186,7 @@ module alp_diag (
             // Scale the window sum to the MSE
             always @(posedge clk) begin
                 if (mse_update_reg) begin
-                    mse_reg <= mse_over_reg ? {MSE_W{1'b1}} : mse_acc_reg[MSE_ACC_W-1:MSE_ACC_W-MSE_W];
+                    mse_reg <= mse_over_reg ? {MSE_W{1'b1}} : mse_acc_reg[MSE_ACC_W-1:MSE_SHIFT];
                 end
             end
 
@@ -402,11 +406,10 @@ module alp_diag (
     reg  [SNR_W-1:0]     snr_reg          [0:NP-1];
     wire [MSE_W-1:0]     snr_mse;
     reg  [3:0]           snr_exponent;
-    reg  [4:0]           snr_mantissa;
+    reg  [5:0]           snr_mantissa;
     wire [11:0]          snr_exp_term;
     wire [7:0]           snr_mant_term;
     wire [SNR_SUM_W-1:0] snr_sum;
-    wire [SNR_SUM_W-1:0] snr_rounded;
     wire [SNR_W-1:0]     snr_value;
     reg  [4:0]           bit_index;
     reg  [3:0]           mant_index;
@@ -423,12 +426,12 @@ module alp_diag (
         end
     end
 
-    // Take the five bits below the leading one
+    // Take the six bits below the leading one
     always @(*) begin
-        snr_mantissa = 5'd0;
-        for (mant_index = 4'd0; mant_index < 4'd5; mant_index = mant_index + 4'd1) begin
+        snr_mantissa = 6'd0;
+        for (mant_index = 4'd0; mant_index < 4'd6; mant_index = mant_index + 4'd1) begin
             if (snr_exponent > mant_index) begin
-                snr_mantissa[3'd4-mant_index[2:0]] = snr_mse[snr_exponent-4'd1-mant_index];
+                snr_mantissa[3'd5-mant_index[2:0]] = snr_mse[snr_exponent-4'd1-mant_index];
             end
         end
     end
@@ -440,14 +443,11 @@ module alp_diag (
         .mant_term(snr_mant_term)
     );
 
-    assign snr_sum = {1'b0, SNR_FULL} + 13'd8 - {1'b0, snr_exp_term} - {5'd0, snr_mant_term};
-    assign snr_rounded = {{4{snr_sum[SNR_SUM_W-1]}}, snr_sum[SNR_SUM_W-1:4]};
+    // The sum lies between 396 and 3476, so it needs no clamp
+    assign snr_sum = SNR_FULL + 12'd8 - snr_exp_term - {4'd0, snr_mant_term};
 
-    // Clamp to 0 and 255, with 255 for an MSE of zero
-    assign snr_value = (snr_mse == {MSE_W{1'b0}}) ? {SNR_W{1'b1}} :
-                       snr_rounded[SNR_SUM_W-1] ? {SNR_W{1'b0}} :
-                       (snr_rounded[SNR_SUM_W-2:SNR_W] != 0) ? {SNR_W{1'b1}} :
-                       snr_rounded[SNR_W-1:0];
+    // Give 255 for an MSE of zero
+    assign snr_value = (snr_mse == {MSE_W{1'b0}}) ? {SNR_W{1'b1}} : snr_sum[SNR_SUM_W-1:4];
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -3,7 +3,7 @@
 
 module alp_diag_log (
     input  wire [3:0]  exponent,
-    input  wire [4:0]  mantissa,
+    input  wire [5:0]  mantissa,
     output reg  [11:0] exp_term,
     output reg  [7:0]  mant_term
 );
@@ -34,38 +34,70 @@ module alp_diag_log (
     // Mantissa term
     always @(*) begin
         case (mantissa)
-            5'd0: mant_term = 8'd0;
-            5'd1: mant_term = 8'd9;
-            5'd2: mant_term = 8'd17;
-            5'd3: mant_term = 8'd25;
-            5'd4: mant_term = 8'd33;
-            5'd5: mant_term = 8'd40;
-            5'd6: mant_term = 8'd48;
-            5'd7: mant_term = 8'd55;
-            5'd8: mant_term = 8'd62;
-            5'd9: mant_term = 8'd69;
-            5'd10: mant_term = 8'd76;
-            5'd11: mant_term = 8'd82;
-            5'd12: mant_term = 8'd89;
-            5'd13: mant_term = 8'd95;
-            5'd14: mant_term = 8'd101;
-            5'd15: mant_term = 8'd107;
-            5'd16: mant_term = 8'd113;
-            5'd17: mant_term = 8'd118;
-            5'd18: mant_term = 8'd124;
-            5'd19: mant_term = 8'd130;
-            5'd20: mant_term = 8'd135;
-            5'd21: mant_term = 8'd140;
-            5'd22: mant_term = 8'd145;
-            5'd23: mant_term = 8'd151;
-            5'd24: mant_term = 8'd156;
-            5'd25: mant_term = 8'd160;
-            5'd26: mant_term = 8'd165;
-            5'd27: mant_term = 8'd170;
-            5'd28: mant_term = 8'd175;
-            5'd29: mant_term = 8'd179;
-            5'd30: mant_term = 8'd184;
-            5'd31: mant_term = 8'd188;
+            6'd0: mant_term = 8'd0;
+            6'd1: mant_term = 8'd4;
+            6'd2: mant_term = 8'd9;
+            6'd3: mant_term = 8'd13;
+            6'd4: mant_term = 8'd17;
+            6'd5: mant_term = 8'd21;
+            6'd6: mant_term = 8'd25;
+            6'd7: mant_term = 8'd29;
+            6'd8: mant_term = 8'd33;
+            6'd9: mant_term = 8'd37;
+            6'd10: mant_term = 8'd40;
+            6'd11: mant_term = 8'd44;
+            6'd12: mant_term = 8'd48;
+            6'd13: mant_term = 8'd51;
+            6'd14: mant_term = 8'd55;
+            6'd15: mant_term = 8'd59;
+            6'd16: mant_term = 8'd62;
+            6'd17: mant_term = 8'd65;
+            6'd18: mant_term = 8'd69;
+            6'd19: mant_term = 8'd72;
+            6'd20: mant_term = 8'd76;
+            6'd21: mant_term = 8'd79;
+            6'd22: mant_term = 8'd82;
+            6'd23: mant_term = 8'd85;
+            6'd24: mant_term = 8'd89;
+            6'd25: mant_term = 8'd92;
+            6'd26: mant_term = 8'd95;
+            6'd27: mant_term = 8'd98;
+            6'd28: mant_term = 8'd101;
+            6'd29: mant_term = 8'd104;
+            6'd30: mant_term = 8'd107;
+            6'd31: mant_term = 8'd110;
+            6'd32: mant_term = 8'd113;
+            6'd33: mant_term = 8'd116;
+            6'd34: mant_term = 8'd118;
+            6'd35: mant_term = 8'd121;
+            6'd36: mant_term = 8'd124;
+            6'd37: mant_term = 8'd127;
+            6'd38: mant_term = 8'd130;
+            6'd39: mant_term = 8'd132;
+            6'd40: mant_term = 8'd135;
+            6'd41: mant_term = 8'd138;
+            6'd42: mant_term = 8'd140;
+            6'd43: mant_term = 8'd143;
+            6'd44: mant_term = 8'd145;
+            6'd45: mant_term = 8'd148;
+            6'd46: mant_term = 8'd151;
+            6'd47: mant_term = 8'd153;
+            6'd48: mant_term = 8'd156;
+            6'd49: mant_term = 8'd158;
+            6'd50: mant_term = 8'd160;
+            6'd51: mant_term = 8'd163;
+            6'd52: mant_term = 8'd165;
+            6'd53: mant_term = 8'd168;
+            6'd54: mant_term = 8'd170;
+            6'd55: mant_term = 8'd172;
+            6'd56: mant_term = 8'd175;
+            6'd57: mant_term = 8'd177;
+            6'd58: mant_term = 8'd179;
+            6'd59: mant_term = 8'd182;
+            6'd60: mant_term = 8'd184;
+            6'd61: mant_term = 8'd186;
+            6'd62: mant_term = 8'd188;
+            6'd63: mant_term = 8'd190;
             default: mant_term = 8'd0;
         endcase
     end

@@ -88,7 +88,7 @@ module alp_regs_cfg #(
     localparam [`ALP_TIMER_W-1:0] T_W4_RESET = 16'h1000;
     localparam [`ALP_TIMER_W-1:0] T_READY_RESET = 16'h0400;
     localparam [18:0] SEQ_THRESH_RESET = 19'h2_4242;
-    localparam [`ALP_MSE_W-1:0] MSE_THRESH_RESET = 16'h0400;
+    localparam [`ALP_MSE_W-1:0] MSE_THRESH_RESET = 16'h2000;
     localparam [15:0] ED_LO_RESET = 16'h000C;
     localparam [15:0] ED_HI_RESET = 16'h0010;
     localparam [`ALP_SNR_W-1:0] SNR_REQ_RESET = 8'h50;

@@ -17,3 +17,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_deskew.v" -match "*cfg_mode_100tx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_top.v" -match "*'rx_dc'*"
 // alp_top.v: the timing loops take their phase from the detectors, so ffe_x of the pair slices has no reader at the top
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_top.v" -match "*'ffe_x'*"
+// alp_diag.v: the SNR sum carries four bits below the quarter dB for the rounding, and only the bits above them are read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_diag.v" -match "*'snr_sum'*"

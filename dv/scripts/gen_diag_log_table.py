@@ -5,7 +5,7 @@ import os
 import sys
 
 EXP_COUNT = 16
-MANT_BITS = 5
+MANT_BITS = 6
 SCALE = 16
 
 
@@ -26,7 +26,7 @@ def main():
         "",
         "module alp_diag_log (",
         "    input  wire [3:0]  exponent,",
-        "    input  wire [4:0]  mantissa,",
+        "    input  wire [5:0]  mantissa,",
         "    output reg  [11:0] exp_term,",
         "    output reg  [7:0]  mant_term",
         ");",
@@ -47,7 +47,7 @@ def main():
         "        case (mantissa)",
     ]
     for m in range(1 << MANT_BITS):
-        lines.append(f"            5'd{m}: mant_term = 8'd{mant_term(m)};")
+        lines.append(f"            6'd{m}: mant_term = 8'd{mant_term(m)};")
     lines += [
         "            default: mant_term = 8'd0;",
         "        endcase",

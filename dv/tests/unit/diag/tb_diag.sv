@@ -108,10 +108,10 @@ module tb_diag;
             end
             exponent = 0;
             for (int b = 0; b < 16; b++) if (value >= (1 << b)) exponent = b;
-            mantissa  = (exponent >= 5) ? ((value >> (exponent - 5)) & 31) : ((value << (5 - exponent)) & 31);
+            mantissa  = (exponent >= 6) ? ((value >> (exponent - 6)) & 63) : ((value << (6 - exponent)) & 63);
             exp_term  = $rtoi(16.0 * 40.0 * $log10(2.0) * exponent + 0.5);
-            mant_term = $rtoi(16.0 * 40.0 * $log10(1.0 + mantissa / 32.0) + 0.5);
-            sum       = 2890 - exp_term - mant_term + 8;
+            mant_term = $rtoi(16.0 * 40.0 * $log10(1.0 + mantissa / 64.0) + 0.5);
+            sum       = 3468 - exp_term - mant_term + 8;
             sum       = (sum < 0) ? -((-sum + 15) / 16) : sum / 16;
             if (sum < 0) return 0;
             if (sum > 255) return 255;
@@ -128,7 +128,21 @@ module tb_diag;
         end
     endtask
 
-    // MSE, SNR and margin over three windows of random errors
+    // Error of a window with sums on either side of a rounding step, by pair and symbol
+    function automatic integer step_error(input integer pair, input integer symbol);
+        integer magnitude;
+        begin
+            case (pair)
+                0: magnitude = (symbol < 4096) ? 1 : 0;
+                1: magnitude = (symbol < 4095) ? 1 : 0;
+                2: magnitude = (symbol < 2000) ? 64 : (symbol < 6095) ? 1 : 0;
+                default: magnitude = (symbol < 2001) ? 64 : 0;
+            endcase
+            return symbol[0] ? -magnitude : magnitude;
+        end
+    endfunction
+
+    // MSE, SNR and margin over three windows of random errors and one at the rounding steps
     task automatic test_mse;
         longint sum [0:NP-1];
         integer amplitude;
@@ -137,15 +151,21 @@ module tb_diag;
         integer exact_qdb;
         begin
             do_reset();
-            for (int w = 0; w < 3; w++) begin
+            for (int w = 0; w < 4; w++) begin
                 amplitude = (w == 0) ? 40 : (w == 1) ? 2047 : 3;
                 for (int p = 0; p < NP; p++) sum[p] = 0;
-                $display("[%0d] window %0d, error amplitude %0d", cycle, w, amplitude);
+                if (w == 3) begin
+                    $display("[%0d] window %0d, sums 4096, 4095, 1000 * 8192 + 4095 and 1000 * 8192 + 4096", cycle, w);
+                end else begin
+                    $display("[%0d] window %0d, error amplitude %0d", cycle, w, amplitude);
+                end
                 for (int c = 0; c < WINDOW; c++) begin
                     for (int i = 0; i < 2 * NP; i++) begin
                         value = $urandom_range(2 * amplitude, 0) - amplitude;
                         if (w == 1 && c == 7) value = -2048;
                         if (w == 0 && i / 2 == 3) value = value / 4;
+                        if (w == 0 && i / 2 == 2) value = $urandom_range(310, 0) - 155;
+                        if (w == 3) value = step_error(i / 2, 2 * c + i % 2);
                         eq_err[i*12 +: 12] = value[11:0];
                         // The specification counts -2048 as 2047
                         sum[i/2] = sum[i/2] + ((value == -2048) ? 2047 * 2047 : value * value);
@@ -161,7 +181,7 @@ module tb_diag;
                     #1;
                 end
                 for (int p = 0; p < NP; p++) begin
-                    expected_mse = (sum[p] >> 16) > 65535 ? 65535 : (sum[p] >> 16);
+                    expected_mse = ((sum[p] + 4096) >> 13) > 65535 ? 65535 : ((sum[p] + 4096) >> 13);
                     check($sformatf("window %0d pair %0d mse", w, p), mse[p*16 +: 16], expected_mse);
                 end
                 repeat (6) @(posedge clk);
@@ -174,7 +194,7 @@ module tb_diag;
                           (int'(snr[p*8 +: 8]) - int'(cfg_snr_req) < -128) ? -128 :
                           int'(snr[p*8 +: 8]) - int'(cfg_snr_req));
                     if (expected_mse > 0 && expected_mse < 65535) begin
-                        exact_qdb = $rtoi(40.0 * $log10(32768.0 / expected_mse));
+                        exact_qdb = $rtoi(40.0 * $log10(262144.0 / expected_mse));
                         if (snr[p*8 +: 8] < exact_qdb - 1 || snr[p*8 +: 8] > exact_qdb + 2) begin
                             errors = errors + 1;
                             $display("[%0d] ERROR snr %0d far from the exact %0d", cycle, snr[p*8 +: 8], exact_qdb);
