@@ -16,19 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_corner_link_mse``
-     - Long list. In the link of ``top_b2b_long_100m`` (seed 9) the first
-       whole MSE window with PCS data holds a mean square slicer error of
-       3.38 to 6.81 slicer units squared per pair, which the testbench sums
-       from the probe's ``eq_err``. MSE_AB and MSE_CD read 3 to 6, the floor
-       of that sum over 2^16 as *Link diagnostics* defines it, so every
-       register equals the specified value, but the floor loses up to one
-       unit, which is 0.11 to 1.04 dB at these levels. Six of the eight pairs
-       miss the quarter dB, and their SNR reads up to 1.16 dB high (40.50
-       against 39.34 dB on master pair A). A quarter dB at a link SNR of
-       40 dB needs at least three fraction bits below the slicer unit squared
-       in the MSE. The silent residual and the energy release of the same test
-       pass.
    * - ``top_b2b_long_100m_p200_retry``
      - Long list, not run with the new start. Before it, at +200 ppm (seed
        19) a check threshold of 0 failed pair A's first check and the slave
@@ -861,16 +848,19 @@ Weaknesses
   while the interface page refuses the request at once with DIAG_DONE. The
   two agree only for a mode switch after the start, which is the case that
   ``top_irq_sources_t`` runs.
-* The top-level MSE check (``top_diag_mse_energy``) compares the registers
-  with the probe's ``eq_err`` for a receiver held in the quiet state with a
-  cleared FFE, once with the far end silent (MSE 0) and once with it sending
-  raw training (MSE about 4,150). In a link (``top_corner_link_mse``) the
-  MSE is 3 to 6, so every window alignment within 24 clocks gives the same
-  floor and the test cannot find the window's alignment from the registers.
-* The MSE in link is an integer in slicer units squared, so above an SNR of
-  about 32.6 dB (an MSE below 18) its floor and the SNR and SNR_MARGIN taken
-  from it can be off by more than a quarter dB, and MSE_THRESH cannot be set
-  finer than one unit there (see ``top_corner_link_mse``).
+* The top-level MSE checks cannot find the window's alignment from the
+  registers in a link. In ``top_corner_link_mse`` the MSE is 4.75 to 9.38
+  slicer units squared (38 to 75 steps of 1/8). The 48 clocks of the
+  alignment search hold 96 symbols per pair, whose squares add up to about
+  900 at these levels against a step of 8,192 in the window sum, so the
+  first alignment tried (24 clocks early) already gives every register
+  exactly. That is about 0.006 dB of MSE, so the quarter-dB comparison is not
+  affected.
+* The MSE is kept in 1/8 slicer unit squared, so below an exact MSE of 1.06
+  slicer units squared (an SNR above 44.9 dB) its rounding can be off by more
+  than a quarter dB, and below 1.57 (above 43.2 dB) so can the SNR and
+  SNR_MARGIN. MSE_THRESH steps by 1/8 slicer unit squared, which is more than
+  0.5 dB of SNR above 45.0 dB.
 * In the slave's W1 the third of the four far-end PGA steps moves the code
   of most pairs up by 1 to 3 codes and the fourth moves it back (pair B at a
   line gain of 3: 16, 7, 6, 9, 7), so the third measurement part reads the
@@ -879,7 +869,7 @@ Weaknesses
   sets the code that the window keeps, and that code was within 1.03 codes
   of the target in every run, but the cause was not traced.
 * With the far end silent in link, the energy window level of both ends is
-  0, because the residual of 1.40 to 2.02 slicer units rms at the
+  0, because the residual of 1.61 to 2.02 slicer units rms at the
   subtraction point leaves every soft value at 0 or -1, whose one's
   complement magnitude is 0 (``top_corner_link_mse``). The default ED_LO of
   12 lies 15.5 dB or more above that residual's rms, so a silent far end is

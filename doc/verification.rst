@@ -407,11 +407,13 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        For one MSE window in each condition the test records ``eq_err`` of
        every pair through the probe points, sums its squares over the same
        2^15 clocks (searching the window alignment within 24 clocks), and
-       requires MSE_AB and MSE_CD within 0.25 dB of its own value, SNR equal
-       to the table of *Link diagnostics* for the register MSE and within
-       0.25 dB plus the table's own error of its measurement, and SNR_MARGIN
-       equal to SNR minus SNR_REQ, saturated, also at once after a change of
-       SNR_REQ. Energy detect must read 0 with the far end silent and 0xF
+       requires MSE_AB and MSE_CD below 65535 and within 0.25 dB of its own
+       mean square error where that is 1.06 slicer units squared or more (equal
+       to its rounded sum below), SNR equal to the table of *Link
+       diagnostics* for the register MSE and within 0.25 dB of its
+       measurement where the mean square error is 1.57 slicer units squared or
+       more, and SNR_MARGIN equal to SNR minus SNR_REQ, saturated, also at
+       once after a change of SNR_REQ. Energy detect must read 0 with the far end silent and 0xF
        with it on, and set and release each pair within two energy windows
        plus three clocks (and the polling time) of the first and last clock
        at which the soft value of that pair shows the far end. The window
@@ -1100,15 +1102,17 @@ Test                               Result     Figure or reason
                                               taps changed between snapshots
 ``replay_corner_snapshot``         pass       all 64 captured groups equal the model's banks
                                               at the snapshot clock
-``top_corner_link_mse``            fail       MSE 3 to 6 in link is the floor of 3.38 to
-                                              6.81, up to 1.04 dB low, six pairs miss the
-                                              quarter dB; silent residual 1.40 to 2.02
-                                              slicer units rms, energy level 0, below ED_LO
-``top_diag_mse_energy``            pass       register MSE equals the recorded sum
-                                              exactly, 4,118 to 4,190 with the far end
-                                              training and 0 with it silent, energy set
-                                              129 and released 402 to 404 clocks after
-                                              the signal
+``top_corner_link_mse``            pass       MSE 4.75 to 9.38 slicer units squared in link,
+                                              -0.040 to +0.021 dB off the recorded 4.77 to
+                                              9.36, SNR 35.50 to 38.50 dB, -0.07 to +0.18 dB
+                                              off; silent residual 1.61 to 2.02 slicer units
+                                              rms, energy level 0, below ED_LO
+``top_diag_mse_energy``            pass       register MSE equals the rounded recorded sum
+                                              exactly, 4,118.25 to 4,190.125 with the far
+                                              end training (SNR 9.00 dB against 8.93 to
+                                              9.01 dB) and 0 with it silent, energy set 129
+                                              and released 402 to 404 clocks after the
+                                              signal
 ``top_irq_sources``,               pass       every source raised, masked and cleared as
 ``top_irq_sources_t``                         specified, manual PGA code 31 in the clock
                                               after its write in idle, 12,006 and 12,004

@@ -313,7 +313,7 @@ task automatic test_b2b_ready_order(input int last);
            last == MASTER ? "slave" : "master", alp_probe_pkg::state_entry[1-last][7],
            last == MASTER ? "master" : "slave", cycles[MASTER],
            (cycles[MASTER] - alp_probe_pkg::state_entry[1-last][7]) / `ALP_FRAME_CLKS);
-  reg_write(last, REG_MSE_THRESH, 32'h0400);
+  reg_write(last, REG_MSE_THRESH, 32'h2000);
   wait_link(32768, reached, clocks);
   check(reached, "no link after the last end converged");
   if (reached) begin

@@ -464,14 +464,9 @@ task automatic corner_compare_mse(input int e, input longint start, output int o
   logic [31:0] margin_word;
   longint sums[2*CORNER_ALIGN+1][`ALP_PAIRS];
   int mse_reg;
-  int snr_reg;
-  int margin_reg;
   int exact;
   int chosen;
   bit all_exact;
-  real measured;
-  real difference;
-  real true_snr;
   string name;
 
   name = e == MASTER ? "master" : "slave";
@@ -499,7 +494,7 @@ task automatic corner_compare_mse(input int e, input longint start, output int o
     all_exact = 1'b1;
     for (int p = 0; p < `ALP_PAIRS; p++) begin
       mse_reg = int'(mse_word[p/2][16*(p%2)+:16]);
-      all_exact &= (((sums[d][p] >> 16) > 65535 ? 65535 : (sums[d][p] >> 16)) == mse_reg);
+      all_exact &= (mse_of_sum(sums[d][p]) == mse_reg);
     end
     if (all_exact) begin
       exact = d;
@@ -516,33 +511,8 @@ task automatic corner_compare_mse(input int e, input longint start, output int o
   end
 
   for (int p = 0; p < `ALP_PAIRS; p++) begin
-    mse_reg = int'(mse_word[p/2][16*(p%2)+:16]);
-    snr_reg = int'(snr_word[8*p+:8]);
-    margin_reg = int'($signed(margin_word[8*p+:8]));
-    measured = real'(sums[chosen][p]) / 65536.0;
-    if (mse_reg == 0 || measured < 1.0) begin
-      difference = (mse_reg == 0 && measured < 1.0) ? 0.0 : 99.0;
-      true_snr = measured < 1.0 ? 255.0 / 4.0 : 10.0 * $log10(32768.0 / measured);
-    end else begin
-      difference = 10.0 * $log10(real'(mse_reg) / measured);
-      true_snr = 10.0 * $log10(32768.0 / measured);
-    end
-    $display("%s: %s pair %0d in link, MSE %0d against %.2f measured (%.3f dB), SNR %0d quarter dB (%.2f dB) against %.2f dB, margin %0d",
-             test_name, name, p, mse_reg, measured, difference, snr_reg, real'(snr_reg) / 4.0, true_snr, margin_reg);
-    check(mse_reg > 0 && mse_reg < 65535, $sformatf("%s pair %0d MSE %0d in link", name, p, mse_reg));
-    check(difference <= DIAG_TOLERANCE_DB && difference >= -DIAG_TOLERANCE_DB,
-          $sformatf("%s pair %0d MSE %0d is %.3f dB off the measured %.2f", name, p, mse_reg, difference, measured));
-    check(snr_reg == snr_of_mse(mse_reg),
-          $sformatf("%s pair %0d SNR %0d, the table gives %0d for MSE %0d", name, p, snr_reg, snr_of_mse(mse_reg),
-                    mse_reg));
-    if (measured >= 1.0) begin
-      check(real'(snr_reg) / 4.0 - true_snr <= DIAG_TOLERANCE_DB + DIAG_TABLE_DB &&
-                true_snr - real'(snr_reg) / 4.0 <= DIAG_TOLERANCE_DB + 0.125,
-            $sformatf("%s pair %0d SNR %.2f dB against %.2f dB measured", name, p, real'(snr_reg) / 4.0, true_snr));
-    end
-    check(margin_reg == saturate8(snr_reg - CORNER_SNR_REQ),
-          $sformatf("%s pair %0d margin %0d, SNR %0d and required %0d give %0d", name, p, margin_reg, snr_reg,
-                    CORNER_SNR_REQ, saturate8(snr_reg - CORNER_SNR_REQ)));
+    check_mse_pair({name, " in link"}, p, int'(mse_word[p/2][16*(p%2)+:16]), int'(snr_word[8*p+:8]),
+                   int'($signed(margin_word[8*p+:8])), sums[chosen][p], CORNER_SNR_REQ, 1'b1);
   end
 endtask
 

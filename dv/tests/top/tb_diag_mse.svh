@@ -13,8 +13,11 @@ localparam int DIAG_SOFT_ARRIVAL = 16;
 localparam int DIAG_POLL_SLACK = 8;
 localparam int DIAG_DETECT_LIMIT = 2 * ENERGY_WINDOW_CLOCKS + 3;
 localparam real DIAG_TOLERANCE_DB = 0.25;
-// The SNR table may read up to 0.54 quarter dB high and rounds by up to half a quarter dB
-localparam real DIAG_TABLE_DB = (0.54 + 0.5) / 4.0;
+// MSE step and the least mean square errors, in slicer units squared, that keep the MSE and the SNR within a
+// quarter dB
+localparam real DIAG_MSE_STEP = 0.125;
+localparam real DIAG_MSE_QUARTER_DB = 1.06;
+localparam real DIAG_SNR_QUARTER_DB = 1.57;
 
 // Slicer errors and soft values of the master by clock, from the probe points
 bit diag_record;
@@ -57,6 +60,11 @@ always @(negedge clk[MASTER]) begin
   end
 end
 
+// Clamp a signed value to 8 bits
+function automatic int saturate8(input int value);
+  return value > 127 ? 127 : (value < -128 ? -128 : value);
+endfunction
+
 // SNR in quarter dB from an MSE by the table of the diagnostics page
 function automatic int snr_of_mse(input longint mse);
   int exponent;
@@ -71,17 +79,53 @@ function automatic int snr_of_mse(input longint mse);
   while ((mse >> (exponent + 1)) != 0) begin
     exponent++;
   end
-  mantissa = int'(((mse << 5) >> exponent) & 31);
+  mantissa = int'(((mse << 6) >> exponent) & 63);
   a = int'($floor(16.0 * 40.0 * $log10(2.0) * real'(exponent) + 0.5));
-  b = int'($floor(16.0 * 40.0 * $log10(1.0 + real'(mantissa) / 32.0) + 0.5));
-  value = $floor(real'(2890 - a - b + 8) / 16.0);
+  b = int'($floor(16.0 * 40.0 * $log10(1.0 + real'(mantissa) / 64.0) + 0.5));
+  value = $floor(real'(3468 - a - b + 8) / 16.0);
   return value < 0.0 ? 0 : (value > 255.0 ? 255 : int'(value));
 endfunction
 
-// Clamp a signed value to 8 bits
-function automatic int saturate8(input int value);
-  return value > 127 ? 127 : (value < -128 ? -128 : value);
+// MSE register value of a window sum, rounded to 1/8 slicer unit squared and saturated
+function automatic longint mse_of_sum(input longint sum);
+  return ((sum + 4096) >> 13) > 65535 ? 65535 : ((sum + 4096) >> 13);
 endfunction
+
+// Check one pair's MSE, SNR and margin against the window sum that the testbench recorded
+task automatic check_mse_pair(input string label, input int p, input int mse_reg, input int snr_reg,
+                              input int margin_reg, input longint sum, input int snr_req, input bit in_link);
+  real measured;
+  real difference;
+  real true_snr;
+
+  measured = real'(sum) / 65536.0;
+  true_snr = sum == 0 ? 255.0 / 4.0 : 10.0 * $log10(32768.0 / measured);
+  difference = mse_reg == 0 ? (sum == 0 ? 0.0 : -99.0) : 10.0 * $log10(real'(mse_reg) * DIAG_MSE_STEP / measured);
+  $display("%s: %s pair %0d, MSE %0d (%.3f) against %.4f measured (%.3f dB), SNR %0d quarter dB (%.2f dB) against %.2f dB, margin %0d",
+           test_name, label, p, mse_reg, real'(mse_reg) * DIAG_MSE_STEP, measured, difference, snr_reg,
+           real'(snr_reg) / 4.0, true_snr, margin_reg);
+  check(mse_reg < 65535, $sformatf("%s pair %0d MSE saturated", label, p));
+  if (in_link) begin
+    check(mse_reg > 0, $sformatf("%s pair %0d MSE 0 in link", label, p));
+  end
+  if (measured >= DIAG_MSE_QUARTER_DB) begin
+    check(difference <= DIAG_TOLERANCE_DB && difference >= -DIAG_TOLERANCE_DB,
+          $sformatf("%s pair %0d MSE %0d is %.3f dB off the measured %.4f", label, p, mse_reg, difference, measured));
+  end else begin
+    check(mse_reg == mse_of_sum(sum),
+          $sformatf("%s pair %0d MSE %0d, the rounded sum gives %0d", label, p, mse_reg, mse_of_sum(sum)));
+  end
+  check(snr_reg == snr_of_mse(mse_reg),
+        $sformatf("%s pair %0d SNR %0d, the table gives %0d for MSE %0d", label, p, snr_reg, snr_of_mse(mse_reg),
+                  mse_reg));
+  if (measured >= DIAG_SNR_QUARTER_DB) begin
+    check(real'(snr_reg) / 4.0 - true_snr <= DIAG_TOLERANCE_DB && true_snr - real'(snr_reg) / 4.0 <= DIAG_TOLERANCE_DB,
+          $sformatf("%s pair %0d SNR %.2f dB against %.2f dB measured", label, p, real'(snr_reg) / 4.0, true_snr));
+  end
+  check(margin_reg == saturate8(snr_reg - snr_req),
+        $sformatf("%s pair %0d margin %0d, SNR %0d and required %0d give %0d", label, p, margin_reg, snr_reg,
+                  snr_req, saturate8(snr_reg - snr_req)));
+endtask
 
 // Grid position of an end's first clock edge, as the testbench places the ends
 function automatic longint end_start_grid(input int e);
@@ -108,14 +152,9 @@ task automatic compare_mse_window(input string label, input longint start);
   logic [31:0] margin_word;
   longint sums[2*DIAG_ALIGN+1][`ALP_PAIRS];
   int mse_reg;
-  int snr_reg;
-  int margin_reg;
   int exact;
   int chosen;
   bit all_exact;
-  real measured;
-  real difference;
-  real true_snr;
 
   while (cycles[MASTER] < start + MSE_WINDOW_CLOCKS + 64) begin
     wait_clocks(MASTER, 64);
@@ -141,7 +180,7 @@ task automatic compare_mse_window(input string label, input longint start);
     all_exact = 1'b1;
     for (int p = 0; p < `ALP_PAIRS; p++) begin
       mse_reg = int'(mse_word[p/2][16*(p%2)+:16]);
-      all_exact &= (((sums[d][p] >> 16) > 65535 ? 65535 : (sums[d][p] >> 16)) == mse_reg);
+      all_exact &= (mse_of_sum(sums[d][p]) == mse_reg);
     end
     if (all_exact) begin
       exact = d;
@@ -157,33 +196,8 @@ task automatic compare_mse_window(input string label, input longint start);
   end
 
   for (int p = 0; p < `ALP_PAIRS; p++) begin
-    mse_reg = int'(mse_word[p/2][16*(p%2)+:16]);
-    snr_reg = int'(snr_word[8*p+:8]);
-    margin_reg = int'($signed(margin_word[8*p+:8]));
-    measured = real'(sums[chosen][p]) / 65536.0;
-    if (mse_reg == 0 || measured < 1.0) begin
-      difference = (mse_reg == 0 && measured < 1.0) ? 0.0 : 99.0;
-      true_snr = measured < 1.0 ? 255.0 / 4.0 : 10.0 * $log10(32768.0 / measured);
-    end else begin
-      difference = 10.0 * $log10(real'(mse_reg) / measured);
-      true_snr = 10.0 * $log10(32768.0 / measured);
-    end
-    $display("%s: %s, pair %0d MSE %0d against %.2f measured (%.3f dB), SNR %0d quarter dB (%.2f dB) against %.2f dB, margin %0d",
-             test_name, label, p, mse_reg, measured, difference, snr_reg, real'(snr_reg) / 4.0, true_snr, margin_reg);
-    check(mse_reg < 65535, $sformatf("%s: pair %0d MSE saturated", label, p));
-    check(difference <= DIAG_TOLERANCE_DB && difference >= -DIAG_TOLERANCE_DB,
-          $sformatf("%s: pair %0d MSE %0d is %.3f dB off the measured %.2f", label, p, mse_reg, difference, measured));
-    check(snr_reg == snr_of_mse(mse_reg),
-          $sformatf("%s: pair %0d SNR %0d, the table gives %0d for MSE %0d", label, p, snr_reg, snr_of_mse(mse_reg),
-                    mse_reg));
-    if (measured >= 1.0) begin
-      check(real'(snr_reg) / 4.0 - true_snr <= DIAG_TOLERANCE_DB + DIAG_TABLE_DB &&
-                true_snr - real'(snr_reg) / 4.0 <= DIAG_TOLERANCE_DB + 0.125,
-            $sformatf("%s: pair %0d SNR %.2f dB against %.2f dB measured", label, p, real'(snr_reg) / 4.0, true_snr));
-    end
-    check(margin_reg == saturate8(snr_reg - DIAG_SNR_REQ),
-          $sformatf("%s: pair %0d margin %0d, SNR %0d and required %0d give %0d", label, p, margin_reg, snr_reg,
-                    DIAG_SNR_REQ, saturate8(snr_reg - DIAG_SNR_REQ)));
+    check_mse_pair(label, p, int'(mse_word[p/2][16*(p%2)+:16]), int'(snr_word[8*p+:8]),
+                   int'($signed(margin_word[8*p+:8])), sums[chosen][p], DIAG_SNR_REQ, 1'b0);
   end
 endtask
 

@@ -206,7 +206,7 @@ task automatic hold_unready(input int last);
   wait_clocks(MASTER, 2048);
   $display("%s: %s ready at clock %0d, %s released at clock %0d", test_name, end_name(1 - last),
            alp_probe_pkg::state_entry[1-last][STATE_READY_ROBUST], end_name(last), cycles[MASTER]);
-  reg_write(last, REG_MSE_THRESH, 32'h0400);
+  reg_write(last, REG_MSE_THRESH, 32'h2000);
   ready_release = cycles[MASTER];
 endtask
 
