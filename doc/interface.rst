@@ -662,8 +662,8 @@ number of clipped samples of its pair in each clock (0 to 2), and ILLEGAL adds
 the number of illegal codes taken in each clock (0 to 8). The saturation
 classes are bit 0 echo canceller, 1 NEXT, 2 FFE, 3 DFE, 4 AFE control and
 5 timing recovery. MSE_AB, MSE_CD, SNR and SNR_MARGIN hold the last MSE window
-as *Link diagnostics* defines it. An MSE field of 65535 stands for 8191.875
-slicer units squared or more.
+as *Link diagnostics* defines it. An MSE field of 65535 (8191.875 slicer units
+squared) also stands for every larger mean square error.
 
 Interrupts
 ----------

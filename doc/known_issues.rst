@@ -856,8 +856,8 @@ Weaknesses
   first alignment tried (24 clocks early) already gives every register
   exactly. That is about 0.006 dB of MSE, so the quarter-dB comparison is not
   affected.
-* The MSE is kept in 1/8 slicer unit squared, so below an exact MSE of 1.06
-  slicer units squared (an SNR above 44.9 dB) its rounding can be off by more
+* The MSE is kept in 1/8 slicer unit squared, so below an exact MSE of 1.07
+  slicer units squared (an SNR above 44.8 dB) its rounding can be off by more
   than a quarter dB, and below 1.57 (above 43.2 dB) so can the SNR and
   SNR_MARGIN. MSE_THRESH steps by 1/8 slicer unit squared, which is more than
   0.5 dB of SNR above 45.0 dB.

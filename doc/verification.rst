@@ -408,7 +408,7 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        every pair through the probe points, sums its squares over the same
        2^15 clocks (searching the window alignment within 24 clocks), and
        requires MSE_AB and MSE_CD below 65535 and within 0.25 dB of its own
-       mean square error where that is 1.06 slicer units squared or more (equal
+       mean square error where that is 1.07 slicer units squared or more (equal
        to its rounded sum below), SNR equal to the table of *Link
        diagnostics* for the register MSE and within 0.25 dB of its
        measurement where the mean square error is 1.57 slicer units squared or

@@ -72,12 +72,12 @@ squarer counts it as 2047. At the window end the pair's MSE is
 
 which is the mean square error per symbol in 1/8 slicer unit squared, rounded
 to the nearest step (half a step rounds up) and saturated to ``ALP_MSE_W``
-bits. The largest value, 65535, stands for 8191.875 slicer units squared or
-more, which is an SNR of 6.0 dB or less. A receiver with a cleared FFE that
-sees raw far-end training has an MSE of about 4,150 slicer units squared
-(33,200), so it is not saturated. The rounding keeps ``mse`` within a quarter
-dB of the exact mean square error whenever that is 1.06 slicer units squared
-or more, which covers every SNR up to 44.9 dB.
+bits. The largest value, 65535 (8191.875 slicer units squared), also stands
+for every larger mean square error, which is an SNR below 6.0 dB. Raw far-end
+training seen through a cleared FFE, about 4,150 slicer units squared
+(33,200), is therefore held without saturation. The rounding keeps ``mse``
+within a quarter dB of the exact mean square error whenever that is 1.07
+slicer units squared or more, which covers every SNR up to 44.8 dB.
 
 All four values change together in the third clock after the clock of the
 window's last symbol, and ``mse_valid`` is high for one clock in that clock.

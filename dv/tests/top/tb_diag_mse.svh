@@ -16,7 +16,7 @@ localparam real DIAG_TOLERANCE_DB = 0.25;
 // MSE step and the least mean square errors, in slicer units squared, that keep the MSE and the SNR within a
 // quarter dB
 localparam real DIAG_MSE_STEP = 0.125;
-localparam real DIAG_MSE_QUARTER_DB = 1.06;
+localparam real DIAG_MSE_QUARTER_DB = 1.07;
 localparam real DIAG_SNR_QUARTER_DB = 1.57;
 
 // Slicer errors and soft values of the master by clock, from the probe points
