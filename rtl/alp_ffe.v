@@ -275,8 +275,9 @@ module alp_ffe (
         end
     endgenerate
 
-    assign tilt_pre_index = {1'b0, cfg_cursor};
-    assign tilt_post_index = {1'b0, cfg_cursor} + 5'd2;
+    // Swap the taps on a negative cursor, so the tilt keeps the sign it has on an upright FFE
+    assign tilt_pre_index = cursor_sign ? {1'b0, cfg_cursor} + 5'd2 : {1'b0, cfg_cursor};
+    assign tilt_post_index = cursor_sign ? {1'b0, cfg_cursor} : {1'b0, cfg_cursor} + 5'd2;
 
     // Register the tilt, because the tap select and the anchor arithmetic behind it do not fit
     // one clock. The taps move slowly, so the extra clock does not matter to the anchor.

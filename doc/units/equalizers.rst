@@ -58,7 +58,7 @@ Port                 Width  Use
 ``cap_data``         384    capture words, lane *l* in bits 16 *l* + 15 : 16 *l*
 ``cursor_sign``      1      the FFE tap ``cfg_cursor`` is negative (alp_ffe)
 ``ffe_tilt``         15     FFE tap ``cfg_cursor`` - 1 minus tap ``cfg_cursor`` + 1,
-                            registered (alp_ffe)
+                            negated on a negative cursor, registered (alp_ffe)
 ``sat_event``        1      an output, slicer input or coefficient saturated
 ===================  =====  ===========================================================
 
@@ -87,8 +87,11 @@ most 27 bits, because 12 x 512 x 8192 is below 2^26.
 not registered. The baseline-wander loop of *Converter control* takes the
 sign of the FFE's gain at DC from it, because the cursor is the largest tap.
 ``ffe_tilt`` in clock *t + 1* is *C_(c-1)(t) - C_(c+1)(t)* in coefficient
-LSBs, exact in 15 bits, with a tap outside the bank read as zero. It feeds the
-anchor of *Timing recovery*.
+LSBs when ``cursor_sign`` is 0 in clock *t*, and *C_(c+1)(t) - C_(c-1)(t)*
+when it is 1, exact in 15 bits, with a tap outside the bank read as zero. It
+feeds the anchor of *Timing recovery*. The sign of the cursor is taken out
+because an FFE and its negative need the same anchor, and a negative cursor
+(a negative ``cfg_init``) would otherwise turn the anchor against the loop.
 
 Structure
 ~~~~~~~~~

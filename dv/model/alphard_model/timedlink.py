@@ -352,10 +352,12 @@ class TimedLink(Link):
         self.ring = {name: np.zeros((self.rows, 2 * ECHO_RING), dtype=np.float32) for name in ("y", "res", "near")}
 
     def _tilt(self, rows):
-        """ffe_tilt of the chosen rows: FFE tap (cursor - 1) minus tap (cursor + 1) in coefficient LSBs."""
+        """ffe_tilt of the chosen rows: FFE tap (cursor - 1) minus tap (cursor + 1) in coefficient LSBs, negated
+        where the cursor tap is negative."""
         cursor = self.s.ffe_cursor
         coef = self.slice.ffe.coef[rows]
-        return coef[..., cursor - 1] - coef[..., cursor + 1]
+        tilt = coef[..., cursor - 1] - coef[..., cursor + 1]
+        return np.where(coef[..., cursor] < 0, -tilt, tilt)
 
     def _loop_controls(self, clock):
         """Slave common loop run, hold, gear, common mask and offset loops per instance."""

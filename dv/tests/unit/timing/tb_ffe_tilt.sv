@@ -10,6 +10,8 @@ module tb_ffe_tilt;
     localparam int TILT_W = `ALP_TILT_W;
     localparam int INIT = 3000;
 
+    int init = INIT;
+
     logic                         clk = 1'b0;
     logic                         rst_n = 1'b0;
     logic [     2*`ALP_FFE_X_W-1:0] x = '0;
@@ -74,11 +76,11 @@ module tb_ffe_tilt;
         clear <= 1'b0;
         repeat (4) @(posedge clk);
         for (int k = 0; k < TAPS; k++) taps[k] = 0;
-        taps[cursor] = INIT;
-        if (cursor + 1 < TAPS) taps[cursor+1] = -(INIT >>> 1);
+        taps[cursor] = init;
+        if (cursor + 1 < TAPS) taps[cursor+1] = -(init >>> 1);
     endtask
 
-    // Compare the export with the taps around a cursor
+    // Compare the export with the taps around a cursor, negated where the cursor tap is negative
     task automatic check_at(int cursor, int cleared);
         int expected;
         cfg_cursor = 4'(cursor);
@@ -87,24 +89,33 @@ module tb_ffe_tilt;
         @(posedge clk);
         #1;
         expected = tap_at(cursor - 1) - tap_at(cursor + 1);
-        $display("tilt: bank cleared at cursor %0d, read at cursor %0d: %0d, expected %0d", cleared, cursor,
-                 $signed(ffe_tilt), expected);
+        if (tap_at(cursor) < 0) expected = -expected;
+        $display("tilt: bank cleared at cursor %0d with %0d, read at cursor %0d: %0d, expected %0d", cleared, init,
+                 cursor, $signed(ffe_tilt), expected);
         if (int'($signed(ffe_tilt)) != expected) errors++;
+        if (cursor_sign !== (tap_at(cursor) < 0)) begin
+            $display("tilt: cursor_sign %0b at cursor %0d, expected %0b", cursor_sign, cursor, tap_at(cursor) < 0);
+            errors++;
+        end
     endtask
 
     initial begin
-        $display("tb_ffe_tilt: checking tap (cursor - 1) minus tap (cursor + 1) at every cursor");
+        $display("tb_ffe_tilt: checking the signed tilt around every cursor, with a positive and a negative preset");
         repeat (4) @(posedge clk);
         rst_n = 1'b1;
         foreach (taps[k]) taps[k] = 0;
 
-        // Clear at a middle cursor and at both ends, then read every cursor of the field
-        for (int cleared = 0; cleared < TAPS; cleared += 5) begin
-            clear_at(cleared);
-            for (int cursor = 0; cursor < 16; cursor++) check_at(cursor, cleared);
+        // Clear at a middle cursor and at both ends, then read every cursor of the field, for both signs
+        for (int sign = 1; sign >= -1; sign -= 2) begin
+            init = sign * INIT;
+            cfg_init = C_W'(init);
+            for (int cleared = 0; cleared < TAPS; cleared += 5) begin
+                clear_at(cleared);
+                for (int cursor = 0; cursor < 16; cursor++) check_at(cursor, cleared);
+            end
+            clear_at(TAPS - 1);
+            for (int cursor = 0; cursor < 16; cursor++) check_at(cursor, TAPS - 1);
         end
-        clear_at(TAPS - 1);
-        for (int cursor = 0; cursor < 16; cursor++) check_at(cursor, TAPS - 1);
 
         if (errors == 0) begin
             $display("PASS: tb_ffe_tilt");
