@@ -63,7 +63,7 @@ The ports of ``alp_timing`` and the acquisition and gear settings of
 and receive pair, the four ``ffe_tilt`` values, the gains ``kp``, ``ki``,
 ``ko`` and ``ka``, ``loop_run``, ``loop_hold``, ``common_mask``,
 ``offset_run``, ``pair_start``, ``pair_retry``, ``energy_det``, ``held_load``,
-``held_phase`` and ``held_freq``, the outputs ``phase_code``,
+``held_phase``, ``held_freq`` and ``loop_clear``, the outputs ``phase_code``,
 ``code_walking``, ``loop_freq`` and ``sat_event``, and from ``alp_seq``
 ``acq_status`` and the inputs ``cfg_acq_*``, ``cfg_gear_ko``,
 ``cfg_gear_manual``, ``cfg_gear_force``, ``cfg_err_shift_gear``, the four gear

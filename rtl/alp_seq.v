@@ -107,6 +107,7 @@ module alp_seq (
     output wire                                          held_load,
     output wire                                          tim_loop_run,
     output wire                                          tim_loop_hold,
+    output wire                                          tim_loop_clear,
     output wire                                          dsk_start,
     output wire                                          rx_enable,
     output wire                                          diag_snap_req,
@@ -369,6 +370,7 @@ module alp_seq (
         .blw_run           (blw_run),
         .tim_loop_run      (tim_loop_run),
         .tim_loop_hold     (tim_loop_hold),
+        .tim_loop_clear    (tim_loop_clear),
         .gear              (gear)
     );
 

@@ -51,6 +51,7 @@ module alp_seq_out (
     output wire                        blw_run,
     output wire                        tim_loop_run,
     output wire                        tim_loop_hold,
+    output wire                        tim_loop_clear,
     output wire [`ALP_GEAR_W-1:0]      gear
 );
 
@@ -213,5 +214,7 @@ module alp_seq_out (
                            ((state == ST_W1 && in_run && acq_lead_live) || state == ST_W3 || state == ST_W4 ||
                             state == ST_READY || state == ST_LINK);
     assign tim_loop_hold = !cfg_role_master && state == ST_W2;
+    // A held attempt keeps the loop frequency as part of its held state
+    assign tim_loop_clear = state == ST_QUIET && !held_attempt;
 
 endmodule

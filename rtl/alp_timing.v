@@ -22,6 +22,7 @@ module alp_timing (
     input  wire [              `ALP_PAIRS-1:0] pair_start,
     input  wire [              `ALP_PAIRS-1:0] pair_retry,
     input  wire [              `ALP_PAIRS-1:0] energy_det,
+    input  wire                                loop_clear,
     input  wire                                held_load,
     input  wire [ `ALP_PAIRS*`ALP_PHASE_W-1:0] held_phase,
     input  wire [             `ALP_FREQ_W-1:0] held_freq,
@@ -115,7 +116,8 @@ module alp_timing (
     wire [       FRAC_W-1:0] frac_next;
     wire                     unused_frac_sign;
     wire [              1:0] steered_pair;
-    wire                     loop_clear;
+    wire                     retry_clear;
+    wire                     clear;
     reg  [        AVG_W-1:0] average_reg;
     reg                      hold_reg;
     wire [          AVG_W:0] average_diff;
@@ -325,10 +327,11 @@ module alp_timing (
     assign gain        = cfg_role_master ? ko_reg : kp_reg;
     assign freq_term   = cfg_role_master ? {FREQ_W{1'b0}} : loop_freq;
 
-    // Clear the common loop on a retry of its pair in slave role, so a failed start leaves no run-off
-    // frequency. The step of code A from this clock's update is still taken.
+    // Clear the common loop in a cleared attempt's quiet and on a retry of its pair in slave role, so a
+    // failed start leaves no run-off frequency. The step of code A from this clock's update is still taken.
     assign steered_pair = cfg_mode_100tx ? cfg_rx_pair : 2'd0;
-    assign loop_clear   = ~cfg_role_master & pair_retry[steered_pair] & ~pair_start[steered_pair];
+    assign retry_clear  = ~cfg_role_master & pair_retry[steered_pair] & ~pair_start[steered_pair];
+    assign clear        = loop_clear | retry_clear;
 
     // Scale the sum by the proportional gain, a left shift by 16 - kp. Only the low 16 bits are
     // shifted. The product saturates when a sum bit that lands at 15 or above differs from the sign,
@@ -389,7 +392,7 @@ module alp_timing (
             hold_reg <= loop_hold;
             if (held_load) begin
                 average_reg <= {held_freq, {AVG_SHIFT{1'b0}}};
-            end else if (loop_clear) begin
+            end else if (clear) begin
                 average_reg <= {AVG_W{1'b0}};
             end else if (loop_adapt) begin
                 average_reg <= average_next;
@@ -404,7 +407,7 @@ module alp_timing (
         end else if (held_load) begin
             integ_reg <= {held_freq, {FREQ_FRAC{1'b0}}};
             frac_reg  <= {FRAC_W{1'b0}};
-        end else if (loop_clear) begin
+        end else if (clear) begin
             integ_reg <= {INTEG_W{1'b0}};
             frac_reg  <= {FRAC_W{1'b0}};
         end else begin

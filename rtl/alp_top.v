@@ -174,6 +174,7 @@ module alp_top #(
     wire                              held_load;
     wire                              tim_loop_run;
     wire                              tim_loop_hold;
+    wire                              tim_loop_clear;
     wire                              dsk_start;
     wire                              rx_enable;
     wire                              seq_idle;
@@ -376,6 +377,7 @@ module alp_top #(
         .ka               (cfg_tim_ka),
         .loop_run         (tim_loop_run),
         .loop_hold        (tim_loop_hold),
+        .loop_clear       (tim_loop_clear),
         .common_mask      (tim_common_mask),
         .offset_run       (tim_offset_run),
         .pair_start       (tim_pair_start),
@@ -556,6 +558,7 @@ module alp_top #(
         .held_load        (held_load),
         .tim_loop_run     (tim_loop_run),
         .tim_loop_hold    (tim_loop_hold),
+        .tim_loop_clear   (tim_loop_clear),
         .dsk_start        (dsk_start),
         .rx_enable        (rx_enable),
         .diag_snap_req    (diag_snap_req),

@@ -81,9 +81,9 @@ Ports
        ``blw_run``, ``held_load``
      - out
      - AGC and baseline-wander commands and the held-state load
-   * - ``tim_loop_run``, ``tim_loop_hold``
+   * - ``tim_loop_run``, ``tim_loop_hold``, ``tim_loop_clear``
      - out
-     - run or hold the common timing loop
+     - run, hold or clear the common timing loop
    * - ``tim_common_mask``, ``tim_offset_run``, ``tim_pair_start``,
        ``tim_pair_retry``
      - out
@@ -274,7 +274,8 @@ adapts with the step of the current gear, and "track" means the step of gear 3.
      - SILENT
      - off
      - off
-     - ``coef_clear`` for 8 clocks, ``agc_clear`` and ``held_load`` pulses
+     - ``coef_clear`` for 8 clocks, ``agc_clear`` and ``held_load`` pulses,
+       ``tim_loop_clear`` in a cleared attempt
    * - master W1
      - TRAIN
      - off
@@ -664,6 +665,13 @@ only invalid banks, keeps the PGA and phase codes, skips the AGC
 measurements and the PGA setting, and runs only the acquisition check. The
 windows keep their lengths, so the two ends stay in step.
 
+``tim_loop_clear`` is high in every clock of the quiet state of an attempt that
+is not held, and low everywhere else. It sets the integral term of the common
+timing loop to zero, so every cleared attempt starts pair A from zero frequency,
+as a retry of pair A does within an attempt. A held attempt keeps the loop
+frequency, either the one it left the link with or the one that ``held_load``
+loads.
+
 A held or loaded attempt that restarts before it reaches the link invalidates
 all held state. The next attempt clears every bank and runs the full gain
 setting, acquisition and timers, so stale state is never tried twice. Loaded
@@ -861,7 +869,8 @@ otherwise or on a pair set to collapse. Each end checks its outputs every clock 
 table above, including ``rx_far_silent``, ``dc_hold``, ``gain_hold`` and
 ``err_shift``, that ``rx_far_silent`` is never high while the far end's signal is
 on the line, that the slave's ``tim_loop_run`` in W1 is high exactly from the
-clock after pair A's start until its retry, that the cancellers acquire with the far end on only in W4, that
+clock after pair A's start until its retry, that ``tim_loop_clear`` is high
+exactly in the quiet state of an attempt that is not held, that the cancellers acquire with the far end on only in W4, that
 every switch to data follows one whole end-of-training frame on the own frame
 grid, and that every W1 entry follows the full quiet time. You run a test with
 ``dv/tests/unit/seq/run.sh NAME``, and ``TB_BUILD_DIR`` moves the build.

@@ -29,7 +29,8 @@ Port                     Dir    Bits    Meaning
 ``cfg_rx_pair``          in     2       receive pair in 100BASE-TX mode
 ``dec_sym``              in     4x2x3   decisions of all pairs
 ``eq_err``               in     4x2x12  slicer errors of all pairs
-``ffe_tilt``             in     4x15    per pair, FFE tap (cursor - 1) minus tap (cursor + 1)
+``ffe_tilt``             in     4x15    per pair, FFE tap (cursor - 1) minus tap (cursor + 1),
+                                        negated while the cursor tap is negative
 ``kp``, ``ki``           in     4, 4    proportional and integral shifts of the common loop
 ``ko``                   in     4       gain shift of every offset loop
 ``ka``                   in     4       anchor gain shift
@@ -40,6 +41,7 @@ Port                     Dir    Bits    Meaning
 ``pair_start``           in     4       per pair, one-clock pulse at the start of acquisition
 ``pair_retry``           in     4       per pair, one-clock pulse: walk the code a quarter symbol on
 ``energy_det``           in     4       per pair, energy detected on the pair
+``loop_clear``           in     1       set the common loop's integral term to zero
 ``held_load``            in     1       load ``held_phase`` and ``held_freq``
 ``held_phase``           in     4x7     held codes, pair A in the low bits
 ``held_freq``            in     16      held loop frequency
@@ -126,11 +128,24 @@ cursor, *T_p* falls, and the anchor steps the code back. One LSB of *A_p* is
 response. In the unit test's model, where one code of FFE delay is about 29
 tilt LSBs, that is about one code at ``ka`` 6 and four codes at ``ka`` 8.
 
-``ffe_tilt`` comes from each pair's alp_ffe, combinationally from its
-coefficient bank: the tap before the cursor set by the CURSOR field, minus
-the tap after it, with taps outside the bank read as zero. The FFE clear
-value puts ``-(cfg_init >>> 1)`` on the tap after the cursor, so the preset
-alone has a tilt of about half the cursor.
+``ffe_tilt`` comes from each pair's alp_ffe, from its coefficient bank: the
+tap before the cursor set by the CURSOR field, minus the tap after it, with
+taps outside the bank read as zero, and negated while the cursor tap is
+negative (*Equalizers*). An FFE and its negative therefore give the same
+tilt, and the anchor steps the code the same way on a pair whose FFE starts
+from a negative ``cfg_init`` as on an upright pair. Without the negation the
+anchor of such a pair would pull the loop along the walk of FFE and phase that
+it is there to stop. The FFE clear value puts ``-(cfg_init >>> 1)`` on the tap
+after the cursor, so the preset alone has a tilt of about half the cursor's
+magnitude, positive in either sign.
+
+*R_p* is taken from the same port, so it follows the same rule. The unit does
+not watch the sign. The cursor tap is held at its preset from the pair's clear
+until the pair passes its check (*Startup sequencer*), and a retry clears the
+FFE to the same preset, so the sign cannot change during a start. A cursor
+that changes sign later has passed through zero, which means that the pair's
+FFE has collapsed. The tilt then changes sign against a reference that keeps
+its value, and *T_p* takes that step until the pair's next ``pair_start``.
 
 Common loop
 -----------
@@ -260,6 +275,13 @@ model's sweep, so every start of pair A begins from zero frequency. A retry
 of pairs B to D leaves *F* and *P* alone, and so does any retry in master
 role.
 
+``loop_clear`` sets *F*, *M* and *P* to zero in the same way in every clock in
+which it is high, in either role. The sequencer holds it high through the
+quiet state of every attempt that is not held, so the first start of pair A
+in a new cleared attempt also begins from zero frequency, whatever the last
+attempt left. A held attempt keeps *F*, and a ``held_load`` in a clock of
+``loop_clear`` takes precedence.
+
 The code of each pair takes, in order of priority: a walk step, a loop step
 up, a loop step down.
 
@@ -303,7 +325,9 @@ configuration register through the sequencer's offset-loop control into the
 detector register, had 0.556 ns of slack at the slow corner. That path needs
 the anchored detector sum to be selected after its adders, because the
 hold-off's enable comes from the sequencer late in the clock. ``make synth``
-was not run with the average.
+was not run with the average, and neither command was run with ``loop_clear``
+or with the sign rule of ``ffe_tilt`` in alp_ffe, which adds a select on the
+cursor's sign bit ahead of the tilt register.
 
 Verification
 ------------
@@ -384,15 +408,22 @@ timing_loop_clear               +200 ppm slave: after the lock a retry of pair B
                                 A in the clock of its ``pair_start``, leave ``loop_freq`` within
                                 10 % of 3355, a retry of pair A alone sets it to 0 in the next
                                 clock, and pair A then locks again within 4 codes with ``loop_freq``
-                                within 10 % of 3355
+                                within 10 % of 3355. Then ``loop_clear`` sets ``loop_freq`` to 0 in
+                                the next clock with the loop running, ``loop_freq`` and code A keep
+                                their values over 200 clocks of ``loop_clear`` with ``loop_run``
+                                low, pair A locks again within 4 codes with ``loop_freq`` within
+                                10 % of 3355, and a ``held_load`` in a clock of ``loop_clear``
+                                loads ``held_freq``
 timing_hold_average             +200 ppm slave, ``kp`` 5, ``ki`` 1: after the lock, ``loop_hold``
                                 sets ``loop_freq`` in the next clock to the floor of *M*, which the
                                 testbench computes from the same formula, and pair A keeps tracking
                                 within 4 codes for 20,000 held clocks with ``loop_freq`` unchanged. A
                                 second hold after 20,000 running clocks starts at the new *M*
-timing_ffe_tilt                 alp_ffe cleared at cursors 0, 5, 10 and 11 and read at every value of
-                                the 4-bit cursor: ``ffe_tilt`` equals tap (cursor - 1) minus tap
-                                (cursor + 1), with taps outside the bank as zero
+timing_ffe_tilt                 alp_ffe cleared at cursors 0, 5, 10 and 11 with a preset of +3000
+                                and of -3000, and read at every value of the 4-bit cursor:
+                                ``ffe_tilt`` equals tap (cursor - 1) minus tap (cursor + 1),
+                                negated where the cursor tap is negative, with taps outside the
+                                bank as zero, and ``cursor_sign`` is the sign of the cursor tap
 timing_formal_step              SymbiYosys proves by k-induction at depth 4 (unbounded) that every
                                 code moves at most one step per clock modulo 128 outside
                                 ``held_load``, for every input sequence in both roles and modes

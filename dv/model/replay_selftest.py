@@ -106,7 +106,7 @@ def timing_of(end, step):
 def timing_port(**values):
     """Inputs of alp_timing for one clock, zero unless given."""
     port = dict(role_master=0, mode_100tx=0, rx_pair=0, kp=5, ki=1, ko=6, ka=6, loop_run=0, loop_hold=0,
-                common_mask=0, offset_run=0, pair_start=0, pair_retry=0, energy_det=0xF, held_load=0,
+                common_mask=0, offset_run=0, pair_start=0, pair_retry=0, energy_det=0xF, loop_clear=0, held_load=0,
                 held_phase=0, held_freq=0, dec=[[1, 1]] * PAIRS, err=[[0, 0]] * PAIRS, tilt=[0] * PAIRS)
     port.update(values)
     return port
@@ -148,6 +148,17 @@ def check_timing_rules():
     results.append(("retry of pair A with its start keeps loop_freq", out["loop_freq"] == 4096))
     out = run_timing(unit, 1, pair_retry=0x1, role_master=1)
     results.append(("retry of pair A in master role keeps loop_freq", out["loop_freq"] == 4096))
+
+    # Clear F on loop_clear in either role, unless a held load comes in the same clock
+    out = run_timing(unit, 1, loop_clear=1, held_load=1, held_freq=2048)
+    results.append(("held load with loop_clear loads loop_freq", out["loop_freq"] == 2048))
+    out = run_timing(unit, 1, loop_clear=1, role_master=1)
+    results.append(("loop_clear clears loop_freq", out["loop_freq"] == 0))
+
+    # Take the sign of the cursor out of the tilt
+    coef = np.array([[100, 3000, -1500, 0], [-100, -3000, 1500, 0]], dtype=np.int64)
+    tilt = ffe_tilt(coef, 1)
+    results.append((f"tilt {tilt.tolist()} keeps its sign on a negative cursor", tilt.tolist() == [1600, 1600]))
 
     # Start a hold at the running average of loop_freq, not at the integral term's last value
     unit = SpecTiming()

@@ -19,14 +19,14 @@ TIMING_FIELDS = ("seen", "role_master", "mode_100tx", "rx_pair", "tilt_a", "tilt
                  "energy_det", "held_load", "held_phase", "held_freq", "phase_code", "code_walking", "loop_freq",
                  "sat_event", "acq_status", "acq_log2", "acq_zero_band", "acq_retries", "acq_dd_windows",
                  "acq_check", "gear_ko", "gear_manual", "gear_force", "err_shift_gear", "gear_0", "gear_1", "gear_2",
-                 "gear_3", "t_acq")
+                 "gear_3", "t_acq", "loop_clear")
 SEEN_TIMING = 1
 SEEN_ACQ = 2
 # Timing outputs compared every clock, and the fields that the timing unit takes in every clock
 OUTPUTS = ("phase_code", "code_walking", "loop_freq", "sat_event")
 CLOCKED_FIELDS = ("role_master", "mode_100tx", "rx_pair", "kp", "ki", "ko", "ka", "loop_run", "loop_hold",
-                  "common_mask", "offset_run", "pair_start", "pair_retry", "energy_det", "held_load", "held_phase",
-                  "held_freq") + OUTPUTS
+                  "common_mask", "offset_run", "pair_start", "pair_retry", "energy_det", "loop_clear", "held_load",
+                  "held_phase", "held_freq") + OUTPUTS
 ERROR_CLAMP = 31
 
 
@@ -214,6 +214,11 @@ class SpecTiming:
                     self.average = 0
             if following[p]:
                 self.tilt_ref[p] = int(port["tilt"][p])
+        # A cleared attempt's quiet also starts the common loop from zero frequency, in either role
+        if port["loop_clear"]:
+            self.freq = 0
+            self.phase = 0
+            self.average = 0
         if port["held_load"]:
             self.start_code = codes_of(port["held_phase"])
             self.freq = int(port["held_freq"]) * 256
@@ -231,11 +236,13 @@ def out_code(out, pair):
 
 
 def ffe_tilt(coef, cursor):
-    """Tap cursor - 1 minus tap cursor + 1 of every pair, a tap outside the bank read as zero."""
+    """Tap cursor - 1 minus tap cursor + 1 of every pair, a tap outside the bank read as zero, negated where
+    the cursor tap is negative."""
     taps = coef.shape[1]
     before = coef[:, cursor - 1] if 0 <= cursor - 1 < taps else np.zeros(coef.shape[0], dtype=np.int64)
     after = coef[:, cursor + 1] if 0 <= cursor + 1 < taps else np.zeros(coef.shape[0], dtype=np.int64)
-    return before - after
+    negative = coef[:, cursor] < 0 if 0 <= cursor < taps else np.zeros(coef.shape[0], dtype=bool)
+    return np.where(negative, after - before, before - after)
 
 
 def acq_error_term(err):
@@ -484,7 +491,7 @@ def model_timing_cases(log, end, first_clock=0):
                             np.array(bits_of(port["pair_start"]), dtype=bool)[None],
                             np.array(bits_of(port["pair_retry"]), dtype=bool)[None], [bool(port["loop_run"])],
                             [bool(port["loop_hold"])], not port["role_master"], port["kp"], port["ki"], port["ko"],
-                            port["ka"], energy_hold=[energy_hold])
+                            port["ka"], energy_hold=[energy_hold], loop_clear=[bool(port["loop_clear"])])
         model_out = dict(phase_code=pack_codes(codes[0]), loop_freq=None)
         spec_out = spec.clock(port)
         if reset[index]:

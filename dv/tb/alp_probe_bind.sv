@@ -160,6 +160,7 @@ bind alp_timing alp_probe_timing u_probe_timing (
     .pair_start(pair_start),
     .pair_retry(pair_retry),
     .energy_det(energy_det),
+    .loop_clear(loop_clear),
     .held_load(held_load),
     .held_phase(held_phase),
     .held_freq(held_freq),

@@ -19,6 +19,7 @@ module alp_probe_timing (
     input wire [              `ALP_PAIRS-1:0] pair_start,
     input wire [              `ALP_PAIRS-1:0] pair_retry,
     input wire [              `ALP_PAIRS-1:0] energy_det,
+    input wire                                loop_clear,
     input wire                                held_load,
     input wire [ `ALP_PAIRS*`ALP_PHASE_W-1:0] held_phase,
     input wire [             `ALP_FREQ_W-1:0] held_freq,
@@ -63,6 +64,7 @@ module alp_probe_timing (
       timing_value[end_index][T_CODE_WALKING] = int'(code_walking);
       timing_value[end_index][T_LOOP_FREQ] = int'($signed(loop_freq));
       timing_value[end_index][T_SAT_EVENT] = int'(sat_event);
+      timing_value[end_index][T_LOOP_CLEAR] = int'(loop_clear);
       timing_value[end_index][T_SEEN] |= SEEN_TIMING;
     end
   end

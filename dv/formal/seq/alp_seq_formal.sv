@@ -190,6 +190,7 @@ module alp_seq_formal #(
         .tim_ko            (),
         .tim_loop_run      (),
         .tim_loop_hold     (),
+        .tim_loop_clear    (),
         .dsk_start         (),
         .rx_enable         (),
         .diag_snap_req     (),

@@ -22,6 +22,7 @@ module alp_timing_formal (
     input wire [               `ALP_PAIRS-1:0] pair_start,
     input wire [               `ALP_PAIRS-1:0] pair_retry,
     input wire [               `ALP_PAIRS-1:0] energy_det,
+    input wire                                 loop_clear,
     input wire                                 held_load,
     input wire [  `ALP_PAIRS*`ALP_PHASE_W-1:0] held_phase,
     input wire [              `ALP_FREQ_W-1:0] held_freq
@@ -56,6 +57,7 @@ module alp_timing_formal (
         .pair_start     (pair_start),
         .pair_retry     (pair_retry),
         .energy_det     (energy_det),
+        .loop_clear     (loop_clear),
         .held_load      (held_load),
         .held_phase     (held_phase),
         .held_freq      (held_freq),

@@ -114,12 +114,12 @@ class TimingLoop:
         return np.where(master_a, narrow, wide)
 
     def clock(self, dec, err, tilt, common_mask, offset_run, pair_start, pair_retry, run, hold, slave,
-              kp, ki, ko, ka, energy_hold=False):
+              kp, ki, ko, ka, energy_hold=False, loop_clear=False):
         """Return the four codes on the port in this clock, then take this clock's inputs.
 
-        run, hold and slave are per end; common_mask, offset_run, pair_start and pair_retry per pair. In slave
-        role the common loop steers code A, and the other codes are offsets. tilt is the registered ffe_tilt
-        port, the taps of the clock before.
+        run, hold, slave and loop_clear are per end; common_mask, offset_run, pair_start and pair_retry per
+        pair. In slave role the common loop steers code A, and the other codes are offsets. tilt is the
+        registered ffe_tilt port, the taps of the clock before, with the sign of the cursor taken out.
         """
         codes = self.code.copy()
         run = np.asarray(run, dtype=bool)
@@ -177,8 +177,10 @@ class TimingLoop:
         self.start_code = np.where(arrived, self.walk_to, self.start_code)
         self.walking = walk & ~arrived
         retry = np.asarray(pair_retry, dtype=bool)
-        # Clear the common loop on a retry of pair A in slave role, so a failed start leaves no run-off frequency
+        # Clear the common loop in a cleared attempt's quiet and on a retry of pair A in slave role, so a failed
+        # start leaves no run-off frequency
         clear = slave & np.broadcast_to(retry, (self.batch, PAIRS))[:, 0]
+        clear = clear | np.broadcast_to(np.asarray(loop_clear, dtype=bool), (self.batch,))
         self.freq = np.where(clear, 0, self.freq)
         self.average = np.where(clear, 0, self.average)
         self.phase = np.where(clear, 0, self.phase)

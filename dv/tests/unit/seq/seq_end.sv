@@ -140,6 +140,7 @@ module seq_end #(
     wire [15:0]               acq_status;
     wire                      tim_loop_run;
     wire                      tim_loop_hold;
+    wire                      tim_loop_clear;
     wire                      dsk_start;
     wire                      rx_enable;
     wire                      diag_snap_req;
@@ -263,6 +264,7 @@ module seq_end #(
         .held_load        (held_load),
         .tim_loop_run     (tim_loop_run),
         .tim_loop_hold    (tim_loop_hold),
+        .tim_loop_clear   (tim_loop_clear),
         .dsk_start        (dsk_start),
         .rx_enable        (rx_enable),
         .diag_snap_req    (diag_snap_req),
@@ -875,6 +877,11 @@ module seq_end #(
             if (tim_loop_run && (master || state == S_W2)) begin
                 control_errors = control_errors + 1;
                 $display("[%0d] %s: ERROR loop run in state %0d", cycle, NAME, state);
+            end
+            if (tim_loop_clear != (state == S_QUIET && !u_seq.held_attempt)) begin
+                control_errors = control_errors + 1;
+                $display("[%0d] %s: ERROR loop clear %0d in state %0d, held attempt %0d", cycle, NAME, tim_loop_clear,
+                         state, u_seq.held_attempt);
             end
 
             // Cancellers acquire with the far end on only in W4, jointly with the equalizers

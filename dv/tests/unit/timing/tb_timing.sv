@@ -36,6 +36,7 @@ module tb_timing;
     logic [ 3:0] pair_start;
     logic [ 3:0] pair_retry;
     logic [ 3:0] energy_det;
+    logic        loop_clear;
     logic        held_load;
     logic [27:0] held_phase;
     logic [15:0] held_freq;
@@ -67,6 +68,7 @@ module tb_timing;
         .pair_start     (pair_start),
         .pair_retry     (pair_retry),
         .energy_det     (energy_det),
+        .loop_clear     (loop_clear),
         .held_load      (held_load),
         .held_phase     (held_phase),
         .held_freq      (held_freq),
@@ -210,10 +212,12 @@ module tb_timing;
     task automatic update_average();
         logic [NP-1:0] summed;
         summed = common_mask & ~offset_run;
-        if (!rst_n || (!role_master && pair_retry[0] && !pair_start[0])) begin
+        if (!rst_n) begin
             average = 0;
         end else if (held_load) begin
             average = longint'($signed(held_freq)) <<< 12;
+        end else if (loop_clear || (!role_master && pair_retry[0] && !pair_start[0])) begin
+            average = 0;
         end else if (!role_master && loop_run && !loop_hold && (summed & ~energy_det) == '0) begin
             average += ((longint'($signed(loop_freq)) <<< 12) - average) >>> 12;
         end
@@ -593,6 +597,7 @@ module tb_timing;
     endtask
 
     task automatic scenario_clear();
+        int code_before;
         slave_lock(0);
         check_frequency();
 
@@ -620,6 +625,32 @@ module tb_timing;
         tick();
         run_tracking(40000, "relock", 4'b0001, 4.0);
         check_frequency();
+
+        // A loop clear sets the frequency to zero whatever the update, and keeps it there with the loop off
+        loop_clear = 1'b1;
+        tick();
+        $display("loop_freq %0d after a loop clear with the loop running", $signed(loop_freq));
+        expect_true(loop_freq == 16'd0, "a loop clear left the loop frequency");
+        loop_run = 1'b0;
+        code_before = code_of(0);
+        repeat (200) tick();
+        $display("loop_freq %0d and code A %0d after 200 clocks of loop clear", $signed(loop_freq), code_of(0));
+        expect_true(loop_freq == 16'd0, "the loop frequency moved under a loop clear");
+        expect_true(code_of(0) == code_before, "code A moved under a loop clear with the loop off");
+
+        // Lock again from the clear, as a new cleared attempt does
+        loop_clear = 1'b0;
+        slave_lock(0);
+        check_frequency();
+
+        // A held load in a clock of loop clear loads the held frequency
+        held_freq  = 16'd1234;
+        held_load  = 1'b1;
+        loop_clear = 1'b1;
+        tick();
+        loop_clear = 1'b0;
+        $display("loop_freq %0d after a held load with a loop clear", $signed(loop_freq));
+        expect_true(loop_freq == 16'd1234, "a loop clear overrode the held load");
     endtask
 
     task automatic scenario_reset();
@@ -694,6 +725,7 @@ module tb_timing;
         pair_retry  = 4'b0000;
         energy_det  = 4'b1111;
         held_load   = 1'b0;
+        loop_clear  = 1'b0;
         load_clock  = 1'b0;
         held_check  = 4'b0000;
         held_phase  = 28'd0;
