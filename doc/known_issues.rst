@@ -305,22 +305,6 @@ Failing tests
        W1 timeout (reason 2) and the master on its W2 wait (reason 3), so
        there is no link within 557,056 clocks. The run that passed was on the
        earlier start with the energy search.
-   * - ``top_b2b_negative_scaled`` (long list, not in CI)
-     - Every FFE starts at a negative cursor of INIT -3.15 (0x26CD, the
-       magnitude that the other back-to-back lines write, seed 9, slave at
-       the best phase). The slave passes its W1 check on all four pairs at
-       the first start (ACQ_STATUS 0x100f), but the master's W2 start fails
-       on all four pairs through its retries (ACQ_STATUS 0x2300 at clock
-       131,624), the master restarts with reason 14, and the later attempts
-       do not link either, so there is no link within 557,056 clocks. With
-       INIT +3.15 (``top_b2b_long_100m``) every check passes at the first
-       start. The cause is the anchor sign of the timing detector on a
-       negative FFE (Weaknesses). A trial revision that negated ``ffe_tilt``
-       in the pair slice while ``cursor_sign`` was high (not kept, because the
-       tilt input is specified on the timing page) linked with the same
-       command at 798,468 symbols, with every master check passing at the
-       first start, PAIR_STATUS.INVERTED 0xf at both ends and no symbol
-       error.
    * - ``top_b2b_slave_last`` (long list, not in CI)
      - The slave restarts on lost far-end energy in its W3, as above, so the
        master never reaches the ready state and the handshake order is not
@@ -766,16 +750,12 @@ Weaknesses
   data has no symbol error (``top_b2b_long_100m_inv_p200``). A crossed pair
   A, whose frames carry the far flags, is checked in ``deskew_polarity``
   only.
-* The timing anchor takes the FFE tilt without the sign of the cursor. On a
-  pair whose FFE has a negative cursor, as every pair has with a negative
-  FFE_INIT.INIT, the tilt and its reference are negated, so the anchor pulls
-  the loop along the walk of FFE and phase that it is there to stop. The
-  Mueller-Muller term is the same in either sign, and a pair received
-  inverted keeps the positive preset, so it is not affected. With a negative
-  preset the master's W2 start fails on every pair
-  (``top_b2b_negative_scaled``). Negating the tilt while the cursor is
-  negative (``cursor_sign`` of alp_ffe) gives the anchor the sign it has on
-  an upright FFE, and the model's anchor would need the same rule.
+* ``ffe_tilt`` is negated while the cursor tap is negative, so the anchor
+  acts on a negative FFE as on an upright one, but the anchor reference is
+  not taken again when the cursor changes sign. The cursor is held from the
+  pair's clear until its check, so the sign is fixed through every start. A
+  cursor that passes through zero in tracking turns the tilt against the old
+  reference until the next start of the pair. No run has shown such a flip.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the

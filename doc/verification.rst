@@ -1146,9 +1146,10 @@ Test                               Result     Figure or reason
                                               reset magnitude (2.25), and the slave's pair A
                                               fails its check in every attempt, as on
                                               ``long_100m`` with the reset value
-``top_b2b_negative_scaled``        fail       negative cursor of INIT -3.15: the slave
-                                              passes W1 on all pairs, the master's W2
-                                              start fails on all four pairs
+``top_b2b_negative_scaled``        pass       negative cursor of INIT -3.15: link at
+                                              798,468 symbols, every check passing at the
+                                              first start, PAIR_STATUS.INVERTED 0xf at
+                                              both ends, no symbol error
 ``tb_pcs_source_mlt3``             pass       290,320 symbols and 32 whole frames decoded,
                                               zero share 0.500
 ``top_100tx_p100``                 pass       65,584 symbols without error, SNR 38.5 dB,
