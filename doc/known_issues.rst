@@ -303,8 +303,11 @@ Failing tests
        reset value does on ``long_100m``: the slave's pair A fails its check
        in every attempt, the slave restarts on its check (reason 14) or its
        W1 timeout (reason 2) and the master on its W2 wait (reason 3), so
-       there is no link within 557,056 clocks. The run that passed was on the
-       earlier start with the energy search.
+       there is no link within 557,056 clocks. With the tilt negated on a
+       negative cursor and the loop cleared at every cleared attempt the run
+       is the same, with seven W1 entries at each end, so the magnitude of
+       the preset is the cause and not its sign. The run that passed was on
+       the earlier start with the energy search.
    * - ``top_b2b_slave_last`` (long list, not in CI)
      - The slave restarts on lost far-end energy in its W3, as above, so the
        master never reaches the ready state and the handshake order is not
