@@ -122,7 +122,9 @@ Failing tests
        and both ends entered their second W1 at clocks 102,423 and 102,665
        (242 clocks apart). The links came up 970,722, 970,468 and 970,468
        symbols after the master's first training symbol (0.93 of 2^20) with
-       no symbol error over about 69,000 symbols each way.
+       no symbol error over about 69,000 symbols each way. With the loop
+       cleared at every cleared attempt ``top_robust_fail_slave_a_p200``
+       links at 970,466 symbols, with the same W1 entries.
    * - ``top_robust_fail_master_b_p200``
      - Long list. Both ends restart in step, but the second attempt cannot
        link within the target. Master pair B reads zero from the master's
@@ -616,18 +618,16 @@ Weaknesses
   step. The replay's timing unit follows the design here, so the replay
   passes.
 
-* The integral term of the slave's common loop is cleared only by a retry
-  of pair A and set only by a held load, so the first start of pair A in a
-  new cleared attempt takes the frequency that the last attempt left. In
-  ``top_robust_fail_slave_a_p200`` on the revision before the loop waited
-  for pair A's start, pair A failed all four starts of the first attempt,
-  the integral term saturated from clock 27,325 (``sat_event``), and the
-  slave's second attempt began with ``loop_freq`` at -32,768 (about
-  -1,950 ppm). Pair A passed on its first start there, but *Timing
-  recovery* (Start and retry) says that every start of pair A begins from
-  zero frequency, which holds only for the retries within an attempt. A
-  clear at the quiet entry of a cleared attempt needs a control from the
-  sequencer to alp_timing.
+* The integral term of the slave's common loop still saturates within a
+  failing attempt. In ``top_robust_fail_slave_a_p200``, with the loop
+  cleared through the quiet state of every cleared attempt
+  (``tim_loop_clear``), the slave's pair A fails all four starts of the
+  first attempt, ``sat_event`` is high in 3,994 clocks of the slave's probe
+  log, and ``loop_freq`` is 32,745 in the clock before the quiet state. The
+  clear sets it to 0 in the next clock, and pair A's first start of the
+  second attempt begins at 0 and passes. The link comes up 970,466 symbols
+  after the master's first training symbol (970,722 before the clear), with
+  no symbol error over 69,022 and 69,541 symbols.
 * The replay compares the timing unit at its ports only. The fractional
   phase and offset registers are internal, so a wrong fraction shows only
   through a code step or ``loop_freq`` that it changes. *Startup sequencer*
