@@ -455,7 +455,11 @@ Targets
        revision before, because the slave's fixed phase leaves its integral
        term at the limit of its range, where the average equals it. That run
        reads 35.5, 37.5, 36.9 and 37.9 dB and 37.3, 36.9, 38.3 and 38.0 dB.
-       ``top_b2b_long_100m`` itself was not run again.
+       With the signed tilt and the loop clear, ``top_b2b_long_100m`` links
+       at 798,468 symbols and reads 35.5, 37.5, 37.0 and 37.9 dB and 37.3,
+       36.9, 38.3 and 38.0 dB, and ``top_b2b_long_100m_p200`` links at
+       798,436 symbols and reads 34.2, 36.7, 36.9, 37.5 and 37.9, 36.1, 37.7,
+       37.9 dB, as before.
        At +200 ppm (``top_snr_long_100m_p200``, slave free-running from the
        phase of seed 18) the pairs reach 36.7, 38.3, 36.4 and 35.7 dB at the
        master and 36.7, 36.2, 38.1 and 36.1 dB at the slave with the
