@@ -631,7 +631,9 @@ Weaknesses
   clear sets it to 0 in the next clock, and pair A's first start of the
   second attempt begins at 0 and passes. The link comes up 970,466 symbols
   after the master's first training symbol (970,722 before the clear), with
-  no symbol error over 69,022 and 69,541 symbols.
+  no symbol error over 69,022 and 69,541 symbols. On that run's probe log
+  the replay's timing unit and the model's loop (``replay_timing.py``) equal
+  the design's codes and ``loop_freq`` in every clock of both ends.
 * The replay compares the timing unit at its ports only. The fractional
   phase and offset registers are internal, so a wrong fraction shows only
   through a code step or ``loop_freq`` that it changes. *Startup sequencer*
