@@ -325,9 +325,15 @@ configuration register through the sequencer's offset-loop control into the
 detector register, had 0.556 ns of slack at the slow corner. That path needs
 the anchored detector sum to be selected after its adders, because the
 hold-off's enable comes from the sequencer late in the clock. ``make synth``
-was not run with the average, and neither command was run with ``loop_clear``
-or with the sign rule of ``ffe_tilt`` in alp_ffe, which adds a select on the
-cursor's sign bit ahead of the tilt register.
+was not run with the average, and neither command was run with
+``loop_clear``. The sign rule of ``ffe_tilt`` selects the taps by the
+cursor's sign bit ahead of the tilt register. It takes alp_ffe alone
+(``ALP_TOP=alp_ffe`` with ``syn/synth.tcl`` on ``rtl/alp_build_g.f``, the
+typical library) from 170,312 to 171,381 um^2. At the slow corner (OpenSTA
+on that netlist with the clock and input delay of ``syn/sta_unit.tcl``) the
+worst path into the tilt register, from ``cfg_cursor``, arrives at 8.97 ns
+instead of 6.40 ns, with 6.83 ns of slack, and the unit's worst path, in the
+summed subfilter, keeps its 2.05 ns.
 
 Verification
 ------------
