@@ -918,6 +918,15 @@ different yosys script, two AND gates smaller, took 69 s in the first engine
 alone. A change of the sequencer can therefore move the processor time either
 way, and the script keeps its limit of 20 minutes.
 
+With ``tim_loop_clear`` added to the sequencer the proof model is the same
+AIGER file as before, because the harness leaves that output open. Two runs
+through ``run_tests.py formal_seq_progress`` both passed in the first engine:
+1,191.5 s of wall-clock time at a load of 16 to 24, with two other sequencer
+proofs running on the machine (726 s of processor time with both engines,
+365 s by SymbiYosys's count), and 327.1 s at a load of 8 to 10 (597 s, 300 s
+by SymbiYosys's count). The first run came within 9 s of the limit, so on a
+loaded machine this proof can fail on its time alone.
+
 The snapshot proof runs k-induction in Yices, which has no time budgets, so
 its processor time does not change with the load: 132.6 s in a run at a load
 of 36 to 40, where it took 291 s of wall-clock time. Its spread of wall-clock
