@@ -759,6 +759,10 @@ Weaknesses
   data has no symbol error (``top_b2b_long_100m_inv_p200``). A crossed pair
   A, whose frames carry the far flags, is checked in ``deskew_polarity``
   only.
+* ``formal_seq_progress`` took 1,191.5 s of its 1,200 s limit at a load of
+  16 to 24 with two other sequencer proofs running beside it, and 327.1 s at
+  a load of 8 to 10, on the same proof model (*Verification*, Formal
+  proofs). On a loaded machine it can fail on time alone.
 * ``ffe_tilt`` is negated while the cursor tap is negative, so the anchor
   acts on a negative FFE as on an upright one, but the anchor reference is
   not taken again when the cursor changes sign. The cursor is held from the
