@@ -1159,6 +1159,11 @@ Test                               Result     Figure or reason
                                               798,468 symbols, every check passing at the
                                               first start, PAIR_STATUS.INVERTED 0xf at
                                               both ends, no symbol error
+``replay_b2b_negative_cursor``     pass       the first 200,000 clocks of
+                                              ``top_b2b_negative_cursor`` match the model,
+                                              the negated tilt in 199,914 and 199,912
+                                              clocks and the timing unit through the
+                                              slave's nine failed checks and its restarts
 ``tb_pcs_source_mlt3``             pass       290,320 symbols and 32 whole frames decoded,
                                               zero share 0.500
 ``top_100tx_p100``                 pass       65,584 symbols without error, SNR 38.5 dB,
