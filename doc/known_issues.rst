@@ -109,7 +109,9 @@ Failing tests
        and both ends entered their second W1 at clocks 102,423 and 102,665
        (242 clocks apart). The links came up 970,722, 970,468 and 970,468
        symbols after the master's first training symbol (0.93 of 2^20) with
-       no symbol error over about 69,000 symbols each way.
+       no symbol error over about 69,000 symbols each way. With the loop
+       cleared at every cleared attempt ``top_robust_fail_slave_a_p200``
+       links at 970,466 symbols, with the same W1 entries.
    * - ``top_robust_fail_master_b_p200``
      - Long list. Both ends restart in step, but the second attempt cannot
        link within the target. Master pair B reads zero from the master's
@@ -290,24 +292,11 @@ Failing tests
        reset value does on ``long_100m``: the slave's pair A fails its check
        in every attempt, the slave restarts on its check (reason 14) or its
        W1 timeout (reason 2) and the master on its W2 wait (reason 3), so
-       there is no link within 557,056 clocks. The run that passed was on the
-       earlier start with the energy search.
-   * - ``top_b2b_negative_scaled`` (long list, not in CI)
-     - Every FFE starts at a negative cursor of INIT -3.15 (0x26CD, the
-       magnitude that the other back-to-back lines write, seed 9, slave at
-       the best phase). The slave passes its W1 check on all four pairs at
-       the first start (ACQ_STATUS 0x100f), but the master's W2 start fails
-       on all four pairs through its retries (ACQ_STATUS 0x2300 at clock
-       131,624), the master restarts with reason 14, and the later attempts
-       do not link either, so there is no link within 557,056 clocks. With
-       INIT +3.15 (``top_b2b_long_100m``) every check passes at the first
-       start. The cause is the anchor sign of the timing detector on a
-       negative FFE (Weaknesses). A trial revision that negated ``ffe_tilt``
-       in the pair slice while ``cursor_sign`` was high (not kept, because the
-       tilt input is specified on the timing page) linked with the same
-       command at 798,468 symbols, with every master check passing at the
-       first start, PAIR_STATUS.INVERTED 0xf at both ends and no symbol
-       error.
+       there is no link within 557,056 clocks. With the tilt negated on a
+       negative cursor and the loop cleared at every cleared attempt the run
+       is the same, with seven W1 entries at each end, so the magnitude of
+       the preset is the cause and not its sign. The run that passed was on
+       the earlier start with the energy search.
    * - ``top_b2b_slave_last`` (long list, not in CI)
      - The slave restarts on lost far-end energy in its W3, as above, so the
        master never reaches the ready state and the handshake order is not
@@ -453,7 +442,11 @@ Targets
        revision before, because the slave's fixed phase leaves its integral
        term at the limit of its range, where the average equals it. That run
        reads 35.5, 37.5, 36.9 and 37.9 dB and 37.3, 36.9, 38.3 and 38.0 dB.
-       ``top_b2b_long_100m`` itself was not run again.
+       With the signed tilt and the loop clear, ``top_b2b_long_100m`` links
+       at 798,468 symbols and reads 35.5, 37.5, 37.0 and 37.9 dB and 37.3,
+       36.9, 38.3 and 38.0 dB, and ``top_b2b_long_100m_p200`` links at
+       798,436 symbols and reads 34.2, 36.7, 36.9, 37.5 and 37.9, 36.1, 37.7,
+       37.9 dB, as before.
        At +200 ppm (``top_snr_long_100m_p200``, slave free-running from the
        phase of seed 18) the pairs reach 36.7, 38.3, 36.4 and 35.7 dB at the
        master and 36.7, 36.2, 38.1 and 36.1 dB at the slave with the
@@ -616,18 +609,18 @@ Weaknesses
   step. The replay's timing unit follows the design here, so the replay
   passes.
 
-* The integral term of the slave's common loop is cleared only by a retry
-  of pair A and set only by a held load, so the first start of pair A in a
-  new cleared attempt takes the frequency that the last attempt left. In
-  ``top_robust_fail_slave_a_p200`` on the revision before the loop waited
-  for pair A's start, pair A failed all four starts of the first attempt,
-  the integral term saturated from clock 27,325 (``sat_event``), and the
-  slave's second attempt began with ``loop_freq`` at -32,768 (about
-  -1,950 ppm). Pair A passed on its first start there, but *Timing
-  recovery* (Start and retry) says that every start of pair A begins from
-  zero frequency, which holds only for the retries within an attempt. A
-  clear at the quiet entry of a cleared attempt needs a control from the
-  sequencer to alp_timing.
+* The integral term of the slave's common loop still saturates within a
+  failing attempt. In ``top_robust_fail_slave_a_p200``, with the loop
+  cleared through the quiet state of every cleared attempt
+  (``tim_loop_clear``), the slave's pair A fails all four starts of the
+  first attempt, ``sat_event`` is high in 3,994 clocks of the slave's probe
+  log, and ``loop_freq`` is 32,745 in the clock before the quiet state. The
+  clear sets it to 0 in the next clock, and pair A's first start of the
+  second attempt begins at 0 and passes. The link comes up 970,466 symbols
+  after the master's first training symbol (970,722 before the clear), with
+  no symbol error over 69,022 and 69,541 symbols. On that run's probe log
+  the replay's timing unit and the model's loop (``replay_timing.py``) equal
+  the design's codes and ``loop_freq`` in every clock of both ends.
 * The replay compares the timing unit at its ports only. The fractional
   phase and offset registers are internal, so a wrong fraction shows only
   through a code step or ``loop_freq`` that it changes. *Startup sequencer*
@@ -753,16 +746,16 @@ Weaknesses
   data has no symbol error (``top_b2b_long_100m_inv_p200``). A crossed pair
   A, whose frames carry the far flags, is checked in ``deskew_polarity``
   only.
-* The timing anchor takes the FFE tilt without the sign of the cursor. On a
-  pair whose FFE has a negative cursor, as every pair has with a negative
-  FFE_INIT.INIT, the tilt and its reference are negated, so the anchor pulls
-  the loop along the walk of FFE and phase that it is there to stop. The
-  Mueller-Muller term is the same in either sign, and a pair received
-  inverted keeps the positive preset, so it is not affected. With a negative
-  preset the master's W2 start fails on every pair
-  (``top_b2b_negative_scaled``). Negating the tilt while the cursor is
-  negative (``cursor_sign`` of alp_ffe) gives the anchor the sign it has on
-  an upright FFE, and the model's anchor would need the same rule.
+* ``formal_seq_progress`` took 1,191.5 s of its 1,200 s limit at a load of
+  16 to 24 with two other sequencer proofs running beside it, and 327.1 s at
+  a load of 8 to 10, on the same proof model (*Verification*, Formal
+  proofs). On a loaded machine it can fail on time alone.
+* ``ffe_tilt`` is negated while the cursor tap is negative, so the anchor
+  acts on a negative FFE as on an upright one, but the anchor reference is
+  not taken again when the cursor changes sign. The cursor is held from the
+  pair's clear until its check, so the sign is fixed through every start. A
+  cursor that passes through zero in tracking turns the tilt against the old
+  reference until the next start of the pair. No run has shown such a flip.
 * The DC loop of *Converter control* has a time constant of 65,536 clocks and
   starts from zero after a core reset. With the default quiet, W1 and gain
   sub-window timers, and both ends leaving reset together, the slave holds the

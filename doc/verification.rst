@@ -947,6 +947,15 @@ different yosys script, two AND gates smaller, took 69 s in the first engine
 alone. A change of the sequencer can therefore move the processor time either
 way, and the script keeps its limit of 20 minutes.
 
+With ``tim_loop_clear`` added to the sequencer the proof model is the same
+AIGER file as before, because the harness leaves that output open. Two runs
+through ``run_tests.py formal_seq_progress`` both passed in the first engine:
+1,191.5 s of wall-clock time at a load of 16 to 24, with two other sequencer
+proofs running on the machine (726 s of processor time with both engines,
+365 s by SymbiYosys's count), and 327.1 s at a load of 8 to 10 (597 s, 300 s
+by SymbiYosys's count). The first run came within 9 s of the limit, so on a
+loaded machine this proof can fail on its time alone.
+
 The snapshot proof runs k-induction in Yices, which has no time budgets, so
 its processor time does not change with the load: 132.6 s in a run at a load
 of 36 to 40, where it took 291 s of wall-clock time. Its spread of wall-clock
@@ -1187,9 +1196,15 @@ Test                               Result     Figure or reason
                                               reset magnitude (2.25), and the slave's pair A
                                               fails its check in every attempt, as on
                                               ``long_100m`` with the reset value
-``top_b2b_negative_scaled``        fail       negative cursor of INIT -3.15: the slave
-                                              passes W1 on all pairs, the master's W2
-                                              start fails on all four pairs
+``top_b2b_negative_scaled``        pass       negative cursor of INIT -3.15: link at
+                                              798,468 symbols, every check passing at the
+                                              first start, PAIR_STATUS.INVERTED 0xf at
+                                              both ends, no symbol error
+``replay_b2b_negative_cursor``     pass       the first 200,000 clocks of
+                                              ``top_b2b_negative_cursor`` match the model,
+                                              the negated tilt in 199,914 and 199,912
+                                              clocks and the timing unit through the
+                                              slave's nine failed checks and its restarts
 ``tb_pcs_source_mlt3``             pass       290,320 symbols and 32 whole frames decoded,
                                               zero share 0.500
 ``top_100tx_p100``                 pass       65,584 symbols without error, SNR 38.5 dB,
