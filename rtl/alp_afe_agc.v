@@ -16,6 +16,7 @@ module alp_afe_agc #(
     input  wire                   agc_meas_echo,
     input  wire                   agc_meas_far,
     input  wire                   agc_set,
+    input  wire                   peak_mode,
     input  wire                   gain_hold,
     input  wire                   held_load,
     input  wire [ `ALP_PGA_W-1:0] held_pga,
@@ -37,6 +38,7 @@ module alp_afe_agc #(
     localparam integer LEVEL_W = BASE_W;
     localparam integer MEAN_FRAC = 5;
     localparam integer MEAN_W = LEVEL_W + MEAN_FRAC;
+    localparam integer PEAK_SHIFT = 3;
     localparam integer TARGET_W = 16;
     localparam integer LOG_IN_W = MEAN_W;
     localparam [4:0] LOG_TOP = 5'd16;
@@ -94,6 +96,8 @@ module alp_afe_agc #(
     wire                 switching;
     wire [   MEAN_W-1:0] mean_start;
     wire [   MEAN_W-1:0] mean_next;
+    wire [   MEAN_W-1:0] peak_level;
+    wire [   MEAN_W-1:0] peak_next;
 
     // Logs and code choice
     wire [ LOG_IN_W-1:0] log_in;
@@ -242,6 +246,10 @@ module alp_afe_agc #(
         .updated(mean_next)
     );
 
+    // Keep the largest magnitude in peak mode, scaled to a quarter of it in the mean's units
+    assign peak_level = {{(MEAN_W - LEVEL_W - PEAK_SHIFT) {1'b0}}, level, {PEAK_SHIFT{1'b0}}};
+    assign peak_next  = (peak_level > mean_start) ? peak_level : mean_start;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             update_reg       <= 1'b0;
@@ -355,7 +363,7 @@ module alp_afe_agc #(
             scale_en_reg <= 1'b0;
         end else begin
             if (update) begin
-                mean_reg <= mean_next;
+                mean_reg <= peak_mode ? peak_next : mean_next;
             end
 
             if (held_load) begin

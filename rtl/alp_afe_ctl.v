@@ -292,6 +292,17 @@ module alp_afe_ctl #(
         end
     end
 
+    // Measure the level by its peak in 100BASE-TX mode
+    wire peak_mode;
+
+    generate
+        if (BUILD_T != 0) begin : g_peak_mlt3
+            assign peak_mode = cfg_mode_100tx;
+        end else begin : g_peak_1000t
+            assign peak_mode = 1'b0;
+        end
+    endgenerate
+
     // Level measurement, PGA steps and fine gain
     alp_afe_agc #(
         .BASE_W(LEVEL_W),
@@ -307,6 +318,7 @@ module alp_afe_ctl #(
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
+        .peak_mode        (peak_mode),
         .gain_hold        (gain_hold),
         .held_load        (held_load),
         .held_pga         (held_pga),

@@ -192,6 +192,21 @@ range. A value of ``agc_mu`` of 8 to 10
 averages over 256 to 1024 clocks, and a measurement should run at least four
 times as long.
 
+In build T with ``cfg_mode_100tx`` high, ``mean`` keeps the largest magnitude
+of the measurement instead of the average, and ``agc_mu`` is not used:
+
+``mean = max(m0, 8 * |h|)``
+
+so ``mean`` is 64 times a quarter of the peak magnitude in ADC LSB, and the
+PGA step below sets a quarter of the peak to the target. A mean magnitude is
+fooled by MLT-3 data that holds one level for long runs. Such data sits at the
+channel's full DC gain for most of its samples, and on ``tx100_100m`` its mean
+magnitude is about three times that of random frames with nearly the same
+peak. The mean-magnitude measurement set PGA code 10 on the baseline-wander
+stress pattern against 22 on random frames, which left the start's cursor
+preset far too small. The peak measurement sets code 22 on the stress pattern
+(``top_100tx_blw``) and 24 on random frames (``top_100tx_p100``).
+
 Two clocks after the last measurement clock the result is converted to its log
 and kept, referred to the line, in ``log_echo`` or ``log_far`` (10 bits each,
 reset 0, cleared by ``agc_clear``):
@@ -329,6 +344,13 @@ peak-to-mean ratio. A target of 8192 or less must be used. The register
 default of 16384 was chosen for a mean-square target and clips PAM-5 data on
 ``long_100m`` with the magnitude measurement.
 
+In 100BASE-TX mode the target is the square of a quarter of the peak, so a
+target of 8192 (0x2000) puts the measured peak at 362 LSB. MLT-3 data that
+holds one level for long runs peaks higher than the random frames on which the
+PGA may have been set. On ``tx100_100m`` random frames set code 24, and the
+baseline-wander stress pattern that follows them peaks at 469 LSB, 0.75 dB
+below full scale (``top_100tx_blw_link``).
+
 Saturation
 ----------
 
@@ -422,6 +444,11 @@ afe_agc_clip_in_step   the ADC clips from ``agc_set`` until after the apply cloc
                        clipped sample is counted and the clip limit stays at 31; three clipped
                        samples inside a later measurement keep the next code below the code at
                        which they clipped
+afe_agc_peak_100tx     build T with ``cfg_mode_100tx`` high: a far-end measurement and a step
+                       give the code and fine gain of a reference that keeps the largest
+                       magnitude, the code lies within 1.5 codes of the one that puts a
+                       quarter of the true peak at the target, and no sample clips in 20,000
+                       clocks afterwards
 afe_agc_provisional    the slave order: the far end alone and a provisional step, then the own
                        echo alone and the final step; the final code and fine gain equal the
                        reference, the code lies within 1.5 codes of the ideal code for the summed

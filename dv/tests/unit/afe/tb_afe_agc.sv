@@ -3,7 +3,9 @@
 `timescale 1ns / 1ps
 `include "alp_defines.vh"
 
-module tb_afe_agc;
+module tb_afe_agc #(
+    parameter integer BUILD_T = 0
+);
 
     localparam integer WATCHDOG = 600000;
     localparam integer PGA_LAT = 2;
@@ -28,6 +30,7 @@ module tb_afe_agc;
     logic [11:0] held_fine;
     logic [15:0] cfg_agc_target;
     logic        manual_en;
+    logic        mode_100tx;
 
     wire  [19:0] rx_dc;
     wire  [19:0] ffe_x;
@@ -40,7 +43,7 @@ module tb_afe_agc;
     always #8 clk = ~clk;
 
     alp_afe_ctl #(
-        .BUILD_T(0)
+        .BUILD_T(BUILD_T)
     ) dut (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -62,7 +65,7 @@ module tb_afe_agc;
         .held_pga         (held_pga),
         .held_fine        (held_fine),
         .cfg_loopback     (1'b0),
-        .cfg_mode_100tx   (1'b0),
+        .cfg_mode_100tx   (mode_100tx),
         .cfg_agc_target   (cfg_agc_target),
         .cfg_fine_init    (12'(FINE_INIT)),
         .cfg_pga_manual_en(manual_en),
@@ -119,6 +122,7 @@ module tb_afe_agc;
     // True mean magnitude at the ADC over the last window of each source
     real    true_sum;
     int     true_count;
+    real    true_peak;
     real    true_echo;
     real    true_far;
     int     true_echo_code;
@@ -192,6 +196,8 @@ module tb_afe_agc;
             if (i == 0 && (agc_meas_echo || agc_meas_far)) begin
                 true_sum += (gain * line_value >= 0.0) ? gain * line_value : -gain * line_value;
                 true_count++;
+                if (gain * line_value > true_peak) true_peak = gain * line_value;
+                if (-gain * line_value > true_peak) true_peak = -gain * line_value;
             end
             if (glitch_left > 0 || clip_burst) sample[i] = (i == 0) ? 10'h1ff : 10'h200;
             if (sample[i] == 10'h1ff || sample[i] == 10'h200) port_clips++;
@@ -233,7 +239,8 @@ module tb_afe_agc;
         if (update) begin
             level = (ref_base < 0) ? -ref_base - 1 : ref_base;
             start = ref_fresh ? 0 : ref_mean;
-            ref_mean = start + round_shift(level * 32 - start, agc_mu);
+            if (BUILD_T != 0 && mode_100tx) ref_mean = (8 * level > start) ? 8 * level : start;
+            else ref_mean = start + round_shift(level * 32 - start, agc_mu);
         end
         if (clip_inc != 0 && measuring && pga_code - 1 < ref_limit) ref_limit = (pga_code > 0) ? pga_code - 1 : 0;
         switching        = ref_update && measuring && (agc_meas_echo != ref_update_echo);
@@ -335,6 +342,7 @@ module tb_afe_agc;
         far_on = !echo;
         true_sum = 0.0;
         true_count = 0;
+        true_peak = 0.0;
         if (echo) agc_meas_echo = 1'b1;
         else agc_meas_far = 1'b1;
         run_clocks(MEAS_CLKS);
@@ -611,6 +619,7 @@ module tb_afe_agc;
         held_pga = 5'd0;
         held_fine = 12'd0;
         manual_en = 1'b0;
+        mode_100tx = 1'b0;
         cfg_agc_target = 16'd4096;
         echo_on = 1'b0;
         far_on = 1'b0;
@@ -711,6 +720,26 @@ module tb_afe_agc;
             $display("cycle %0d: code %0d after clipping at code %0d", cycle, pga_code, clip_code);
             if (pga_code >= clip_code) errors++;
             check_clip_count();
+        end else if (scenario == "peak") begin
+            // MLT-3 in 100BASE-TX mode: the far end's peak sets the code, a quarter of it at the target
+            if (BUILD_T == 0) begin
+                errors++;
+                $display("the peak scenario needs build T");
+            end
+            mode_100tx = 1'b1;
+            echo_rms   = 0.0;
+            far_rms    = 40.0;
+            dc_offset  = 2.0;
+            measure(1'b0);
+            ideal = real'(pga_code) + 8.0 * $ln($sqrt(6000.0) / (true_peak / 4.0)) / $ln(2.0);
+            $display("far end peak %.1f, mean magnitude %.1f at code %0d", true_peak, true_far, pga_code);
+            gain_step(6000, move);
+            $display("peak code %0d, ideal %.2f for a quarter of the peak at the target", pga_code, ideal);
+            if (real'(pga_code) > ideal + 1.5 || real'(pga_code) < ideal - 1.5) begin
+                errors++;
+                $display("code too far from the ideal");
+            end
+            check_clean(20000);
         end else if (scenario == "provisional") begin
             // Slave order: far end alone and a provisional step, then the own echo and the final step
             echo_rms  = 40.0;
