@@ -559,7 +559,8 @@ Register    Bits    Field         Access Reset  Meaning
 ACQ_CTRL    7:4     WINDOW        RW     10     check window of 2^WINDOW clocks (4 to 15,
                                                 smaller values read as 4)
 ACQ_CTRL    11:8    ZERO_BAND     RW     3      zero-decision band, +-2^-ZERO_BAND of the
-                                                window's symbols around one half
+                                                window's symbols around one half, upper
+                                                bound only in 100BASE-TX mode
 ACQ_CTRL    15:12   RETRIES       RW     3      retries in one attempt before a restart
 ACQ_CTRL    19:16   KA            RW     6      anchor gain shift of every pair's detector
 ACQ_CTRL    23:20   DD_WINDOWS    RW     5      windows from a pair's start to its check

@@ -385,6 +385,7 @@ module alp_seq (
         .cfg_retries     (cfg_acq_retries),
         .cfg_dd_windows  (cfg_acq_dd_windows),
         .cfg_check_thresh(cfg_acq_check),
+        .zero_upper      (cfg_mode_100tx),
         .used_pairs      (used_pairs),
         .lead_pair       (lead_pair),
         .run             (acq_run),

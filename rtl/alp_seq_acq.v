@@ -10,6 +10,7 @@ module alp_seq_acq (
     input  wire [                          3:0] cfg_retries,
     input  wire [                          3:0] cfg_dd_windows,
     input  wire [       `ALP_ACQ_THRESH_W-1:0] cfg_check_thresh,
+    input  wire                                 zero_upper,
     input  wire [               `ALP_PAIRS-1:0] used_pairs,
     input  wire [               `ALP_PAIRS-1:0] lead_pair,
     input  wire                                 run,
@@ -141,7 +142,8 @@ module alp_seq_acq (
             assign deviation      = zeros_reg - zero_half;
             assign deviation_abs  = deviation[ZERO_W-1] ? -deviation : deviation;
             assign power_check[p] = power_reg < check_limit;
-            assign zeros_ok[p]    = deviation_abs <= zero_band;
+            // Accept any share below the band in 100BASE-TX, whose data can hold one level for long runs
+            assign zeros_ok[p]    = (zero_upper & deviation[ZERO_W-1]) | (deviation_abs <= zero_band);
         end
     endgenerate
 

@@ -438,6 +438,14 @@ of the three-level slicer error: the magnitude in 1/16 slicer units (a one's
 complement magnitude of ``eq_err`` shifted right by 3), clamped at 31 and
 squared, compared with the threshold times the window length.
 
+In 100BASE-TX mode (``zero_upper`` of alp_seq_acq, which alp_seq drives from
+``cfg_mode_100tx``) the band has no lower bound, and *Z* passes when it is at
+most *N*/2 + *N* / 2^(``cfg_acq_zero_band``). Scrambled idle and random frames
+send zero half the time, but a frame can hold one MLT-3 level for long runs,
+and the baseline-wander stress pattern of ``top_100tx_blw`` sends only 17
+percent zeros. A pair that decides such frames correctly must pass, and a pair
+that collapsed to zero output still fails.
+
 The slave starts pair A alone (the receive pair in 100BASE-TX mode), and the
 common timing loop runs on its detector alone from the clock after its
 ``tim_pair_start``: ``tim_loop_run`` rises and ``tim_common_mask`` holds pair
@@ -994,6 +1002,9 @@ offset loop steps the code now and then. The windows are 16 clocks.
      - error powers 9 and 16 against a threshold of 16 and zero counts 20,
        16, 21 and 12 of 32 against a band of 4: pairs A and D pass, B and C
        are retried
+   * - master, zero band without a lower bound
+     - ``zero_upper`` high, as in 100BASE-TX mode, zero counts 20, 21, 4 and
+       0 of 32 against a band of 4: pairs A, C and D pass, B is retried
    * - slave, freeze in the start of pairs B to D
      - no adaptation, no offset loop and no state change while frozen, done
        after it

@@ -24,6 +24,7 @@ module tb_seq_acq;
     logic clk = 1'b0;
     logic rst_n = 1'b0;
     logic [3:0] cfg_retries = 4'd2;
+    logic zero_upper = 1'b0;
     logic [3:0] cfg_dd_windows = 4'd2;
     logic [NP-1:0] used_pairs = 4'b1111;
     logic [NP-1:0] lead_pair = 4'b0001;
@@ -58,6 +59,7 @@ module tb_seq_acq;
         .cfg_retries     (cfg_retries),
         .cfg_dd_windows  (cfg_dd_windows),
         .cfg_check_thresh(10'd16),
+        .zero_upper      (zero_upper),
         .used_pairs      (used_pairs),
         .lead_pair       (lead_pair),
         .run             (run),
@@ -369,6 +371,21 @@ module tb_seq_acq;
         note(passed == 4'b1001, "pairs A and D must pass and B and C fail");
         note(retries >= 2, "pairs B and C were not retried");
         end_scenario();
+
+        // The 100BASE-TX zero band has no lower bound: zeros up to 16 + 4 of 32 pass
+        @(negedge clk);
+        zero_upper = 1'b1;
+        for (int p = 0; p < NP; p++) plan[p].push_back(FIXED);
+        for (int k = 0; k < 4; k++) plan[1].push_back(FIXED);
+        fixed_magnitude = '{0, 0, 0, 0};
+        fixed_zeros = '{20, 21, 4, 0};
+        start_scenario("master, zero band without a lower bound", 1'b1, 1'b0);
+        repeat (20 * WINDOW) @(posedge clk);
+        $display("tb_seq_acq: passed %b, retries %0d", passed, retries);
+        note(passed == 4'b1101, "pairs A, C and D must pass and B fail");
+        note(retries >= 1, "pair B was not retried");
+        end_scenario();
+        zero_upper = 1'b0;
 
         // Freeze stops adaptation and the offset loops and holds the states
         @(negedge clk);
