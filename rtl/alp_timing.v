@@ -21,6 +21,7 @@ module alp_timing (
     input  wire [              `ALP_PAIRS-1:0] offset_run,
     input  wire [              `ALP_PAIRS-1:0] pair_start,
     input  wire [              `ALP_PAIRS-1:0] pair_retry,
+    input  wire [              `ALP_PAIRS-1:0] cursor_hold,
     input  wire [              `ALP_PAIRS-1:0] energy_det,
     input  wire                                held_load,
     input  wire [ `ALP_PAIRS*`ALP_PHASE_W-1:0] held_phase,
@@ -184,7 +185,12 @@ module alp_timing (
             // Count the anchor hold-off from the pair's start
             assign holdoff_next = pair_start[p] ? {HOLDOFF_W{1'b0}} :
                                   (holdoff_reg == HOLDOFF_END) ? HOLDOFF_END : holdoff_reg + 1'b1;
-            assign following    = offset_active[p] & (holdoff_next < HOLDOFF_END);
+
+            // Follow the tilt through a whole 100BASE-TX start as well. On long runs of one MLT-3
+            // level the start's FFE moves its tilt far from the preset's, and an anchor on that
+            // reference runs the common loop to its limit.
+            assign following    = (offset_active[p] & (holdoff_next < HOLDOFF_END)) |
+                                  (cfg_mode_100tx & pair_used[p] & cursor_hold[p]);
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -196,7 +202,7 @@ module alp_timing (
                 end
             end
 
-            // Take the anchor reference at the start, and follow the tilt while the offset loop is held off
+            // Take the anchor reference at the start, and follow the tilt while it is held off
             always @(posedge clk) begin
                 if (!rst_n) begin
                     tilt_ref_reg <= {TILT_W{1'b0}};

@@ -380,6 +380,7 @@ module alp_top #(
         .offset_run       (tim_offset_run),
         .pair_start       (tim_pair_start),
         .pair_retry       (tim_pair_retry),
+        .cursor_hold      (ffe_hold),
         .energy_det       (energy_det),
         .held_load        (held_load),
         .held_phase       (cfg_held_phase),

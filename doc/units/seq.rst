@@ -426,7 +426,9 @@ FFE tilt of that clock. A pair whose offset loop runs goes on taking the tilt
 into its reference over the anchor hold-off, so its reference is the tilt of
 the hold-off's last clock (see *Timing recovery*, Detector). ``ffe_hold`` is
 high on a pair in the clear and training states, so the cursor stays at its
-preset until the pair passes.
+preset until the pair passes. alp_timing takes ``ffe_hold`` as its
+``cursor_hold``, and in 100BASE-TX mode the receive pair's reference follows
+the tilt until the pair passes.
 
 The check of a window passes when the error power is below
 ``cfg_acq_check`` and the number of zero decisions *Z* over the window's

@@ -39,6 +39,7 @@ Port                     Dir    Bits    Meaning
 ``offset_run``           in     4       per pair, the pair's offset loop runs this clock
 ``pair_start``           in     4       per pair, one-clock pulse at the start of acquisition
 ``pair_retry``           in     4       per pair, one-clock pulse: walk the code a quarter symbol on
+``cursor_hold``          in     4       per pair, the pair's start holds its FFE cursor (100BASE-TX only)
 ``energy_det``           in     4       per pair, energy detected on the pair
 ``held_load``            in     1       load ``held_phase`` and ``held_freq``
 ``held_phase``           in     4x7     held codes, pair A in the low bits
@@ -103,12 +104,22 @@ which otherwise counts up by one per clock and stops at 1,024. In a clock in
 which the pair's offset loop runs (see Offset loops) and *H_p*, after this
 clock's update, is below 1,024, *R_p* takes ``ffe_tilt`` of that clock and
 *A_p* is zero in the *D_p* formed there. The pair whose code the common loop
-steers (pair A in slave role, the receive pair in 100BASE-TX slave mode) has
+steers in gigabit mode (pair A in slave role) has
 no offset loop, so its anchor acts from the clock after its ``pair_start``
 with the tilt of the cursor preset as *R_p*. An offset pair that starts with
 its loop running follows the tilt for 1,024 clocks, the clock of the pulse
 included, and then holds *R_p* at the tilt of the last of them. After a core
 reset *A_p* is zero until the pair's first ``pair_start``.
+
+In 100BASE-TX mode the receive pair's *R_p* also takes ``ffe_tilt`` in every
+clock in which its ``cursor_hold`` bit is high, with *A_p* zero there, in
+either role. The anchor then acts from the clock after the pair passes its
+acquisition check, with the tilt that its FFE reached in the start as the
+reference. MLT-3 data that holds one level for long runs lets the start's FFE
+fit the runs' DC with the taps around the cursor, so its tilt moves far from
+the preset's. With the preset's tilt as the reference, the anchor ran the
+common loop to the limit of its integral term on the baseline-wander stress
+pattern (``top_100tx_blw``).
 
 The preset's tilt suits pair A, which without an anchor from its start lets
 the loop frequency run off while its equalizer converges on the 100 m cases.
@@ -380,6 +391,13 @@ timing_anchor_holdoff           master role, pair D with zero slicer errors so t
                                 offset loop running and no ``pair_start``, a tilt step after 1,200
                                 clocks leaves code D still for 300 clocks, and so does the next
                                 200 clocks from a ``pair_start``
+timing_anchor_follow_100tx      100BASE-TX master with receive pair B and zero slicer errors, so that
+                                its anchor alone drives its offset loop: a tilt step of +640 after
+                                the 1,024-clock hold-off, with ``cursor_hold`` of pair B still high,
+                                leaves code B still, and a step of -640 once it falls moves code B
+                                down 20 to 40 codes in 200 clocks. With ``cfg_mode_100tx`` low, a
+                                held cursor on pair D leaves its anchor on after the hold-off, and
+                                a step of -640 moves code D down 20 to 40 codes in 200 clocks
 timing_loop_clear               +200 ppm slave: after the lock a retry of pair B, and a retry of pair
                                 A in the clock of its ``pair_start``, leave ``loop_freq`` within
                                 10 % of 3355, a retry of pair A alone sets it to 0 in the next

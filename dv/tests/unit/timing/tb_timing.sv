@@ -35,6 +35,7 @@ module tb_timing;
     logic [ 3:0] offset_run;
     logic [ 3:0] pair_start;
     logic [ 3:0] pair_retry;
+    logic [ 3:0] cursor_hold;
     logic [ 3:0] energy_det;
     logic        held_load;
     logic [27:0] held_phase;
@@ -66,6 +67,7 @@ module tb_timing;
         .offset_run     (offset_run),
         .pair_start     (pair_start),
         .pair_retry     (pair_retry),
+        .cursor_hold    (cursor_hold),
         .energy_det     (energy_det),
         .held_load      (held_load),
         .held_phase     (held_phase),
@@ -592,6 +594,42 @@ module tb_timing;
         expect_true(move == 0, "the anchor acted in the hold-off after a start");
     endtask
 
+    task automatic scenario_follow_100tx();
+        int move;
+
+        // Let the anchor alone drive the receive pair's offset loop, with its cursor held past the hold-off
+        rx_pair      = 2'd1;
+        quiet_err[1] = 1'b1;
+        offset_run   = 4'b0010;
+        pair_start   = 4'b0010;
+        cursor_hold  = 4'b0010;
+        hold_codes(4'b0010);
+        repeat (1200) tick();
+        tilt_offset[1] = 640;
+        repeat (300) tick();
+        report("cursor held");
+        held_check = 4'b0000;
+
+        // The reference holds the tilt of the last held clock, so a tilt step now drives the code
+        cursor_hold    = 4'b0000;
+        tilt_offset[1] = 0;
+        run_move(1, 200, move);
+        $display("code B moved %0d codes in 200 clocks after a tilt step of -640, expected -20 to -40", move);
+        expect_true(move <= -20 && move >= -40, "the anchor did not act after the cursor was released");
+
+        // In gigabit mode a held cursor leaves the hold-off as it is
+        mode_100tx     = 1'b0;
+        quiet_err[3]   = 1'b1;
+        offset_run     = 4'b1000;
+        pair_start     = 4'b1000;
+        cursor_hold    = 4'b1000;
+        repeat (1200) tick();
+        tilt_offset[3] = -640;
+        run_move(3, 200, move);
+        $display("gigabit: code D moved %0d codes in 200 clocks with its cursor held, expected -20 to -40", move);
+        expect_true(move <= -20 && move >= -40, "a held cursor stopped the anchor in gigabit mode");
+    endtask
+
     task automatic scenario_clear();
         slave_lock(0);
         check_frequency();
@@ -694,6 +732,7 @@ module tb_timing;
         pair_retry  = 4'b0000;
         energy_det  = 4'b1111;
         held_load   = 1'b0;
+        cursor_hold = 4'b0000;
         load_clock  = 1'b0;
         held_check  = 4'b0000;
         held_phase  = 28'd0;
@@ -715,6 +754,7 @@ module tb_timing;
             "anchor":       scenario_anchor();
             "reset":        scenario_reset();
             "holdoff":      scenario_holdoff();
+            "follow_100tx": scenario_follow_100tx();
             "clear":        scenario_clear();
             "hold_average": scenario_hold_average();
             default:        $fatal(1, "FAIL: unknown scenario %s", scenario);
