@@ -3,8 +3,9 @@
 `include "alp_defines.vh"
 
 module alp_afe_agc #(
-    parameter integer BASE_W = 12,
-    parameter integer MULT_W = 9
+    parameter integer BASE_W  = 12,
+    parameter integer MULT_W  = 9,
+    parameter integer BUILD_T = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -98,6 +99,7 @@ module alp_afe_agc #(
     wire [   MEAN_W-1:0] mean_next;
     wire [   MEAN_W-1:0] peak_level;
     wire [   MEAN_W-1:0] peak_next;
+    wire [   MEAN_W-1:0] level_next;
 
     // Logs and code choice
     wire [ LOG_IN_W-1:0] log_in;
@@ -250,6 +252,14 @@ module alp_afe_agc #(
     assign peak_level = {{(MEAN_W - LEVEL_W - PEAK_SHIFT) {1'b0}}, level, {PEAK_SHIFT{1'b0}}};
     assign peak_next  = (peak_level > mean_start) ? peak_level : mean_start;
 
+    generate
+        if (BUILD_T != 0) begin : g_peak
+            assign level_next = peak_mode ? peak_next : mean_next;
+        end else begin : g_mean
+            assign level_next = mean_next;
+        end
+    endgenerate
+
     always @(posedge clk) begin
         if (!rst_n) begin
             update_reg       <= 1'b0;
@@ -363,7 +373,7 @@ module alp_afe_agc #(
             scale_en_reg <= 1'b0;
         end else begin
             if (update) begin
-                mean_reg <= peak_mode ? peak_next : mean_next;
+                mean_reg <= level_next;
             end
 
             if (held_load) begin

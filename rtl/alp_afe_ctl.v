@@ -292,21 +292,11 @@ module alp_afe_ctl #(
         end
     end
 
-    // Measure the level by its peak in 100BASE-TX mode
-    wire peak_mode;
-
-    generate
-        if (BUILD_T != 0) begin : g_peak_mlt3
-            assign peak_mode = cfg_mode_100tx;
-        end else begin : g_peak_1000t
-            assign peak_mode = 1'b0;
-        end
-    endgenerate
-
-    // Level measurement, PGA steps and fine gain
+    // Level measurement, PGA steps and fine gain, by the peak in 100BASE-TX mode
     alp_afe_agc #(
-        .BASE_W(LEVEL_W),
-        .MULT_W(FINE_MULT_W)
+        .BASE_W (LEVEL_W),
+        .MULT_W (FINE_MULT_W),
+        .BUILD_T(BUILD_T)
     ) u_agc (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -318,7 +308,7 @@ module alp_afe_ctl #(
         .agc_meas_echo    (agc_meas_echo),
         .agc_meas_far     (agc_meas_far),
         .agc_set          (agc_set),
-        .peak_mode        (peak_mode),
+        .peak_mode        (cfg_mode_100tx),
         .gain_hold        (gain_hold),
         .held_load        (held_load),
         .held_pga         (held_pga),

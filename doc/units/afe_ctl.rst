@@ -396,6 +396,12 @@ yosys -q -c syn/synth.tcl``, read with ``syn/area_report.py``. Of one instance,
 (``alp_afe_agc``) 11,300 um^2. The two fine-gain multipliers, the DC and
 baseline-wander loops and the sample subtractions take the rest.
 
+The peak measurement of 100BASE-TX mode is generated in build T alone, so the
+build G netlist has none of it. Synthesized with the command above, the unit
+measures 44,120 um^2 with this page's logic against 43,895 um^2 before it. The
+difference lies entirely in ``alp_afe_agc`` and was not traced. Build T was
+not synthesized.
+
 At the slow corner before placement (OpenSTA with ``syn/sta_unit.tcl`` on the
 netlist of the command above), the longest path into ``ffe_x`` takes 9.2 ns
 and the DC loop 9.9 ns of the 16 ns clock. The longest path of the unit runs
