@@ -343,31 +343,6 @@ Failing tests
        or retry of the master's W2 start. The clipping and saturation checks of
        the r_max case and the retrain after a reset of the master are
        therefore not shown.
-   * - ``top_100tx_blw``
-     - Long list. With the baseline-wander pattern from the far end's first
-       frame (runs of up to 57 symbols at one level, a running sum of the
-       levels of up to 10,376 over 34 frames) build T as 100BASE-TX slave
-       (seed 53, +100 ppm) fails its acquisition check in every attempt and
-       restarts with reason 14 (acquisition) about every 49,000 clocks, with
-       code A at a different value at every restart, so there is no link
-       within 262,144 clocks. An earlier revision restarted with reason 1
-       (energy) every 81,900 clocks instead. Switched on
-       after the link (``top_100tx_blw_link``), the same pattern is decided
-       without error, so the receiver tracks it but does not acquire on it.
-       A trial revision traced two causes and was not kept, because the
-       test still failed with it and its sequencer change made the sequencer
-       progress proof run 2,698 s, past the runner's limit of 1,200 s. The
-       mean-magnitude AGC sets PGA code 10 on the stress frames where random
-       frames get 22, and the baseline loop, running on all-zero decisions,
-       removes the frames' DC and holds the pair at zero decisions. With a
-       peak measurement (5/16 of the largest magnitude of each step) and the
-       baseline loop held until the check passes, the PGA reached code 19
-       and the pair decided 17 to 24 percent zeros, but the error stayed at
-       about 0.4 slicer units rms against the check's 0.32, while code A ran
-       away with the sign of each frame's level (1,000 to 1,800 steps per
-       2,048 clocks, against about 55 for random frames). The likely path,
-       not confirmed, is the FFE-tilt anchor, which moves as the FFE fits the
-       frames' DC.
 
 Targets
 -------
@@ -1017,6 +992,24 @@ Weaknesses
   ``top_100tx_p100`` does. It is therefore no figure of the link, and no test
   gives the SNR of two build T ends in 100BASE-TX mode. The test passes on its
   symbol compare, which found no error.
+* A build T slave that acquires on the baseline-wander stress pattern
+  (``top_100tx_blw``) decides it without error but at a slicer SNR of
+  20.1 dB, against 35.6 dB when the same pattern follows a link on random
+  frames (``top_100tx_blw_link``). A likely cause, not confirmed, is that an
+  FFE trained on long runs of one level sees little but their DC, which
+  leaves its taps around the cursor poorly set.
+* In 100BASE-TX mode the peak measurement of the AGC sees on random frames
+  a smaller peak than a later frame with long runs of one level reaches. With
+  the default AGC.TARGET, random frames on ``tx100_100m`` set PGA code 24,
+  and the stress pattern that follows in ``top_100tx_blw_link`` then peaks at
+  469 LSB, 0.75 dB below the ADC's full scale. A stronger channel or a
+  measurement that catches a lower peak would clip such frames. A lower
+  AGC.TARGET in 100BASE-TX mode gives more headroom and was not tried.
+* The replay's timing unit does not follow the 100BASE-TX rules that this
+  revision adds to *Timing recovery* (the anchor reference that follows the
+  tilt while the receive pair's cursor is held) and to *Startup sequencer*
+  (the zero band without a lower bound in 100BASE-TX mode), and
+  ``replay_100tx_m100`` was not rerun on this revision.
 * The shaping FIR keeps its taps in 100BASE-TX mode, so a build T whose
   TX_SHAPE is left at the reset value, instead of the value that the interface
   page recommends for this mode, sends MLT-3 at about half the standard's

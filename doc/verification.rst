@@ -1151,15 +1151,18 @@ Test                               Result     Figure or reason
                                               start fails on all four pairs
 ``tb_pcs_source_mlt3``             pass       290,320 symbols and 32 whole frames decoded,
                                               zero share 0.500
-``top_100tx_p100``                 pass       65,584 symbols without error, SNR 38.5 dB,
-                                              loop at -101.45 ppm
+``top_100tx_p100``                 pass       PGA code 24, 65,584 symbols without error,
+                                              SNR 39.3 dB, loop at -99.66 ppm
 ``top_100tx_m100``                 pass       65,578 symbols without error, SNR 38.6 dB,
                                               loop at +99.24 ppm
 ``top_100tx_blw_link``             pass       runs of 57 symbols at one level, 65,584
-                                              symbols without error, SNR 36.4 dB, loop at
-                                              -99.54 ppm
-``top_100tx_blw``                  fail       the pattern from the start: no link, the
-                                              check fails in every attempt (reason 14)
+                                              symbols without error, SNR 35.6 dB, loop at
+                                              -99.90 ppm
+``top_100tx_blw``                  pass       the pattern from the start: PGA code 22, the
+                                              check passes in the first attempt, link at
+                                              the end of the first W1, 65,584 symbols
+                                              without error, SNR 20.1 dB, loop at -99.42
+                                              ppm
 ``top_100tx_b2b``                  pass       link at clock 91,704, 65,568 and 65,570
                                               symbols without error, slave loop at +100.49
                                               ppm; the printed SNR (22.5 dB at the master,
