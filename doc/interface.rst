@@ -470,7 +470,9 @@ trained FFE about 130, and a silent far end in link leaves the residual echo,
 NEXT and noise, so the defaults of 16 and 12 lie between with margin.
 AGC.TARGET is the square of the mean magnitude of the ADC samples that
 *Converter control* aims at, and the default of 0x2000 leaves PAM-5 data
-1.2 dB below ADC clipping on the 100 m-class channel. While
+1.2 dB below ADC clipping on the 100 m-class channel. In 100BASE-TX mode it
+is the square of a quarter of the largest magnitude instead, so the default
+puts the measured peak at 362 LSB. While
 AGC.PGA_MANUAL_EN is set, every pair's PGA code is AGC.PGA_MANUAL from the
 clock after the write, in idle and in training alike. The one exception is a
 running cable diagnostic, which uses its own code (see `Cable diagnostics`_). FFE_INIT uses the FFE
