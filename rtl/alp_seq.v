@@ -3,7 +3,9 @@
 `include "alp_defines.vh"
 `include "alp_seq_states.vh"
 
-module alp_seq (
+module alp_seq #(
+    parameter integer BUILD_T = 0
+) (
     input  wire                                          clk,
     input  wire                                          rst_n,
     input  wire                                          cfg_link_en,
@@ -377,7 +379,9 @@ module alp_seq (
 
     assign lead_pair = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b0001;
 
-    alp_seq_acq u_acq (
+    alp_seq_acq #(
+        .BUILD_T(BUILD_T)
+    ) u_acq (
         .clk             (clk),
         .rst_n           (rst_n),
         .cfg_check_log2  (cfg_acq_log2),

@@ -2,7 +2,9 @@
 
 `include "alp_defines.vh"
 
-module alp_seq_acq (
+module alp_seq_acq #(
+    parameter integer BUILD_T = 0
+) (
     input  wire                                 clk,
     input  wire                                 rst_n,
     input  wire [                          3:0] cfg_check_log2,
@@ -142,8 +144,14 @@ module alp_seq_acq (
             assign deviation      = zeros_reg - zero_half;
             assign deviation_abs  = deviation[ZERO_W-1] ? -deviation : deviation;
             assign power_check[p] = power_reg < check_limit;
-            // Accept any share below the band in 100BASE-TX, whose data can hold one level for long runs
-            assign zeros_ok[p]    = (zero_upper & deviation[ZERO_W-1]) | (deviation_abs <= zero_band);
+
+            // Accept any share below the band in 100BASE-TX, whose data can hold one level for long
+            // runs. The rule is generated in build T alone, which keeps the sequencer proof at its size.
+            if (BUILD_T != 0) begin : g_zeros_mlt3
+                assign zeros_ok[p] = (zero_upper & deviation[ZERO_W-1]) | (deviation_abs <= zero_band);
+            end else begin : g_zeros_1000t
+                assign zeros_ok[p] = deviation_abs <= zero_band;
+            end
         end
     endgenerate
 

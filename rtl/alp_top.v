@@ -453,7 +453,9 @@ module alp_top #(
     );
 
     // Startup sequencer
-    alp_seq u_seq (
+    alp_seq #(
+        .BUILD_T(BUILD_T)
+    ) u_seq (
         .clk              (clk),
         .rst_n            (core_rst_n),
         .cfg_link_en      (cfg_link_en),

@@ -440,13 +440,13 @@ of the three-level slicer error: the magnitude in 1/16 slicer units (a one's
 complement magnitude of ``eq_err`` shifted right by 3), clamped at 31 and
 squared, compared with the threshold times the window length.
 
-In 100BASE-TX mode (``zero_upper`` of alp_seq_acq, which alp_seq drives from
-``cfg_mode_100tx``) the band has no lower bound, and *Z* passes when it is at
-most *N*/2 + *N* / 2^(``cfg_acq_zero_band``). Scrambled idle and random frames
-send zero half the time, but a frame can hold one MLT-3 level for long runs,
-and the baseline-wander stress pattern of ``top_100tx_blw`` sends only 17
-percent zeros. A pair that decides such frames correctly must pass, and a pair
-that collapsed to zero output still fails.
+In 100BASE-TX mode of build T (``zero_upper`` of alp_seq_acq, which alp_seq
+drives from ``cfg_mode_100tx``) the band has no lower bound, and *Z* passes
+when it is at most *N*/2 + *N* / 2^(``cfg_acq_zero_band``). Scrambled idle and
+random frames send zero half the time, but a frame can hold one MLT-3 level
+for long runs, and the baseline-wander stress pattern of ``top_100tx_blw``
+sends only 17 percent zeros. A pair that decides such frames correctly must
+pass, and a pair that collapsed to zero output still fails.
 
 The slave starts pair A alone (the receive pair in 100BASE-TX mode), and the
 common timing loop runs on its detector alone from the clock after its
@@ -1051,6 +1051,15 @@ follows a full quiet time, and a restart reaches W1 through the quiet state.
 ``formal_seq_progress`` proves the same rules for every input sequence that
 its harness allows, at a reduced timer unit, as *Verification*, Formal proofs,
 describes.
+The harness instantiates alp_seq with ``BUILD_T`` at 0, in which the zero band
+of the acquisition check keeps its lower bound in 100BASE-TX mode too. Build T
+generates the rule without it, which only changes which decisions pass a
+check, and the harness leaves the decisions free, so the proof covers every
+order of passes and failures either rule can give. The proof of build G
+searches clause for clause as it did before the rule. With the rule in every
+build, the proof took 1,605 s at a load average near 20, past the runner's
+limit of 1,200 s, and a second run at a load near 10 had not finished after
+7 minutes, where the sequencer without the rule passed in 187 s.
 
 The review case of the training pattern (different PRBS polynomials for master
 and slave) belongs to alp_tx and is tested there. This testbench checks the

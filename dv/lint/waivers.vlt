@@ -7,6 +7,8 @@ lint_off -rule LATCH -file "*rtl/alp_clock_gate.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_afe_ctl.v" -match "*'cfg_mode_100tx'*"
 // alp_afe_agc.v: the peak measurement of 100BASE-TX mode exists in build T alone, so its mode input and values are unused in build G
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_afe_agc.v" -match "*peak*"
+// alp_seq_acq.v: the zero band without a lower bound exists in build T alone, so its select is unused in build G
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_seq_acq.v" -match "*'zero_upper'*"
 // A canceller core reads only the line positions that its taps and the update alignment reach
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alp_canc_core.v" -match "*'line'*"
 // The NEXT cancellers have ten lanes and read only the first ten words of the transfer bus

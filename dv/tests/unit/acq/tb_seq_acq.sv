@@ -51,7 +51,9 @@ module tb_seq_acq;
     wire failed;
     wire [3:0] retries;
 
-    alp_seq_acq dut (
+    alp_seq_acq #(
+        .BUILD_T(1)
+    ) dut (
         .clk             (clk),
         .rst_n           (rst_n),
         .cfg_check_log2  (4'(LOG2)),
