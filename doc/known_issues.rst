@@ -985,8 +985,8 @@ Weaknesses
   simulation, which together held up to 11.5 GB (1.46 GB in the largest).
   On a machine that cannot spare that much, a process can be killed for
   memory, and the test then fails with ``replay cannot run``.
-* The slicer SNR that ``top_100tx_b2b`` prints (22.5 dB at the master and
-  20.2 dB at the slave) is taken over the whole run from link enable, with the
+* The slicer SNR that ``top_100tx_b2b`` prints (20.4 dB at the master and
+  19.7 dB at the slave) is taken over the whole run from link enable, with the
   quiet, listening and acquisition clocks in it, because the test clears the
   probe statistics only at its start and not before the compare as
   ``top_100tx_p100`` does. It is therefore no figure of the link, and no test

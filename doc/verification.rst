@@ -1153,8 +1153,8 @@ Test                               Result     Figure or reason
                                               zero share 0.500
 ``top_100tx_p100``                 pass       PGA code 24, 65,584 symbols without error,
                                               SNR 39.3 dB, loop at -99.66 ppm
-``top_100tx_m100``                 pass       65,578 symbols without error, SNR 38.6 dB,
-                                              loop at +99.24 ppm
+``top_100tx_m100``                 pass       65,584 symbols without error, SNR 38.2 dB,
+                                              loop at +99.18 ppm
 ``top_100tx_blw_link``             pass       runs of 57 symbols at one level, 65,584
                                               symbols without error, SNR 35.6 dB, loop at
                                               -99.90 ppm
@@ -1163,14 +1163,15 @@ Test                               Result     Figure or reason
                                               the end of the first W1, 65,584 symbols
                                               without error, SNR 20.1 dB, loop at -99.42
                                               ppm
-``top_100tx_b2b``                  pass       link at clock 91,704, 65,568 and 65,570
-                                              symbols without error, slave loop at +100.49
-                                              ppm; the printed SNR (22.5 dB at the master,
-                                              20.2 dB at the slave) covers the whole run,
+``top_100tx_b2b``                  pass       link at clock 97,848, 65,568 and 65,570
+                                              symbols without error, slave loop at +101.03
+                                              ppm; the printed SNR (20.4 dB at the master,
+                                              19.7 dB at the slave) covers the whole run,
                                               acquisition included, because the test clears
                                               the statistics only at its start
 ``replay_100tx_m100``              pass       7,862,320 pair slice output values of the
-                                              ``top_100tx_m100`` run match the model
+                                              ``top_100tx_m100`` run match the model (not
+                                              rerun on the present 100BASE-TX start)
 =================================  =========  ==================================================
 
 The failures are described on the known-issues page.
