@@ -3,8 +3,9 @@
 `include "alp_defines.vh"
 
 module alp_afe_agc #(
-    parameter integer BASE_W = 12,
-    parameter integer MULT_W = 9
+    parameter integer BASE_W  = 12,
+    parameter integer MULT_W  = 9,
+    parameter integer BUILD_T = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -16,6 +17,7 @@ module alp_afe_agc #(
     input  wire                   agc_meas_echo,
     input  wire                   agc_meas_far,
     input  wire                   agc_set,
+    input  wire                   peak_mode,
     input  wire                   gain_hold,
     input  wire                   held_load,
     input  wire [ `ALP_PGA_W-1:0] held_pga,
@@ -37,6 +39,7 @@ module alp_afe_agc #(
     localparam integer LEVEL_W = BASE_W;
     localparam integer MEAN_FRAC = 5;
     localparam integer MEAN_W = LEVEL_W + MEAN_FRAC;
+    localparam integer PEAK_SHIFT = 3;
     localparam integer TARGET_W = 16;
     localparam integer LOG_IN_W = MEAN_W;
     localparam [4:0] LOG_TOP = 5'd16;
@@ -94,6 +97,9 @@ module alp_afe_agc #(
     wire                 switching;
     wire [   MEAN_W-1:0] mean_start;
     wire [   MEAN_W-1:0] mean_next;
+    wire [   MEAN_W-1:0] peak_level;
+    wire [   MEAN_W-1:0] peak_next;
+    wire [   MEAN_W-1:0] level_next;
 
     // Logs and code choice
     wire [ LOG_IN_W-1:0] log_in;
@@ -242,6 +248,18 @@ module alp_afe_agc #(
         .updated(mean_next)
     );
 
+    // Keep the largest magnitude in peak mode, scaled to a quarter of it in the mean's units
+    assign peak_level = {{(MEAN_W - LEVEL_W - PEAK_SHIFT) {1'b0}}, level, {PEAK_SHIFT{1'b0}}};
+    assign peak_next  = (peak_level > mean_start) ? peak_level : mean_start;
+
+    generate
+        if (BUILD_T != 0) begin : g_peak
+            assign level_next = peak_mode ? peak_next : mean_next;
+        end else begin : g_mean
+            assign level_next = mean_next;
+        end
+    endgenerate
+
     always @(posedge clk) begin
         if (!rst_n) begin
             update_reg       <= 1'b0;
@@ -355,7 +373,7 @@ module alp_afe_agc #(
             scale_en_reg <= 1'b0;
         end else begin
             if (update) begin
-                mean_reg <= mean_next;
+                mean_reg <= level_next;
             end
 
             if (held_load) begin

@@ -3,7 +3,9 @@
 `include "alp_defines.vh"
 `include "alp_seq_states.vh"
 
-module alp_seq (
+module alp_seq #(
+    parameter integer BUILD_T = 0
+) (
     input  wire                                          clk,
     input  wire                                          rst_n,
     input  wire                                          cfg_link_en,
@@ -379,7 +381,9 @@ module alp_seq (
 
     assign lead_pair = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b0001;
 
-    alp_seq_acq u_acq (
+    alp_seq_acq #(
+        .BUILD_T(BUILD_T)
+    ) u_acq (
         .clk             (clk),
         .rst_n           (rst_n),
         .cfg_check_log2  (cfg_acq_log2),
@@ -387,6 +391,7 @@ module alp_seq (
         .cfg_retries     (cfg_acq_retries),
         .cfg_dd_windows  (cfg_acq_dd_windows),
         .cfg_check_thresh(cfg_acq_check),
+        .zero_upper      (cfg_mode_100tx),
         .used_pairs      (used_pairs),
         .lead_pair       (lead_pair),
         .run             (acq_run),

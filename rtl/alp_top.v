@@ -382,6 +382,7 @@ module alp_top #(
         .offset_run       (tim_offset_run),
         .pair_start       (tim_pair_start),
         .pair_retry       (tim_pair_retry),
+        .cursor_hold      (ffe_hold),
         .energy_det       (energy_det),
         .held_load        (held_load),
         .held_phase       (cfg_held_phase),
@@ -454,7 +455,9 @@ module alp_top #(
     );
 
     // Startup sequencer
-    alp_seq u_seq (
+    alp_seq #(
+        .BUILD_T(BUILD_T)
+    ) u_seq (
         .clk              (clk),
         .rst_n            (core_rst_n),
         .cfg_link_en      (cfg_link_en),
