@@ -62,9 +62,13 @@ def main():
     parser.add_argument("--phases", type=int, default=8, help="initial slave phases per case and offset")
     parser.add_argument("--w1-only", action="store_true", help="stop the timed link at the end of the slave's W1")
     parser.add_argument("--acq", nargs="*", metavar="KEY=VALUE", help="acquisition fields of the timed link to change")
+    parser.add_argument("--levels", action="store_true",
+                        help="stop at the master's W2 start and give both ends' level logs")
     args = parser.parse_args()
     if args.ppm is not None:
         return timed(args)
+    if args.levels:
+        return levels(args)
 
     schedule = parse_schedule(args.set)
     start = time.time()
@@ -105,6 +109,30 @@ def main():
             json.dump(dict(schedule=dataclasses.asdict(schedule), results=results, seconds=elapsed), handle,
                       indent=1)
     print("PASS" if failures == 0 else f"FAIL: {failures} of {len(results)} cases did not link")
+    return 0 if failures == 0 else 1
+
+
+def levels(args):
+    """Far-end and echo logs of both ends at the first equalizer start of each, from the fixed-phase link."""
+    schedule = parse_schedule(args.set)
+    start = time.time()
+    link = Link([Case(case_folder(name)) for name in args.cases], schedule, exact=args.twin, seed=args.seed,
+                data_clocks=0)
+    label = "twin" if args.twin else "fixed point"
+    stop = link.timeline.m_w2_train + 1
+    print(f"link: {', '.join(args.cases)}, {label}, level logs at clock {stop - 1}", flush=True)
+    link.run(until=stop)
+    failures = 0
+    for index, name in enumerate(args.cases):
+        rows = slice(ROWS * index, ROWS * index + ROWS)
+        far = link.agc.log["far"][rows]
+        echo = link.agc.log["echo"][rows]
+        print(f"link: {name} ({label}): log_far master {far[:4].tolist()} slave {far[4:].tolist()}, "
+              f"log_echo master {echo[:4].tolist()} slave {echo[4:].tolist()}, PGA {link.pga[rows].tolist()}")
+        # A log that no measurement wrote means the windows missed it
+        failures += int((far == 0).any() or (echo[:4] == 0).any())
+    print(f"link: {time.time() - start:.0f} s")
+    print("PASS" if failures == 0 else f"FAIL: {failures} cases without a measured log")
     return 0 if failures == 0 else 1
 
 

@@ -11,11 +11,13 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from alphard_model.afe import BLW_BITS, AfeRx, scale_fine  # noqa: E402
+from alphard_model.afe import (BLW_BITS, AfeRx, AgcLevel, level_log, load_fine, scale_fine, step_fine,  # noqa: E402
+                               summed_log)
 from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_direct, ffe_fast  # noqa: E402
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
 from alphard_model.channel import CLOCK_FS, PPB_SCALE, EndClock  # noqa: E402
+from alphard_model.timedlink import far_level, ratio_codes, scaled_preset  # noqa: E402
 from alphard_model.timing import ANCHOR_DELAY, RETRY_CODES, TimingLoop, floor_shift  # noqa: E402
 from alphard_model.tx import FRAME_SYMS, PRBS_START, SymbolLines, training_symbols  # noqa: E402
 
@@ -254,6 +256,58 @@ def check_afe(rng):
     check("fine gain follows a PGA move", worst < 0.015, f"moves -20 to 20 codes, largest error {100 * worst:.2f} %")
 
 
+def check_agc():
+    """The AGC's logs follow 16 log2, the code rule sets a level at the target to its code, clipping limits the
+    code, and a compensated step scales the fine gain by the inverse of the move."""
+    values = np.arange(16, 1 << 17)
+    error = np.abs(level_log(values) - 16 * np.log2(values))
+    check("AGC log table", error.max() <= 1.5 and level_log(1024) == 161 and level_log(8192) == 209,
+          f"x 16 to 2^17, largest error {error.max():.2f} in 1/16 octave")
+    first, second = np.meshgrid(np.arange(200, 600, 3), np.arange(200, 600, 5))
+    exact = 16 * np.log2(2.0 ** (first / 16) + 2.0 ** (second / 16))
+    worst = np.abs(summed_log(first, second) - exact).max()
+    cleared = summed_log([0, 300], [420, 0]).tolist()
+    check("AGC summed log", worst <= 2 and cleared == [420, 300],
+          f"largest error {worst:.2f} in 1/16 octave, with a cleared log {cleared}")
+
+    # Settle the mean on 90 LSB at code 16 in both forms, then step on it with and without a clip
+    codes = []
+    for exact_form in (False, True):
+        agc = AgcLevel(2, exact_form)
+        rows = np.array([True, True])
+        base = np.array([-360, 360]) / (1.0 if not exact_form else 4.0)
+        for clock in range(1 << 10):
+            agc.measure(rows, base if exact_form else base.astype(np.int64), 7, np.array([False, clock == 5]),
+                        np.full(2, 16))
+        agc.capture(rows, "far", np.full(2, 16))
+        codes.append((agc.log["far"].tolist(), agc.code(rows, 8192).tolist()))
+    check("AGC level and code rule", codes[0] == codes[1] and codes[0][1] == [16, 15],
+          f"fixed point and twin logs and codes {codes}, 90 LSB at code 16 against the target 8192")
+    moves = np.arange(-20, 21)
+    fine = load_fine(870)
+    scaled = step_fine(np.full(moves.size, fine), moves)
+    ideal = np.minimum(fine * 2.0 ** (-moves / 8), 1024)
+    # Allow one LSB of the 8-bit gain, which the floors of the scale and octave clocks can lose
+    worst = np.max(np.abs(scaled - ideal) - 0.001 * ideal)
+    check("AGC fine gain of a compensated step", fine == 864 and worst <= 8 and scaled.max() <= 1024,
+          f"FINE_INIT 870 loads {fine}, moves -20 to 20 codes, largest error {worst:.2f} beyond 0.1 %")
+
+
+def check_preset():
+    """Level rule, master ratio in PGA codes and the scaled preset."""
+    chosen = far_level([0, 469, 470, 500], 470).tolist()
+    check("preset level rule", chosen == [True, True, False, False], f"log_far 0, 469, 470, 500 at 470: {chosen}")
+    codes = ratio_codes(np.array([442, 446, 450, 480]), np.array([442, 442, 442, 442]), 870).tolist()
+    check("preset ratio codes", codes == [2, 1, 0, 0], f"ratios 0, 4, 8 and 38 units at r_max 1.18: {codes}")
+    steps = np.arange(0, 24)
+    fixed = scaled_preset(np.full(steps.size, 6451), steps)
+    ideal = 6451 * 2.0 ** (-steps / 8)
+    twin = scaled_preset(np.full(steps.size, 6451), steps, True)
+    worst = np.max(np.abs(ideal - fixed))
+    check("preset ratio scaling", worst < 2 and fixed.max() <= 6451 and np.allclose(twin, ideal),
+          f"0 to 23 codes from 6451, largest error {worst:.2f} LSB")
+
+
 def check_blw():
     """The baseline integrator takes zero-decision errors only while it runs, reaches ffe_x three clocks later,
     saturates at its width and removes a constant offset in a closed loop."""
@@ -455,6 +509,8 @@ def main():
     check_dfe_clocked(rng)
     print("selfcheck: converter control and training frame", flush=True)
     check_afe(rng)
+    check_agc()
+    check_preset()
     check_blw()
     check_frame()
     print("selfcheck: cancellers", flush=True)

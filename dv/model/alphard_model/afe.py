@@ -116,3 +116,99 @@ def scale_fine(fine, move, exact=False):
     scaled = (fine * np.asarray(STEP_RATIO)[part]) >> 11
     raised = np.minimum(scaled << np.maximum(-whole, 0), (1 << FINE_BITS) - 1)
     return np.minimum(np.where(whole < 0, raised, scaled >> np.maximum(whole, 0)), FINE_ONE)
+
+
+# Level measurement and PGA step of Converter control: log table, summed log table, target offset
+LOG_TABLE = (1, 2, 3, 5, 6, 7, 8, 9, 10, 11, 12, 13, 13, 14, 15, 16)
+SUM_TABLE = (15, 13, 12, 10, 9, 8, 6, 6, 5, 4, 3, 3, 3, 2, 2, 2, 1, 1, 1, 1, 1, 1, 0)
+MEAN_BITS = 17
+LOG_BITS = 10
+CODE_TOP = 31
+TARGET_OFFSET = 194
+
+
+def level_log(value):
+    """L(x) of the AGC in 1/16 octave, for positive integers (0 is taken as 1)."""
+    x = np.maximum(np.asarray(value, dtype=np.int64), 1)
+    lead = np.zeros(x.shape, dtype=np.int64)
+    for bit in range(1, 63):
+        lead = np.where(x >> bit != 0, bit, lead)
+    mantissa = np.where(lead >= 4, x >> np.maximum(lead - 4, 0), x << np.maximum(4 - lead, 0)) - 16
+    return 16 * lead + np.asarray(LOG_TABLE)[mantissa]
+
+
+def summed_log(first, second):
+    """Log of the sum of two powers, each in 1/16 octave; a cleared log (0) leaves the other."""
+    first = np.asarray(first, dtype=np.int64)
+    second = np.asarray(second, dtype=np.int64)
+    index = np.minimum(np.abs(first - second) >> 2, len(SUM_TABLE) - 1)
+    total = np.maximum(first, second) + np.asarray(SUM_TABLE)[index]
+    return np.where(first == 0, second, np.where(second == 0, first, total))
+
+
+def load_fine(value, exact=False):
+    """Fine gain loaded from a 12-bit register value: 8 bits with 1.0 at 128, shown in the 1024 format."""
+    if exact:
+        return np.minimum(np.asarray(value, dtype=np.float64), FINE_ONE)
+    return np.minimum(np.asarray(value, dtype=np.int64) >> 3, 128) << 3
+
+
+def step_fine(fine, move):
+    """Fine gain after a compensated PGA move, as the scale and octave clocks form it, in the 1024 format."""
+    gain = np.asarray(fine, dtype=np.int64) >> 3
+    move = np.asarray(move, dtype=np.int64)
+    whole = move >> 3
+    scaled = (gain * np.asarray(STEP_RATIO)[move - 8 * whole]) >> 10
+    for octave in range(1, 32):
+        scaled = np.where(whole <= -octave, np.minimum(scaled << 1, 256), scaled)
+        scaled = np.where(whole >= octave, scaled >> 1, scaled)
+    return ((scaled + 1) >> 1) << 3
+
+
+class AgcLevel:
+    """Mean-magnitude register, level logs and clip limit of every row, and the PGA code rule of a step.
+
+    The twin keeps the mean in double precision and takes the specified log of its integer part.
+    """
+
+    def __init__(self, rows, exact=False, base_frac=X_FRAC):
+        self.exact = exact
+        self.base_frac = base_frac
+        self.mean = np.zeros(rows, dtype=np.float64 if exact else np.int64)
+        self.first = np.ones(rows, dtype=bool)
+        self.log = {kind: np.zeros(rows, dtype=np.int64) for kind in ("echo", "far")}
+        self.limit = np.full(rows, CODE_TOP, dtype=np.int64)
+        self.last_sum = np.zeros(rows, dtype=np.int64)
+
+    def clear(self, rows):
+        for log in self.log.values():
+            log[rows] = 0
+        self.limit[rows] = CODE_TOP
+        self.last_sum[rows] = 0
+        self.first[rows] = True
+
+    def measure(self, rows, base_even, mu, clipped, code):
+        """One measurement clock of the chosen rows on the even base sample of that clock."""
+        m0 = np.where(self.first[rows], 0, self.mean[rows])
+        if self.exact:
+            magnitude = 32 * np.abs(2 * np.asarray(base_even, dtype=np.float64))
+            self.mean[rows] = m0 + (magnitude - m0) / 2.0 ** mu
+        else:
+            half = np.asarray(base_even, dtype=np.int64) >> (self.base_frac - 1)
+            magnitude = 32 * np.where(half < 0, ~half, half)
+            self.mean[rows] = m0 + ((magnitude - m0 + (1 << (mu - 1))) >> mu)
+        self.first[rows] = False
+        self.limit[rows] = np.where(clipped, np.minimum(self.limit[rows], np.maximum(code - 1, 0)), self.limit[rows])
+
+    def capture(self, rows, kind, code):
+        """Keep the log of the mean, referred to the line by the PGA code, and start the next measurement."""
+        mean = np.floor(self.mean[rows]).astype(np.int64) if self.exact else self.mean[rows]
+        self.log[kind][rows] = np.minimum(2 * level_log(mean) + 4 * (CODE_TOP - code), (1 << LOG_BITS) - 1)
+        self.first[rows] = True
+
+    def code(self, rows, target):
+        """PGA code of a step from both logs, within the clip limit."""
+        total = summed_log(self.log["echo"][rows], self.log["far"][rows])
+        self.last_sum[rows] = total
+        chosen = CODE_TOP + ((level_log(target) + TARGET_OFFSET - total) >> 2)
+        return np.clip(chosen, 0, self.limit[rows])

@@ -4,7 +4,7 @@ import time
 
 import numpy as np
 
-from .afe import FINE_ONE, pga_gain, scale_fine
+from .afe import FINE_ONE, AgcLevel, load_fine, pga_gain, scale_fine, step_fine
 from .channel import OSR
 from .pairslice import Controls, PairSlice
 from .tx import FRAME_SYMS, LINE_SYMS, MARKER, shape, training_symbols
@@ -47,10 +47,17 @@ class Schedule:
     dfe_mu: tuple = (4, 4, 6, 8)
     err_shift: tuple = (6, 4, 2, 1)
     blw_mu: tuple = (6, 7, 8, 10)
-    agc_target: float = 14000.0
+    # AGC target as the square of the mean magnitude, and the averaging exponents of the steps and of the
+    # master's W1 echo measurement (gears 0 and 3)
+    agc_target: int = 8192
+    agc_mu: int = 7
+    agc_mu_track: int = 10
     fine_init: int = 870
     ffe_cursor: int = 2
     ffe_init: int = 4608
+    # Far preset and the far-end log below which a pair takes it (FFE_PRESET)
+    ffe_far: int = 6451
+    preset_level: int = 470
     ffe_post: int = -2304
     dfe_extra: int = 0
     bulk_delay: int = 14
@@ -319,45 +326,38 @@ class Link:
             ctl.blw_run[rows] = "ffe" in active
             ctl.blw_mu[rows] = s.blw_mu[gear]
 
-    def _agc(self, clock, rx_dc, adc):
-        """Power measurements and PGA steps of both ends."""
+    def _agc(self, clock, adc):
+        """Level measurements and PGA steps of both ends."""
         t = self.timeline
         s = self.s
-        jobs = ((MASTER, "echo", t.m_w1[1] - s.sub, t.m_w1[1], 0, False),
-                (MASTER, "far", t.m_meas[0], t.m_meas[1], s.agc_steps, False),
-                (SLAVE, "far", t.s_meas[0], t.s_meas[1], s.agc_steps, False),
-                (SLAVE, "echo", t.s_echo[0], t.s_echo[1], 1, True))
-        if not any(start <= clock < stop for _, _, start, stop, _, _ in jobs):
+        jobs = ((MASTER, "echo", t.m_w1[0], t.m_w1[1], 0, False, s.agc_mu_track),
+                (MASTER, "far", t.m_meas[0], t.m_meas[1], s.agc_steps, False, s.agc_mu),
+                (SLAVE, "far", t.s_meas[0], t.s_meas[1], s.agc_steps, False, s.agc_mu),
+                (SLAVE, "echo", t.s_echo[0], t.s_echo[1], 1, True, s.agc_mu))
+        if not any(start <= clock < stop for _, _, start, stop, _, _, _ in jobs):
             return
-        for end, kind, start, stop, steps, compensate in jobs:
+        base = self.slice.afe.dc_reg[:, 0]
+        for end, kind, start, stop, steps, compensate, mu in jobs:
             if not start <= clock < stop:
                 continue
             rows = self._end_rows(end)
-            power = self.power[kind]
-            power[rows, 0] += np.sum(np.asarray(rx_dc[rows], dtype=np.float64) ** 2, axis=1)
-            power[rows, 1] += 2
-            self.clip_flag[rows] |= np.any((adc[rows] <= -512) | (adc[rows] >= 511), axis=1)
+            clipped = np.any((adc[rows] <= -512) | (adc[rows] >= 511), axis=1)
+            self.agc.measure(rows, base[rows], mu, clipped, self.pga[rows])
+
+            # Capture the log at the end of each part, and step the PGA after it
             if (clock - start + 1) % ((stop - start) // max(steps, 1)):
                 continue
-            self.measured[kind][rows] = power[rows, 0] / power[rows, 1]
-            self.measured_code[kind][rows] = self.pga[rows]
-            power[rows] = 0
+            self.agc.capture(rows, kind, self.pga[rows])
             if steps:
                 self._set_pga(rows, compensate)
 
     def _set_pga(self, rows, compensate):
         code = self.pga[rows]
-        total = np.zeros(code.shape)
-        for kind in ("echo", "far"):
-            total += self.measured[kind][rows] * 2.0 ** ((code - self.measured_code[kind][rows]) / 4)
-        move = np.rint(4 * np.log2(self.s.agc_target / np.maximum(total, 1e-9))).astype(np.int64)
-        new = np.clip(code + move, 0, 31)
-        new = np.where(self.clip_flag[rows], np.minimum(new, np.maximum(code - 1, 0)), new)
-        self.clip_flag[rows] = False
+        new = self.agc.code(rows, self.s.agc_target)
         if compensate:
             fine = self.ctl.fine_gain[rows]
             exact = self.slice.exact_afe
-            self.ctl.fine_gain[rows] = scale_fine(fine if exact else fine.astype(np.int64), new - code, exact)
+            self.ctl.fine_gain[rows] = scale_fine(fine, new - code, True) if exact else step_fine(fine, new - code)
         self.pga[rows] = new
         self.events.append((self.clock_now, np.flatnonzero(rows).tolist(), "pga", new.tolist(),
                             self.ctl.fine_gain[rows].tolist()))
@@ -391,12 +391,9 @@ class Link:
         ctl = Controls(self.rows)
         self.ctl = ctl
         ctl.fine_gain[:] = FINE_ONE
-        ctl.fine_gain[self._end_rows(SLAVE)] = s.fine_init
+        ctl.fine_gain[self._end_rows(SLAVE)] = load_fine(s.fine_init, self.slice.exact_afe)
         self.pga = np.full(self.rows, 16, dtype=np.int64)
-        self.power = {kind: np.zeros((self.rows, 2)) for kind in ("echo", "far")}
-        self.measured = {kind: np.zeros(self.rows) for kind in ("echo", "far")}
-        self.measured_code = {kind: np.full(self.rows, 16) for kind in ("echo", "far")}
-        self.clip_flag = np.zeros(self.rows, dtype=bool)
+        self.agc = AgcLevel(self.rows, self.slice.exact_afe, self.slice.afe.base_frac)
         self.gears = [0, 0]
         self.events = []
         self.switch = np.full(self.rows, 1 << 40)
@@ -462,7 +459,7 @@ class Link:
             # Step the pair slices
             own, others = self.lines(clock)
             ports = self.slice.clock(adc, own, others, ctl)
-            self._agc(clock, ports["rx_dc"], adc)
+            self._agc(clock, adc)
             dec, _, err = self.slice.dfe.out
             residual, _ = self.slice.dfe.last
             if clock >= 2:

@@ -4,7 +4,7 @@ import time
 
 import numpy as np
 
-from .afe import FINE_ONE, pga_gain
+from .afe import FINE_ONE, STEP_RATIO, AgcLevel, level_log, load_fine, pga_gain
 from .channel import ADC_EDGES, DAC_EDGES, GRID_FS, EndClock, GridChannel
 from .equalizer import FFE_C_BITS, FFE_TAPS
 from .link import ENDS, FRAME_CLKS, MASTER, PAD, PAIRS, ROWS, SLAVE, SILENT, Link
@@ -23,6 +23,28 @@ SLAVE_START_FS = 6300000
 CLEAR_CLOCKS = 8
 # Ring of the datapath logs kept for the echo figure, in clocks
 ECHO_RING = 1 << 13
+
+
+def far_level(log_far, level):
+    """Rows that take the far preset: a far-end log below the level, or a log never measured."""
+    log_far = np.asarray(log_far)
+    return (log_far == 0) | (log_far < level)
+
+
+def ratio_codes(summed, far, fine_init):
+    """PGA codes by which the master's measured ratio of summed to far-end power falls short of r_max."""
+    limit = 2 * (level_log(FINE_ONE) - level_log(fine_init))
+    shortfall = np.clip(limit - (np.asarray(summed) - np.asarray(far)), 0, limit)
+    return (shortfall + 2) >> 2
+
+
+def scaled_preset(base, codes, exact=False):
+    """Base preset times 2^(-codes/8), from the AGC's ratio table and an octave shift, floored."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if exact:
+        return np.asarray(base, dtype=np.float64) * 2.0 ** (-codes / 8)
+    product = np.asarray(base, dtype=np.int64) * np.asarray(STEP_RATIO)[codes & 7]
+    return product >> (11 + (codes >> 3))
 
 
 @dataclasses.dataclass
@@ -100,8 +122,20 @@ class TimedLink(Link):
                                for side in (MASTER, SLAVE)]
         return self._row_table[end]
 
-    def _start_pairs(self, clock, rows):
-        """Clear the equalizers of the chosen rows to the preset; the pair starts when the clear ends."""
+    def _start_pairs(self, clock, rows, retry=False):
+        """Clear the equalizers of the chosen rows to the preset; the pair starts when the clear ends.
+
+        A retry takes the other base preset from the one of the row's last start, and any other start takes the
+        far preset when the row's far-end log is below the level.
+        """
+        if retry:
+            self.far_base[rows] = ~self.far_base[rows]
+        else:
+            self.far_base[rows] = far_level(self.agc.log["far"][rows], self.s.preset_level)
+        base = np.where(self.far_base[rows], self.s.ffe_far, self.s.ffe_init)
+        self.cursor_preset[rows] = self._preset(scaled_preset(base, self.ratio_codes[rows], self.exact))
+        self.preset_log.append((clock, rows.tolist(), self.far_base[rows].tolist(),
+                                self.cursor_preset[rows].tolist()))
         self.stage[rows] = DECIDED
         self.stage_start[rows] = clock
         self.clear_until[rows] = clock + CLEAR_CLOCKS
@@ -171,7 +205,7 @@ class TimedLink(Link):
         for i in np.flatnonzero(busy & (due.any(axis=1) | walked.any(axis=1))):
             r = rows[i]
             for k in np.flatnonzero(walked[i]):
-                self._start_pairs(clock, r[k:k + 1])
+                self._start_pairs(clock, r[k:k + 1], retry=True)
             if self.step[i] == PAIR_A and due[i, 0]:
                 if self._check(r[:1])[0]:
                     self.stage[r[0]] = PASSED
@@ -219,16 +253,13 @@ class TimedLink(Link):
         a = self.acq
         rows = self._rows(MASTER).ravel()
         if clock == t.m_w2_train:
-            # Scale the cursor preset by the ratio of summed to far-end power that the AGC measured
-            far = self.measured["far"][rows] * 2.0 ** ((self.pga[rows] - self.measured_code["far"][rows]) / 4)
-            echo = self.measured["echo"][rows] * 2.0 ** ((self.pga[rows] - self.measured_code["echo"][rows]) / 4)
-            scale = np.sqrt((far + echo) / np.maximum(far, 1e-9))
-            self.cursor_preset[rows] = self._preset(self.s.ffe_init * scale)
+            self.ratio_codes[rows] = ratio_codes(self.agc.last_sum[rows], self.agc.log["far"][rows],
+                                                 self.s.fine_init)
             self._start_pairs(clock, rows)
         elif t.m_w2_train < clock < t.m_w3:
-            for walked in (self._walked(clock, rows),):
-                if walked.size:
-                    self._start_pairs(clock, walked)
+            walked = self._walked(clock, rows)
+            if walked.size:
+                self._start_pairs(clock, walked, retry=True)
             due = rows[(self.stage[rows] == DECIDED) & (clock - self.stage_start[rows] == a.step)]
             if due.size:
                 passed = self._check(due)
@@ -275,8 +306,11 @@ class TimedLink(Link):
         # Hold the cursor tap at its preset until the pair passes its check
         ctl.ffe_hold[:] = acquiring & (self.stage == DECIDED)
         if ctl.eq_clear.any():
-            # Scale the post tap's preset with the cursor's
-            post = np.rint(self.cursor_preset * self.s.ffe_post / self.s.ffe_init)
+            # Load minus half the cursor preset into the tap after it, or scale another post preset with it
+            if 2 * self.s.ffe_post == -self.s.ffe_init:
+                post = -self.cursor_preset / 2 if self.exact else -(self.cursor_preset.astype(np.int64) >> 1)
+            else:
+                post = np.rint(self.cursor_preset * self.s.ffe_post / self.s.ffe_init)
             self.slice.ffe.init = self.cursor_preset if self.exact else self.cursor_preset.astype(np.int64)
             self.slice.ffe.post = post if self.exact else post.astype(np.int64)
 
@@ -306,12 +340,9 @@ class TimedLink(Link):
         ctl = Controls(n)
         self.ctl = ctl
         ctl.fine_gain[:] = FINE_ONE
-        ctl.fine_gain[self._end_rows(SLAVE)] = s.fine_init
+        ctl.fine_gain[self._end_rows(SLAVE)] = load_fine(s.fine_init, self.slice.exact_afe)
         self.pga = np.full(n, 16, dtype=np.int64)
-        self.power = {kind: np.zeros((n, 2)) for kind in ("echo", "far")}
-        self.measured = {kind: np.zeros(n) for kind in ("echo", "far")}
-        self.measured_code = {kind: np.full(n, 16) for kind in ("echo", "far")}
-        self.clip_flag = np.zeros(n, dtype=bool)
+        self.agc = AgcLevel(n, self.slice.exact_afe, self.slice.afe.base_frac)
         self.gears = [0, 0]
         self.events = []
         self.switch = np.full(n, 1 << 40)
@@ -334,9 +365,10 @@ class TimedLink(Link):
         self.win_err = np.zeros(n)
         self.win_zero = np.zeros(n)
         self.win_count = np.zeros(n)
-        # The slave's preset is scaled by r_max, because its fine gain starts W1 at 1 / r_max
         self.cursor_preset = np.full(n, float(s.ffe_init))
-        self.cursor_preset[self.end_of_row == SLAVE] = self._preset(s.ffe_init * FINE_ONE / s.fine_init)
+        self.far_base = np.zeros(n, dtype=bool)
+        self.ratio_codes = np.zeros(n, dtype=np.int64)
+        self.preset_log = []
         self.step = np.full(self.n, WAIT, dtype=np.int64)
         self.step_start = np.zeros(self.n, dtype=np.int64)
         self.gear_edges = np.cumsum(s.gear_timers)
@@ -452,7 +484,7 @@ class TimedLink(Link):
             # Step the pair slices
             own, others = self.lines(clock)
             ports = self.slice.clock(adc, own, others, ctl)
-            self._agc(clock, ports["rx_dc"], adc)
+            self._agc(clock, adc)
             dec, _, err = self.slice.dfe.out
             residual, _ = self.slice.dfe.last
             if clock >= 2:
@@ -556,10 +588,17 @@ class TimedLink(Link):
         index, ppb, start = self.instances[i]
         entry = dict(case=self.case_list[index].name, ppm=ppb / 1000, phase=self._initial_phase(i))
         entry["w1_step"] = STEP_NAMES[self.step[i]]
-        entry["starts"] = self.starts[self._rows(SLAVE)[i]].tolist()
+        slave, master = self._rows(SLAVE)[i], self._rows(MASTER)[i]
+        entry["starts"] = self.starts[slave].tolist()
         entry["slave_codes"] = self.loop.code[i].tolist()
-        entry["master_starts"] = self.starts[self._rows(MASTER)[i]].tolist()
+        entry["slave_log_far"] = self.agc.log["far"][slave].tolist()
+        entry["slave_presets"] = self._preset_names(slave)
+        entry["master_starts"] = self.starts[master].tolist()
         entry["master_codes"] = self.master_loop.code[i].tolist()
+        if self.agc.log["far"][master].any():
+            entry["master_log_far"] = self.agc.log["far"][master].tolist()
+            entry["master_ratio_codes"] = self.ratio_codes[master].tolist()
+            entry["master_presets"] = self._preset_names(master)
         w1 = self.phase_at.get("W1 end")
         if w1 is not None:
             entry["freq_error_ppm"] = round(float(w1[1][i] * 1e6 / (1 << 24) - ppb / 1000), 3)
@@ -568,6 +607,15 @@ class TimedLink(Link):
             entry["w2_drift_symbols"] = round(float(drift) / CODES, 4)
         entry["late"] = bool(self.channel.late[i])
         return entry
+
+    def _preset_names(self, rows):
+        """Base preset of every start of the chosen rows, N for near and F for far, per row."""
+        names = {int(row): "" for row in rows}
+        for _, started, far, _ in self.preset_log:
+            for row, is_far in zip(started, far):
+                if row in names:
+                    names[row] += "F" if is_far else "N"
+        return [names[int(row)] for row in rows]
 
     def w1_results(self):
         """Slave W1 outcome per instance: passed when every pair passed and the loop ran its narrow gear."""
