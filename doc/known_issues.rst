@@ -201,48 +201,30 @@ Failing tests
        on two pairs as well, so the schedule and the spans (the echo through
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
-   * - ``model_acquire_twin``, ``model_acquire_fixed``
-     - With the start of every pair decision-directed from the held cursor
-       preset, the loops closed from each pair's start and the common loop
-       from the clock after pair A's start, the slave's W1 on ``short_5m``
-       with W1 shortened to 34,816 clocks passes in one of the twin's four
-       runs (+200 and -200 ppm, two phases) and in three of the fixed
-       point's. In the twin pair A fails all three starts at phase 64 of
-       both signs, with the loop frequency 250 and 189 ppm off, and pairs B
-       to D fail at -200 ppm phase 0. In fixed point pair A fails all three
-       starts at +200 ppm phase 64, 431 ppm off. The anchor's reference is
-       the tilt of the preset, which the trained FFE on this case does not
-       have, so the anchor drives the loops while the equalizers converge.
-       The lever that remains is a reference that matches the trained FFE
-       (for example taken when the pair passes), or a preset of the tap
-       after the cursor nearer the trained one.
-   * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_twin_m200``,
-       ``model_acquire_sweep_fixed_p200``, ``model_acquire_sweep_fixed_m200``
+   * - ``model_acquire_twin``
+     - With each pair's cursor preset chosen from its far-end log and
+       alternated on a retry (*Cursor preset* in the model guide), the twin's
+       slave W1 on ``short_5m`` with W1 shortened to 34,816 clocks passes in
+       three of its four runs (+200 and -200 ppm, two phases), against one
+       with the single preset of 2.65. At +200 ppm from phase 0 pair A fails
+       all three starts (presets near, far, near) with the loop frequency
+       534 ppm off. The fixed point passes all four runs
+       (``model_acquire_fixed``).
+   * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_fixed_p200``
        (long list)
-     - With the anchor of each offset loop held off for 1,024 clocks from its
-       start and the loop cleared on a retry of pair A (*Timing recovery*,
-       Detector and Start and retry), the twin's slave W1 passes from 26 of 32
-       runs at +200 ppm and 28 of 32 at -200 ppm over ``short_5m``,
-       ``long_100m``, ``long_100m_refl`` and ``long_100m_rmax`` and eight
-       phases each (table in the model guide, *Timed link results*), against
-       21 and 23 before. In 9 of the 10 failures pair A fails all three
-       starts, with the loop frequency 176 to 1,127 ppm off, and in one
-       (``long_100m``, -200 ppm) pairs B to D fail all four starts with the
-       frequency at the limit of the integral term. Pair A's own start is
-       what remains. A study of its gear 0 gains found no setting that passes
-       every run. The sequencer holds gear 0 for the whole acquisition, while
-       these sweeps run the step of pairs B to D in a gear of its own (``kp``
-       6, ``ki`` 4), which the RTL cannot do. With both steps in gear 0 at
-       ``kp`` 5 and ``ki`` 6, ``ka`` 8 and a slave preset of 2.65, the twin
-       passed 25 and 28 of 32 and the fixed point 24 and 27 of 32, and pair A
-       failed all three starts in every twin failure (51 to 591 ppm off). That
-       schedule is not taken into the model's defaults or the register reset
-       values, because the twin's sweep does not pass with it. The lever that
-       remains is the cursor, held at one preset until the check, for example
-       a second preset on a retry.
-       The fixed-point sweeps pass from 29 of 32 runs at each sign, against
-       18 and 21 before. In five failures pair A fails all three starts, and
-       in one (``long_100m``, +200 ppm) pair D fails all four.
+     - With the preset rule, the twin's slave W1 passes from 28 of 32 runs at
+       +200 ppm and 32 of 32 at -200 ppm over ``short_5m``, ``long_100m``,
+       ``long_100m_refl`` and ``long_100m_rmax`` and eight phases each, and
+       the fixed point from 28 and 32 of 32 (table in the model guide, *Timed
+       link results*), against 26 and 28 (twin) and 29 and 29 (fixed point)
+       with one preset. The -200 ppm sweeps pass. Of the eight failures at
+       +200 ppm, pair A fails all three starts in five, with the loop
+       frequency 84 to 861 ppm off, pairs B to D fail all four starts in one
+       (twin, ``short_5m``, 1,729 ppm off), and in two one pair B to D fails
+       all four starts with the frequency within 0.5 ppm. No run fails in both models. Of
+       the 31 twin pairs that passed on a retry, 30 passed on their third
+       start, with the base preset of their first, so the second preset has
+       not yet been shown to rescue a start that the walk alone would not.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl`` (long list)
      - Not run with the new start, because the W1 sweep does not pass and
@@ -797,10 +779,11 @@ Weaknesses
 * The model and the RTL still differ in two sequencer details: the model
   raises the far-silent mode in master W1 and in master W2 before equalizer
   training, and it holds the slave's DC estimate from the start of its W2
-  transmission rather than from its canceller training. The model's link also
-  measures the AGC levels as plain mean squares over each step, while
-  alp_afe_ctl uses the running mean magnitude of *Converter control*, and it
-  starts the slave at each pair's best sampling phase.
+  transmission rather than from its canceller training. The model's link
+  takes the running mean magnitude, the logs and the code rule of *Converter
+  control*, but moves the PGA code in the clock after each capture, without the
+  step's 21 clocks and its settle time, and the fixed-phase link starts the
+  slave at each pair's best sampling phase.
 * The canceller taper table was derived with a unit FFE cursor and 6 dB of
   margin. With the trained FFE gain (about 1.7 on ``short_5m`` and 2.45 on
   ``long_100m``) most segments from tap 24 on and every NEXT segment reach
@@ -945,10 +928,9 @@ Weaknesses
   (*Anchor reference study* in the model guide). The RTL keeps its values
   until the twin's W1 sweep passes, because the RTL takes the twin's
   schedule only then, so the two have not been run with the same gains.
-* The W1 sweeps of the model and the twin (``model_acquire_sweep_*``) ran
-  with the anchor hold-off and the loop clear but before the model dropped
-  the anchor in a clock with both decisions zero, and they have not been run
-  with both rules. In the RTL, which has both, ``top_b2b_long_100m`` and
+* The W1 sweeps of the model and the twin (``model_acquire_sweep_*``) now run
+  with the anchor hold-off, the loop clear and the anchor dropped in a clock
+  with both decisions zero, and with the preset rule. In the RTL, which has both, ``top_b2b_long_100m`` and
   ``top_b2b_long_100m_p200`` link as before (798,468 and 798,436 symbols,
   no symbol error), but at 0 ppm the master's pairs A and C are 3.4 and
   3.2 dB below the slicer SNR of an earlier revision without the hold-off.
