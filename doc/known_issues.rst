@@ -227,15 +227,21 @@ Failing tests
        not yet been shown to rescue a start that the walk alone would not.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl`` (long list)
-     - Not run with the new start, because the W1 sweep does not pass and
-       these runs take several hours on the shared machine. One whole timed
-       twin link at +200 ppm has run (``model_twin_snr_long_100m``, seed 1,
-       slave phase 54): it linked 797,184 symbols after the master's first
-       training symbol with no symbol error, the slave's loop ended W1
-       0.226 ppm off and its phase drifted 0.047 symbol over W2, and the
-       master's W2 start with its offset loops passed (two starts on pairs A
-       and C). The sweep over phases and cases with whole links is still
-       to run.
+     - The +200 ppm halves of the first two ran with the preset rule (table in
+       the model guide, *Timed link results*). On ``short_5m`` 5 of 8 phases
+       pass: the slave's pair A fails all three W1 starts from two phases
+       (259 and 318 ppm off), and from a third the run links but the slave's
+       phase drifts 0.094 symbol over W2, past the 1/16 symbol that the run
+       allows. On ``long_100m`` 4 of 8 phases pass: the slave's pair C fails
+       all four W1 starts from two phases with the loop within 0.7 ppm, the
+       master's pair B passes its W2 check from one phase on its second
+       start, with the near preset, and then decides every symbol wrong, and
+       the master's pair D fails all four W2 starts from another. Every run
+       that linked did so 797,184 symbols after the master's first training
+       symbol with no symbol error and a slicer SNR of 24.0 to 47.6 dB on
+       ``short_5m`` and 25.6 to 40.0 dB on ``long_100m``. The -200 ppm halves
+       and ``long_100m_refl`` were not run, because each whole link of 8
+       instances took 50 to 70 minutes on the shared machine.
    * - ``model_link_twin`` (long list, not in CI)
      - On ``long_100m`` the slave's pair D collapses during its
        decision-directed start in W1: its decisions go to 0 and its equalizer

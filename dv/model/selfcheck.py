@@ -17,7 +17,7 @@ from alphard_model.canceller import CancellerUnit  # noqa: E402
 from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_direct, ffe_fast  # noqa: E402
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
 from alphard_model.channel import CLOCK_FS, PPB_SCALE, EndClock  # noqa: E402
-from alphard_model.timedlink import far_level, ratio_codes, scaled_preset  # noqa: E402
+from alphard_model.link import far_level, ratio_codes, scaled_preset  # noqa: E402
 from alphard_model.timing import ANCHOR_DELAY, RETRY_CODES, TimingLoop, floor_shift  # noqa: E402
 from alphard_model.tx import FRAME_SYMS, PRBS_START, SymbolLines, training_symbols  # noqa: E402
 

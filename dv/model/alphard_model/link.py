@@ -4,8 +4,9 @@ import time
 
 import numpy as np
 
-from .afe import FINE_ONE, AgcLevel, load_fine, pga_gain, scale_fine, step_fine
+from .afe import FINE_ONE, STEP_RATIO, AgcLevel, level_log, load_fine, pga_gain, scale_fine, step_fine
 from .channel import OSR
+from .equalizer import FFE_C_BITS
 from .pairslice import Controls, PairSlice
 from .tx import FRAME_SYMS, LINE_SYMS, MARKER, shape, training_symbols
 
@@ -68,6 +69,28 @@ class Schedule:
     ffe_x_frac: int = 0
     ffe_c_extra: int = 0
     cerr_extra: int = 0
+
+
+def far_level(log_far, level):
+    """Rows that take the far preset: a far-end log below the level, or a log never measured."""
+    log_far = np.asarray(log_far)
+    return (log_far == 0) | (log_far < level)
+
+
+def ratio_codes(summed, far, fine_init):
+    """PGA codes by which the master's measured ratio of summed to far-end power falls short of r_max."""
+    limit = 2 * (level_log(FINE_ONE) - level_log(fine_init))
+    shortfall = np.clip(limit - (np.asarray(summed) - np.asarray(far)), 0, limit)
+    return (shortfall + 2) >> 2
+
+
+def scaled_preset(base, codes, exact=False):
+    """Base preset times 2^(-codes/8), from the AGC's ratio table and an octave shift, floored."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if exact:
+        return np.asarray(base, dtype=np.float64) * 2.0 ** (-codes / 8)
+    product = np.asarray(base, dtype=np.int64) * np.asarray(STEP_RATIO)[codes & 7]
+    return product >> (11 + (codes >> 3))
 
 
 def gear_at(schedule, start_gear, elapsed):
@@ -362,6 +385,27 @@ class Link:
         self.events.append((self.clock_now, np.flatnonzero(rows).tolist(), "pga", new.tolist(),
                             self.ctl.fine_gain[rows].tolist()))
 
+    def _load_preset(self, end):
+        """Cursor and post presets of one end's equalizer start, from its far-end logs and the master's ratio."""
+        s = self.s
+        rows = self._end_rows(end)
+        far = self.agc.log["far"][rows]
+        base = np.where(far_level(far, s.preset_level), s.ffe_far, s.ffe_init)
+        codes = ratio_codes(self.agc.last_sum[rows], far, s.fine_init) if end == MASTER else 0
+        limit = 1 << (FFE_C_BITS - 1)
+        preset = np.clip(np.rint(scaled_preset(base, codes, self.exact)), -limit, limit - 1)
+        ffe = self.slice.ffe
+        init = np.array(np.broadcast_to(ffe.init, (self.rows,)), dtype=np.float64)
+        post = np.array(np.broadcast_to(ffe.post, (self.rows,)), dtype=np.float64)
+        extra = ffe.coef_extra
+        init[rows] = preset * 2 ** extra
+        if 2 * s.ffe_post == -s.ffe_init:
+            post[rows] = (-preset / 2 if self.exact else -(preset.astype(np.int64) >> 1)) * 2 ** extra
+        else:
+            post[rows] = np.rint(preset * s.ffe_post / s.ffe_init) * 2 ** extra
+        ffe.init = init if self.exact else init.astype(np.int64)
+        ffe.post = post if self.exact else post.astype(np.int64)
+
     def _deskew(self, clock):
         """Decision delay per row from the last training symbols, the pair's sign from its last marker, and the
         five-level switch per row."""
@@ -440,6 +484,8 @@ class Link:
                 self._apply(clock, ctl)
             if clock == deskew_clock:
                 self._deskew(clock)
+            if clock in (t.m_w2_train, t.s_w1_train):
+                self._load_preset(MASTER if clock == t.m_w2_train else SLAVE)
             if clock in clear_edges or clock - 1 in clear_edges:
                 self._apply(clock, ctl)
                 for end in (MASTER, SLAVE):

@@ -4,10 +4,11 @@ import time
 
 import numpy as np
 
-from .afe import FINE_ONE, STEP_RATIO, AgcLevel, level_log, load_fine, pga_gain
+from .afe import FINE_ONE, AgcLevel, load_fine, pga_gain
 from .channel import ADC_EDGES, DAC_EDGES, GRID_FS, EndClock, GridChannel
 from .equalizer import FFE_C_BITS, FFE_TAPS
-from .link import ENDS, FRAME_CLKS, MASTER, PAD, PAIRS, ROWS, SLAVE, SILENT, Link
+from .link import (ENDS, FRAME_CLKS, MASTER, PAD, PAIRS, ROWS, SLAVE, SILENT, Link, far_level, ratio_codes,
+                   scaled_preset)
 from .pairslice import Controls
 from .timing import CODES, TimingLoop
 from .tx import shape
@@ -23,28 +24,6 @@ SLAVE_START_FS = 6300000
 CLEAR_CLOCKS = 8
 # Ring of the datapath logs kept for the echo figure, in clocks
 ECHO_RING = 1 << 13
-
-
-def far_level(log_far, level):
-    """Rows that take the far preset: a far-end log below the level, or a log never measured."""
-    log_far = np.asarray(log_far)
-    return (log_far == 0) | (log_far < level)
-
-
-def ratio_codes(summed, far, fine_init):
-    """PGA codes by which the master's measured ratio of summed to far-end power falls short of r_max."""
-    limit = 2 * (level_log(FINE_ONE) - level_log(fine_init))
-    shortfall = np.clip(limit - (np.asarray(summed) - np.asarray(far)), 0, limit)
-    return (shortfall + 2) >> 2
-
-
-def scaled_preset(base, codes, exact=False):
-    """Base preset times 2^(-codes/8), from the AGC's ratio table and an octave shift, floored."""
-    codes = np.asarray(codes, dtype=np.int64)
-    if exact:
-        return np.asarray(base, dtype=np.float64) * 2.0 ** (-codes / 8)
-    product = np.asarray(base, dtype=np.int64) * np.asarray(STEP_RATIO)[codes & 7]
-    return product >> (11 + (codes >> 3))
 
 
 @dataclasses.dataclass
@@ -311,8 +290,9 @@ class TimedLink(Link):
                 post = -self.cursor_preset / 2 if self.exact else -(self.cursor_preset.astype(np.int64) >> 1)
             else:
                 post = np.rint(self.cursor_preset * self.s.ffe_post / self.s.ffe_init)
-            self.slice.ffe.init = self.cursor_preset if self.exact else self.cursor_preset.astype(np.int64)
-            self.slice.ffe.post = post if self.exact else post.astype(np.int64)
+            extra = 2 ** self.slice.ffe.coef_extra
+            self.slice.ffe.init = self.cursor_preset if self.exact else self.cursor_preset.astype(np.int64) * extra
+            self.slice.ffe.post = post if self.exact else post.astype(np.int64) * extra
 
     def _adc(self, clock):
         """ADC samples of every row in this clock: instants of edge clock - 2 at the codes read there."""
