@@ -242,14 +242,6 @@ Failing tests
        ``short_5m`` and 25.6 to 40.0 dB on ``long_100m``. The -200 ppm halves
        and ``long_100m_refl`` were not run, because each whole link of 8
        instances took 50 to 70 minutes on the shared machine.
-   * - ``model_link_twin`` (long list, not in CI)
-     - On ``long_100m`` the slave's pair D collapses during its
-       decision-directed start in W1: its decisions go to 0 and its equalizer
-       gain toward 0, so every nonzero symbol is wrong while ``eq_err`` stays
-       small. The other cases and pairs link. The fixed-point run with the
-       earlier 14-bit DFE coefficient showed the same on one pair of
-       ``long_100m_refl``. The
-       model has no restart, which deskew's marker timeout would trigger.
    * - ``top_b2b_long_100m_refl``, ``top_b2b_master_last``,
        ``top_b2b_short_reset`` (long list, not in CI)
      - The slave restarts on lost far-end energy at the end of its W3, so no
@@ -468,9 +460,9 @@ Targets
        pair A and 0.3 to 0.6 dB on pairs B and D.
        On the 100 m-class channel the fixed-point model in the specified
        formats, with the DFE coefficient of 16 bits at 1/64 slicer unit,
-       reaches 37.1 to 39.2 dB and the twin 38.4 to 41.1 dB, 0.9 to 2.5 dB
-       apart on the seven pairs whose start did not collapse in the twin
-       (``model_link_fixed``, ``model_link_twin``). With the earlier 12-bit
+       reaches 37.2 to 40.4 dB and the twin 39.2 to 41.9 dB, 1.1 to 2.7 dB
+       apart on the eight pairs (``model_link_fixed``, ``model_link_twin``,
+       with the specified AGC and the preset rule). With the earlier 12-bit
        coefficient at 1/4 slicer unit the same model gave 31.4 to 33.3 dB.
        Most of the loss that remains comes from the slave's fine gain
        re-quantizing the FFE input and the floor of the slicer input to the
@@ -739,9 +731,9 @@ Weaknesses
   FFE's cursor tap, as a stand-in for the sign of the FFE's gain at DC, which
   the loop needs. The two agree only while the other taps do not outweigh the
   cursor at DC. At the end of the twin's link on ``short_5m``
-  (``model_link_short_twin``) the gain at DC is 22 to 68 % of the cursor, and
+  (``model_link_short_twin``) the gain at DC is 30 to 66 % of the cursor, and
   at the end of the fixed-point links on ``long_100m_inv``
-  (``model_link_inverted``, ``model_link_inverted_cursor``) 12 to 26 %, so the
+  (``model_link_inverted``, ``model_link_inverted_cursor``) 8 to 19 %, so the
   margin is smaller on the long cable.
 * alp_deskew reads each pair's sign from its training frames only, when a
   deskew search ends, and holds it until the next ``start``. An equalizer that
