@@ -227,21 +227,21 @@ Failing tests
        not yet been shown to rescue a start that the walk alone would not.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl`` (long list)
-     - The +200 ppm halves of the first two ran with the preset rule (table in
-       the model guide, *Timed link results*). On ``short_5m`` 5 of 8 phases
-       pass: the slave's pair A fails all three W1 starts from two phases
-       (259 and 318 ppm off), and from a third the run links but the slave's
-       phase drifts 0.094 symbol over W2, past the 1/16 symbol that the run
-       allows. On ``long_100m`` 4 of 8 phases pass: the slave's pair C fails
-       all four W1 starts from two phases with the loop within 0.7 ppm, the
-       master's pair B passes its W2 check from one phase on its second
-       start, with the near preset, and then decides every symbol wrong, and
-       the master's pair D fails all four W2 starts from another. Every run
-       that linked did so 797,184 symbols after the master's first training
-       symbol with no symbol error and a slicer SNR of 24.0 to 47.6 dB on
-       ``short_5m`` and 25.6 to 40.0 dB on ``long_100m``. The -200 ppm halves
-       and ``long_100m_refl`` were not run, because each whole link of 8
-       instances took 50 to 70 minutes on the shared machine.
+     - With the preset rule (table in the model guide, *Timed link
+       results*), ``short_5m`` passes from 13 of its 16 runs: at -200 ppm all
+       eight pass, and at +200 ppm the slave's pair A fails all three W1
+       starts from two phases (259 and 318 ppm off), and from a third the run
+       links but the slave's phase drifts 0.094 symbol over W2, past the 1/16
+       symbol that the run allows. On ``long_100m`` the +200 ppm half passes
+       from 4 of 8 phases: the slave's pair C fails all four W1 starts from
+       two phases with the loop within 0.7 ppm, the master's pair B passes
+       its W2 check from one phase on its second start, with the near preset,
+       and then decides every symbol wrong, and the master's pair D fails all
+       four W2 starts from another. Every run that linked did so 797,184
+       symbols after the master's first training symbol with no symbol error
+       and a slicer SNR of 24.0 to 47.6 dB on ``short_5m`` and 25.6 to
+       40.0 dB on ``long_100m``. The -200 ppm half of ``long_100m`` and
+       ``long_100m_refl`` were not run to the end.
    * - ``top_b2b_long_100m_refl``, ``top_b2b_master_last``,
        ``top_b2b_short_reset`` (long list, not in CI)
      - The slave restarts on lost far-end energy at the end of its W3, so no
@@ -786,9 +786,10 @@ Weaknesses
   margin. With the trained FFE gain (about 1.7 on ``short_5m`` and 2.45 on
   ``long_100m``) most segments from tap 24 on and every NEXT segment reach
   their range in the fixed-point model, and the reflection of
-  ``long_100m_refl`` at taps 8 to 23 needs about 310 used LSB against 256.
-  The study proposes EC widths 12, 10, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT
-  widths 7, 6, 6, 5, 5, at about 0.1 mm^2 more.
+  ``long_100m_refl`` at taps 16 to 23 needs about 350 used LSB against 256.
+  The study (``model_study``, with the specified AGC and the preset rule)
+  proposes EC widths 12, 9, 10, 7, 6, 6, 6, 5, 5, 5, 5, 5 and NEXT widths 7,
+  6, 6, 5, 5, at about 0.1 mm^2 more.
 * The test runner takes the build folders of each test script from its own
   table (``BUILD_FOLDERS`` in ``dv/scripts/run_tests.py``), which repeats
   what each script does. A script that moves its build folder without a change
