@@ -232,16 +232,17 @@ Failing tests
        eight pass, and at +200 ppm the slave's pair A fails all three W1
        starts from two phases (259 and 318 ppm off), and from a third the run
        links but the slave's phase drifts 0.094 symbol over W2, past the 1/16
-       symbol that the run allows. On ``long_100m`` the +200 ppm half passes
-       from 4 of 8 phases: the slave's pair C fails all four W1 starts from
+       symbol that the run allows. ``long_100m`` passes from 12 of its 16
+       runs: at -200 ppm all eight pass, and at +200 ppm the slave's pair C fails all four W1 starts from
        two phases with the loop within 0.7 ppm, the master's pair B passes
        its W2 check from one phase on its second start, with the near preset,
        and then decides every symbol wrong, and the master's pair D fails all
        four W2 starts from another. Every run that linked did so 797,184
        symbols after the master's first training symbol with no symbol error
-       and a slicer SNR of 24.0 to 47.6 dB on ``short_5m`` and 25.6 to
-       40.0 dB on ``long_100m``. The -200 ppm half of ``long_100m`` and
-       ``long_100m_refl`` were not run to the end.
+       and a slicer SNR of 24.0 to 47.6 dB on ``short_5m`` and 21.3 to
+       40.9 dB on ``long_100m``. ``long_100m_refl`` was not run to the end,
+       because a whole link of its 16 instances takes about two hours on the
+       shared machine.
    * - ``top_b2b_long_100m_refl``, ``top_b2b_master_last``,
        ``top_b2b_short_reset`` (long list, not in CI)
      - The slave restarts on lost far-end energy at the end of its W3, so no
