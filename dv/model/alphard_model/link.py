@@ -4,8 +4,9 @@ import time
 
 import numpy as np
 
-from .afe import FINE_ONE, pga_gain, scale_fine
+from .afe import FINE_ONE, STEP_RATIO, AgcLevel, level_log, load_fine, pga_gain, scale_fine, step_fine
 from .channel import OSR
+from .equalizer import FFE_C_BITS
 from .pairslice import Controls, PairSlice
 from .tx import FRAME_SYMS, LINE_SYMS, MARKER, shape, training_symbols
 
@@ -47,10 +48,17 @@ class Schedule:
     dfe_mu: tuple = (4, 4, 6, 8)
     err_shift: tuple = (6, 4, 2, 1)
     blw_mu: tuple = (6, 7, 8, 10)
-    agc_target: float = 14000.0
+    # AGC target as the square of the mean magnitude, and the averaging exponents of the steps and of the
+    # master's W1 echo measurement (gears 0 and 3)
+    agc_target: int = 8192
+    agc_mu: int = 7
+    agc_mu_track: int = 10
     fine_init: int = 870
     ffe_cursor: int = 2
     ffe_init: int = 4608
+    # Far preset and the far-end log below which a pair takes it (FFE_PRESET)
+    ffe_far: int = 6451
+    preset_level: int = 465
     ffe_post: int = -2304
     dfe_extra: int = 0
     bulk_delay: int = 14
@@ -61,6 +69,28 @@ class Schedule:
     ffe_x_frac: int = 0
     ffe_c_extra: int = 0
     cerr_extra: int = 0
+
+
+def far_level(log_far, level):
+    """Rows that take the far preset: a far-end log below the level, or a log never measured."""
+    log_far = np.asarray(log_far)
+    return (log_far == 0) | (log_far < level)
+
+
+def ratio_codes(summed, far, fine_init):
+    """PGA codes by which the master's measured ratio of summed to far-end power falls short of r_max."""
+    limit = 2 * (level_log(FINE_ONE) - level_log(fine_init))
+    shortfall = np.clip(limit - (np.asarray(summed) - np.asarray(far)), 0, limit)
+    return (shortfall + 2) >> 2
+
+
+def scaled_preset(base, codes, exact=False):
+    """Base preset times 2^(-codes/8), from the AGC's ratio table and an octave shift, floored."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if exact:
+        return np.asarray(base, dtype=np.float64) * 2.0 ** (-codes / 8)
+    product = np.asarray(base, dtype=np.int64) * np.asarray(STEP_RATIO)[codes & 7]
+    return product >> (11 + (codes >> 3))
 
 
 def gear_at(schedule, start_gear, elapsed):
@@ -319,48 +349,62 @@ class Link:
             ctl.blw_run[rows] = "ffe" in active
             ctl.blw_mu[rows] = s.blw_mu[gear]
 
-    def _agc(self, clock, rx_dc, adc):
-        """Power measurements and PGA steps of both ends."""
+    def _agc(self, clock, adc):
+        """Level measurements and PGA steps of both ends."""
         t = self.timeline
         s = self.s
-        jobs = ((MASTER, "echo", t.m_w1[1] - s.sub, t.m_w1[1], 0, False),
-                (MASTER, "far", t.m_meas[0], t.m_meas[1], s.agc_steps, False),
-                (SLAVE, "far", t.s_meas[0], t.s_meas[1], s.agc_steps, False),
-                (SLAVE, "echo", t.s_echo[0], t.s_echo[1], 1, True))
-        if not any(start <= clock < stop for _, _, start, stop, _, _ in jobs):
+        jobs = ((MASTER, "echo", t.m_w1[0], t.m_w1[1], 0, False, s.agc_mu_track),
+                (MASTER, "far", t.m_meas[0], t.m_meas[1], s.agc_steps, False, s.agc_mu),
+                (SLAVE, "far", t.s_meas[0], t.s_meas[1], s.agc_steps, False, s.agc_mu),
+                (SLAVE, "echo", t.s_echo[0], t.s_echo[1], 1, True, s.agc_mu))
+        if not any(start <= clock < stop for _, _, start, stop, _, _, _ in jobs):
             return
-        for end, kind, start, stop, steps, compensate in jobs:
+        base = self.slice.afe.dc_reg[:, 0]
+        for end, kind, start, stop, steps, compensate, mu in jobs:
             if not start <= clock < stop:
                 continue
             rows = self._end_rows(end)
-            power = self.power[kind]
-            power[rows, 0] += np.sum(np.asarray(rx_dc[rows], dtype=np.float64) ** 2, axis=1)
-            power[rows, 1] += 2
-            self.clip_flag[rows] |= np.any((adc[rows] <= -512) | (adc[rows] >= 511), axis=1)
+            clipped = np.any((adc[rows] <= -512) | (adc[rows] >= 511), axis=1)
+            self.agc.measure(rows, base[rows], mu, clipped, self.pga[rows])
+
+            # Capture the log at the end of each part, and step the PGA after it
             if (clock - start + 1) % ((stop - start) // max(steps, 1)):
                 continue
-            self.measured[kind][rows] = power[rows, 0] / power[rows, 1]
-            self.measured_code[kind][rows] = self.pga[rows]
-            power[rows] = 0
+            self.agc.capture(rows, kind, self.pga[rows])
             if steps:
                 self._set_pga(rows, compensate)
 
     def _set_pga(self, rows, compensate):
         code = self.pga[rows]
-        total = np.zeros(code.shape)
-        for kind in ("echo", "far"):
-            total += self.measured[kind][rows] * 2.0 ** ((code - self.measured_code[kind][rows]) / 4)
-        move = np.rint(4 * np.log2(self.s.agc_target / np.maximum(total, 1e-9))).astype(np.int64)
-        new = np.clip(code + move, 0, 31)
-        new = np.where(self.clip_flag[rows], np.minimum(new, np.maximum(code - 1, 0)), new)
-        self.clip_flag[rows] = False
+        new = self.agc.code(rows, self.s.agc_target)
         if compensate:
             fine = self.ctl.fine_gain[rows]
             exact = self.slice.exact_afe
-            self.ctl.fine_gain[rows] = scale_fine(fine if exact else fine.astype(np.int64), new - code, exact)
+            self.ctl.fine_gain[rows] = scale_fine(fine, new - code, True) if exact else step_fine(fine, new - code)
         self.pga[rows] = new
         self.events.append((self.clock_now, np.flatnonzero(rows).tolist(), "pga", new.tolist(),
                             self.ctl.fine_gain[rows].tolist()))
+
+    def _load_preset(self, end):
+        """Cursor and post presets of one end's equalizer start, from its far-end logs and the master's ratio."""
+        s = self.s
+        rows = self._end_rows(end)
+        far = self.agc.log["far"][rows]
+        base = np.where(far_level(far, s.preset_level), s.ffe_far, s.ffe_init)
+        codes = ratio_codes(self.agc.last_sum[rows], far, s.fine_init) if end == MASTER else 0
+        limit = 1 << (FFE_C_BITS - 1)
+        preset = np.clip(np.rint(scaled_preset(base, codes, self.exact)), -limit, limit - 1)
+        ffe = self.slice.ffe
+        init = np.array(np.broadcast_to(ffe.init, (self.rows,)), dtype=np.float64)
+        post = np.array(np.broadcast_to(ffe.post, (self.rows,)), dtype=np.float64)
+        extra = ffe.coef_extra
+        init[rows] = preset * 2 ** extra
+        if 2 * s.ffe_post == -s.ffe_init:
+            post[rows] = (-preset / 2 if self.exact else -(preset.astype(np.int64) >> 1)) * 2 ** extra
+        else:
+            post[rows] = np.rint(preset * s.ffe_post / s.ffe_init) * 2 ** extra
+        ffe.init = init if self.exact else init.astype(np.int64)
+        ffe.post = post if self.exact else post.astype(np.int64)
 
     def _deskew(self, clock):
         """Decision delay per row from the last training symbols, the pair's sign from its last marker, and the
@@ -391,12 +435,9 @@ class Link:
         ctl = Controls(self.rows)
         self.ctl = ctl
         ctl.fine_gain[:] = FINE_ONE
-        ctl.fine_gain[self._end_rows(SLAVE)] = s.fine_init
+        ctl.fine_gain[self._end_rows(SLAVE)] = load_fine(s.fine_init, self.slice.exact_afe)
         self.pga = np.full(self.rows, 16, dtype=np.int64)
-        self.power = {kind: np.zeros((self.rows, 2)) for kind in ("echo", "far")}
-        self.measured = {kind: np.zeros(self.rows) for kind in ("echo", "far")}
-        self.measured_code = {kind: np.full(self.rows, 16) for kind in ("echo", "far")}
-        self.clip_flag = np.zeros(self.rows, dtype=bool)
+        self.agc = AgcLevel(self.rows, self.slice.exact_afe, self.slice.afe.base_frac)
         self.gears = [0, 0]
         self.events = []
         self.switch = np.full(self.rows, 1 << 40)
@@ -443,6 +484,8 @@ class Link:
                 self._apply(clock, ctl)
             if clock == deskew_clock:
                 self._deskew(clock)
+            if clock in (t.m_w2_train, t.s_w1_train):
+                self._load_preset(MASTER if clock == t.m_w2_train else SLAVE)
             if clock in clear_edges or clock - 1 in clear_edges:
                 self._apply(clock, ctl)
                 for end in (MASTER, SLAVE):
@@ -462,7 +505,7 @@ class Link:
             # Step the pair slices
             own, others = self.lines(clock)
             ports = self.slice.clock(adc, own, others, ctl)
-            self._agc(clock, ports["rx_dc"], adc)
+            self._agc(clock, adc)
             dec, _, err = self.slice.dfe.out
             residual, _ = self.slice.dfe.last
             if clock >= 2:
