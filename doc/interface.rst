@@ -320,11 +320,14 @@ Offset   Register          Contents
 0x0AC    ACQ_THRESH        acquisition error power threshold
 0x0B0    T_ACQ             acquisition budget, master's wait for the slave
 0x0B4    GEAR_KO           offset loop gain of gears 0 to 3
+0x0B8    FFE_PRESET        far cursor preset and its far-end level
 0x0C0    LIVE_PGA          live PGA codes
 0x0C4    LIVE_PHASE        live phase codes
 0x0C8    LIVE_FINE_AB      live fine gains of pairs A and B
 0x0CC    LIVE_FINE_CD      live fine gains of pairs C and D
 0x0D0    LIVE_FREQ         live timing loop frequency
+0x0D4    LIVE_FAR_AB       far-end logs of pairs A and B
+0x0D8    LIVE_FAR_CD       far-end logs of pairs C and D
 0x0E0    HELD_PGA          held PGA codes
 0x0E4    HELD_PHASE        held phase codes
 0x0E8    HELD_FINE_AB      held fine gains of pairs A and B
@@ -455,6 +458,8 @@ AGC           20:16   PGA_MANUAL      RW     16         manual PGA code
 AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
 FFE_INIT      13:0    INIT            RW     0x1200     FFE cursor tap after a clear (2.25)
 FFE_INIT      19:16   CURSOR          RW     2          FFE cursor tap
+FFE_PRESET    13:0    FAR             RW     0x1933     cursor preset for a weak far end (3.15)
+FFE_PRESET    25:16   LEVEL           RW     200        far-end log below which FAR is the base
 CANC          4n+3:4n ERR_SHIFTn      RW     see below  canceller error shift in gear n
 FINE_INIT     11:0    FINE_INIT       RW     0x366      fine gain at the start of W1, 1024/r_max
 ============= ======= =============== ====== ========== ======================================
@@ -476,17 +481,16 @@ clock after the write, in idle and in training alike. The one exception is a
 running cable diagnostic, which uses its own code (see `Cable diagnostics`_). FFE_INIT uses the FFE
 coefficient format of *Equalizers*, in which 2048 is unity, so the default is
 2.25. A clear loads INIT into tap CURSOR and -(INIT >>> 1) into tap CURSOR + 1,
-which is left out when CURSOR is the last tap.
+which is left out when CURSOR is the last tap. A clear of the equalizer
+acquisition loads the pair's own preset instead.
 
-INIT is the slave's cursor preset, which must already carry the factor r_max
-of FINE_INIT. The slave starts W1 at a fine gain of 1/r_max, so the far end
-reaches its FFE r_max times below the AGC target, and the preset makes up
-for it. You therefore write INIT as the cursor that a far end at the AGC
-target needs, times r_max, and FINE_INIT as 1024 / r_max. The product is
-formed by software once, so no divider or multiplier sits in the core. The
-master starts at a fine gain of 1.0 and loads the same INIT, which is the
-right preset for a far end at the r_max limit and a larger one for a
-stronger far end.
+FFE_PRESET.FAR uses the same format. Both INIT and FAR are cursor presets
+that must already carry the factor r_max of FINE_INIT. The slave starts W1 at
+a fine gain of 1/r_max, so the far end reaches its FFE r_max times below the
+AGC target, and the preset makes up for it. You therefore write each preset
+as the cursor that a far end at the AGC target needs, times r_max, and
+FINE_INIT as 1024 / r_max. The product is formed by software once. How the
+acquisition chooses and scales the preset is given in `Cursor preset`_.
 
 CANC.ERR_SHIFTn is the right shift that quantizes the slicer error of gear *n*
 to the 6-bit canceller error, as *Number formats* gives it. FINE_INIT is the
@@ -496,6 +500,73 @@ divided by r_max, the largest ratio of summed echo and far-end amplitude to
 far-end amplitude that the PGA must absorb. The default of 0x366 is r_max of
 1.18. The CANC reset value 0x1246 gives the shifts 6, 4, 2 and 1 for gears 0
 to 3.
+
+Cursor preset
+~~~~~~~~~~~~~
+
+The trained cursor depends on the channel, so each pair forms its own cursor
+preset *P* for every FFE clear of the equalizer acquisition: the slave's W1,
+the master's W2, and a cleared retry inside a held retrain. The clear loads
+*P* into tap CURSOR and -(*P* >>> 1) into tap CURSOR + 1. Every other clear
+(cable diagnostic, forced windows, 100BASE-TX, a clear outside the
+acquisition) loads FFE_INIT.INIT.
+
+*P* starts from one of two base presets, NEAR (FFE_INIT.INIT) and FAR
+(FFE_PRESET.FAR). At the pair's first start of an attempt the base is FAR
+when the pair's far-end log (LIVE_FAR) is below FFE_PRESET.LEVEL, or is 0
+because it was cleared at the start of the attempt and not measured since.
+Otherwise it is NEAR. A long cable gives a weak far end and a low log, so it
+starts from the larger preset. Every retry of a pair takes the other base
+from the one that its last start used, so a pair alternates NEAR and FAR
+across its retries. A retry of the slave's pair A clears all four pairs and
+alternates pair A, and pairs B to D then start again from the level rule. A
+held start loads no preset but notes the level rule's base, so the first
+cleared retry of a held pair takes the other one. With NEAR equal to FAR the
+choice has no effect.
+
+The slave loads *P* equal to the base *B*. The master sets its PGA for the sum
+of its echo and the far end, so the far end reaches its FFE below the AGC
+target by the ratio that its AGC measured, and the master scales *B* down by
+the part of that ratio that falls short of r_max. A far end at the r_max
+limit therefore gets exactly *B*. With *Lf* the pair's far-end log and *Ls*
+the summed log of its last PGA step, both in 1/16 octave of power, and with
+*L* the log of *Converter control*, Level measurement:
+
+``Lr = max(0, 2 * (161 - L(FINE_INIT)))``
+
+``q = max(0, Lr - (Ls - Lf))``, and ``n = (q + 2) >> 2`` PGA codes
+
+``P = (B * R[n mod 8]) >>> (11 + (n >> 3))``
+
+where 161 is L(1024), *R* is the step ratio table of the PGA step, and the
+shift is arithmetic, so *P* is the floor of the product for either sign of
+*B*. *P* never exceeds *B* in magnitude, so the FFE coefficient range holds
+it. *n* is fixed at every PGA step of the master (it is 0 after a step of the
+slave and after a core reset) and keeps its value through a held retrain,
+which takes no step. The pair forms *P* from NEAR and FAR in 12 + (*n* >> 3)
+clocks after each PGA step, which ends well before the step settles, and
+after each write of FFE_INIT or FFE_PRESET and each APB reset. A write of
+FINE_INIT takes effect at the next PGA step. Write these registers while
+CTRL.LINK_EN is clear, because a clear during those clocks can load a partly
+formed preset.
+
+ACQ_STATUS.PRESET shows for each pair the base of its last start, so you can
+check the level rule and the alternation from the registers.
+
+=========== ======= ============= ====== ====== ==============================================
+Register    Bits    Field         Access Reset  Meaning
+=========== ======= ============= ====== ====== ==============================================
+LIVE_FAR_AB 9:0     FAR_A         RO     0      far-end log of pair A, 1/16 octave of power
+                                                referred to the line
+LIVE_FAR_AB 25:16   FAR_B         RO     0      far-end log of pair B
+LIVE_FAR_CD 9:0     FAR_C         RO     0      far-end log of pair C
+LIVE_FAR_CD 25:16   FAR_D         RO     0      far-end log of pair D
+=========== ======= ============= ====== ====== ==============================================
+
+The LIVE_FAR fields are the ``log_far`` values of *Converter control*, Level
+measurement, which the quiet entry of every attempt that is not held clears
+to 0. The reset value of LEVEL lies between the logs that the testbench's
+100 m-class channels and ``short_5m`` give, as measured below.
 
 Gears and force
 ~~~~~~~~~~~~~~~
@@ -576,6 +647,8 @@ ACQ_STATUS  7:4     ACTIVE        RO     0      pair p is in its start, cleared,
 ACQ_STATUS  11:8    RETRIES       RO     0      retries used in this attempt
 ACQ_STATUS  12      DONE          RO     0      every pair in use passed
 ACQ_STATUS  13      FAILED        RO     0      the retries ran out
+ACQ_STATUS  19:16   PRESET        RO     0      pair p's last start took FAR as its base
+                                                (bit 16+p), NEAR when 0
 =========== ======= ============= ====== ====== ==============================================
 
 The error power is the mean square of the three-level slicer error in
@@ -590,7 +663,9 @@ starting values, not yet tuned against the reference model's twin.
 T_ACQ must end the slave's acquisition a margin before the master's W1 ends,
 and T_W2WAIT must exceed the slave's energy-detect delay. *Startup sequencer*,
 Equalizer acquisition gives the rules that tie these timers to T_W1 and
-T_QUIET. The ACQ_STATUS fields read 0 outside the acquisition steps.
+T_QUIET. The ACQ_STATUS fields read 0 outside the acquisition steps, except
+PRESET, which keeps the base of each pair's last start until its next start
+or a core reset.
 
 Held state
 ~~~~~~~~~~

@@ -284,6 +284,14 @@
 #define ALP_GEAR_KO_KO3_SHIFT           12
 #define ALP_GEAR_KO_KO3_MASK            0x0000F000u
 
+#define ALP_REG_FFE_PRESET              0x0B8u
+#define ALP_FFE_PRESET_RESET            0x00C81933u
+#define ALP_FFE_PRESET_RW_MASK          0x03FF3FFFu
+#define ALP_FFE_PRESET_FAR_SHIFT        0
+#define ALP_FFE_PRESET_FAR_MASK         0x00003FFFu
+#define ALP_FFE_PRESET_LEVEL_SHIFT      16
+#define ALP_FFE_PRESET_LEVEL_MASK       0x03FF0000u
+
 /* Live values from the core, read only */
 #define ALP_REG_LIVE_PGA                0x0C0u
 #define ALP_LIVE_PGA_RESET              0x10101010u
@@ -299,6 +307,20 @@
 
 #define ALP_REG_LIVE_FREQ               0x0D0u
 #define ALP_LIVE_FREQ_RESET             0x00000000u
+
+#define ALP_REG_LIVE_FAR_AB             0x0D4u
+#define ALP_LIVE_FAR_AB_RESET           0x00000000u
+#define ALP_LIVE_FAR_AB_A_SHIFT         0
+#define ALP_LIVE_FAR_AB_A_MASK          0x000003FFu
+#define ALP_LIVE_FAR_AB_B_SHIFT         16
+#define ALP_LIVE_FAR_AB_B_MASK          0x03FF0000u
+
+#define ALP_REG_LIVE_FAR_CD             0x0D8u
+#define ALP_LIVE_FAR_CD_RESET           0x00000000u
+#define ALP_LIVE_FAR_CD_C_SHIFT         0
+#define ALP_LIVE_FAR_CD_C_MASK          0x000003FFu
+#define ALP_LIVE_FAR_CD_D_SHIFT         16
+#define ALP_LIVE_FAR_CD_D_MASK          0x03FF0000u
 
 /* Held values, loaded into the core at a training with USE_LOADED */
 #define ALP_REG_HELD_PGA                0x0E0u
@@ -382,6 +404,8 @@
 #define ALP_ACQ_STATUS_DONE_MASK        0x00001000u
 #define ALP_ACQ_STATUS_FAILED_SHIFT     13
 #define ALP_ACQ_STATUS_FAILED_MASK      0x00002000u
+#define ALP_ACQ_STATUS_PRESET_SHIFT     16
+#define ALP_ACQ_STATUS_PRESET_MASK      0x000F0000u
 
 /* Counters, cleared by any write */
 #define ALP_REG_CLIP_A                  0x120u

@@ -42,6 +42,13 @@ Port                   Dir    Meaning
 ``cfg_agc_target``     in     target square of the mean magnitude, ADC LSB squared
 ``cfg_fine_init``      in     fine gain after ``agc_clear`` (1024 is 1.0)
 ``cfg_pga_manual_en``  in     force the PGA code to ``cfg_pga_manual``
+``cfg_ffe_init``       in     NEAR base preset (FFE_INIT.INIT)
+``cfg_ffe_far``        in     FAR base preset (FFE_PRESET.FAR)
+``cfg_preset_level``   in     far-end log below which FAR is the base
+                              (FFE_PRESET.LEVEL)
+``cfg_preset_fine``    in     FINE_INIT as written, for r_max
+``cfg_preset_scale``   in     scale the presets (master role in gigabit mode)
+``preset_write``       in     form the presets again (a preset register write)
 ``rx_dc``              out    DC-removed ADC samples, 10 bits each
 ``ffe_x``              out    FFE input samples, 10 bits each
 ``pga_code``           out    PGA code to the AFE
@@ -49,6 +56,10 @@ Port                   Dir    Meaning
 ``clip_inc``           out    number of clipped samples in this clock (0 to 2)
 ``agc_settled``        out    high when no PGA step is being applied or settling
 ``sat_event``          out    one-clock pulse on any internal saturation
+``log_far``            out    the far-end log ``log_far``
+``level_far``          out    ``log_far`` is 0 or below ``cfg_preset_level``
+``preset_near``        out    NEAR preset scaled for this pair
+``preset_far``         out    FAR preset scaled for this pair
 =====================  =====  ======================================================
 
 Receive path
@@ -301,6 +312,39 @@ idle afterwards unless AGC.PGA_MANUAL_EN is set (*Startup sequencer*, Cable
 diagnostic). A new ``agc_set`` during a step restarts it from the wait
 clock. After reset the code is 16, the fine gain is 1.0 and the settle time
 runs once before ``agc_settled`` rises.
+
+Cursor preset
+-------------
+
+The unit forms the two cursor presets that the pair's FFE loads in an
+acquisition clear (*Interface*, Cursor preset), because it holds the logs.
+The pair slice selects between ``preset_near`` and ``preset_far`` with the
+base bit of alp_seq and passes the result to the FFE as ``cfg_init`` while
+the sequencer's acquisition clears the FFE. ``level_far`` is the level rule
+of that section and is not registered.
+
+In the sum clock of every PGA step that goes on to its code clock (no
+``agc_set``, ``held_load`` or ``gain_hold`` in that clock) the shift *n* is
+taken:
+
+``Lr = max(0, 2 * (161 - L(cfg_preset_fine)))``, ``q = max(0, Lr - min(Ls - log_far, 511))``
+
+``n = (q + 2) >> 2`` when ``cfg_preset_scale`` is high, else 0
+
+The log unit is shared with the level measurement. It takes
+``cfg_preset_fine`` in the sum clock, in which no log is captured. *n*
+resets to 0 and is not cleared by ``agc_clear``.
+
+A serial unit then forms both presets at once from ``cfg_ffe_init`` and
+``cfg_ffe_far``. It starts in the clock after a PGA step's sum clock, after
+``preset_write`` and after reset, and sets both outputs to 0. In the next 12
+clocks it adds the base to the output for each bit *i* (0 to 11) of
+R[n mod 8] that is set and halves the sum (floor) after every bit but the
+last. It then halves the output (floor) once per octave, n >> 3 times. Each
+output then holds ``(B * R[n mod 8]) >>> (11 + (n >> 3))`` exactly, 12 +
+(n >> 3) clocks after the start, which is long before the step settles. A
+new start restarts the unit from 0. The outputs are 14 bits, and no step can
+leave that range because every partial result lies between 0 and the base.
 
 AGC target and clipping
 -----------------------

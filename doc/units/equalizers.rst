@@ -76,7 +76,10 @@ exactly the direct-form convolution, shifted right by 9 and saturated once to
 The output is in quarter slicer units (``ALP_FFE_Y_FRAC`` is 2), so a
 coefficient of 2048 passes the sample through with unit gain in slicer units
 and *y* is then four times *x*. The coefficient range is -4 to just under +4.
-The AGC target and ``cfg_init`` set the scale together. With the cursor at 2048
+The AGC target and ``cfg_init`` set the scale together. In the pair slice
+``cfg_init`` is FFE_INIT.INIT, except while the sequencer's acquisition
+clears the FFE, when it is the pair's own cursor preset (*Converter
+control*, Cursor preset). With the cursor at 2048
 the levels in ``x`` sit at 0, +-128 and +-256 slicer units, and with the cursor
 at 4096 at half those values. The output range of +-2048 slicer units leaves
 room for the echo and NEXT that reach the FFE uncancelled. The sum needs at

@@ -44,6 +44,9 @@ Ports
      - in
      - per pair, a retry walk of the pair's phase code is in progress, from
        alp_timing
+   * - ``level_far``
+     - in
+     - per pair, the level rule of the cursor preset, from alp_afe_ctl
    * - ``dsk_done``, ``dsk_fail_skew``, ``dsk_fail_timeout``, ``marker_seen``,
        ``far_flags_valid``, ``far_ready``, ``far_short``, ``far_eot``
      - in
@@ -93,6 +96,10 @@ Ports
    * - ``ffe_hold``
      - out
      - per pair, hold the FFE cursor tap (alp_ffe)
+   * - ``preset_load``, ``preset_far``
+     - out
+     - per pair, an acquisition clear of the FFE, and the base preset bit
+       (Equalizer acquisition)
    * - ``acq_status``
      - out
      - acquisition status to alp_regs (ACQ_STATUS)
@@ -418,6 +425,16 @@ as 4), counted on a free-running counter shared by the pairs.
    * - passed
      - FFE and DFE adapt, cursor free, offset loop held
      - stays until the acquisition ends
+
+Each pair keeps a base bit, which ``preset_far`` outputs and ACQ_STATUS.PRESET
+shows. When a pair starts in an attempt, cleared or held, the bit takes
+``level_far`` of the pair's converter control in that clock. Every retry of
+the pair inverts it, and a retry of the lead pair that stops the others leaves
+their bits, which their next start sets again from ``level_far``. The bit
+keeps its value outside the acquisition and resets to 0. ``preset_load`` is
+the FFE part of the acquisition's clears, low in 100BASE-TX mode, and tells the
+pair slice to load the preset that the bit selects (*Interface*, Cursor
+preset).
 
 ``tim_pair_start`` pulses for one clock in the first clock of training. The
 FFE then still holds its preset (or its held coefficients). alp_timing takes
