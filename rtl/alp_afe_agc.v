@@ -24,11 +24,21 @@ module alp_afe_agc #(
     input  wire [`ALP_FINE_W-1:0] cfg_fine_init,
     input  wire                   cfg_pga_manual_en,
     input  wire [ `ALP_PGA_W-1:0] cfg_pga_manual,
+    input  wire [`ALP_FFE_C_W-1:0] cfg_preset_near,
+    input  wire [`ALP_FFE_C_W-1:0] cfg_preset_far,
+    input  wire [            9:0] cfg_preset_level,
+    input  wire [`ALP_FINE_W-1:0] cfg_preset_fine,
+    input  wire                   cfg_preset_scale,
+    input  wire                   preset_write,
     output wire [ `ALP_PGA_W-1:0] pga_code,
     output wire [     MULT_W-1:0] fine_mult,
     output wire [`ALP_FINE_W-1:0] fine_gain,
     output wire                   agc_settled,
-    output wire                   sat_event
+    output wire                   sat_event,
+    output wire [           9:0] log_far,
+    output wire                   level_far,
+    output wire [`ALP_FFE_C_W-1:0] preset_near,
+    output wire [`ALP_FFE_C_W-1:0] preset_far
 );
 
     localparam integer PGA_W = `ALP_PGA_W;
@@ -52,6 +62,11 @@ module alp_afe_agc #(
     localparam [COUNT_W-1:0] SETTLE_LAST = 5'd31;
     localparam [PGA_W-1:0] PGA_MAX = 5'd31;
     localparam [MULT_W-1:0] MULT_ONE = {1'b1, {(MULT_W - 1) {1'b0}}};
+    localparam integer C_W = `ALP_FFE_C_W;
+    localparam integer SPAN_W = 9;
+    localparam integer SHIFT_W = 7;
+    localparam [SPAN_W-1:0] LOG_UNITY = 9'd161;
+    localparam [COUNT_W-1:0] PRESET_LAST = 5'd11;
 
     // Mean level M is 64 times the mean magnitude, so M squared is 4096 times the target; the
     // offset also carries half a code for rounding and the 31 codes of the line reference
@@ -259,7 +274,9 @@ module alp_afe_agc #(
     end
 
     // Share one log unit between the captures and the target
-    assign log_in = (state_reg == ST_CODE) ? {{(LOG_IN_W - TARGET_W) {1'b0}}, cfg_agc_target} : mean_reg;
+    // The log unit is free in ST_SUM, since no capture falls in a step, so it takes FINE_INIT there
+    assign log_in = (state_reg == ST_CODE) ? {{(LOG_IN_W - TARGET_W) {1'b0}}, cfg_agc_target} :
+                    (state_reg == ST_SUM) ? {{(LOG_IN_W - FINE_W) {1'b0}}, cfg_preset_fine} : mean_reg;
     assign log_out = log_sixteenths(log_in);
 
     // Refer a captured level to the line: one code is four sixteenths of an octave of power
@@ -433,5 +450,95 @@ module alp_afe_agc #(
     assign fine_gain   = {{(FINE_W - MULT_W - FINE_DROP) {1'b0}}, mult_reg, {FINE_DROP{1'b0}}};
     assign agc_settled = (state_reg == ST_IDLE);
     assign sat_event   = scale_sat & compensate;
+
+    // Master preset: the shortfall of the far end below the r_max limit, in whole PGA codes
+    reg  [SHIFT_W-1:0] shift_reg;
+    reg  [COUNT_W-1:0] preset_count_reg;
+    reg                preset_busy_reg;
+    reg  [    C_W-1:0] near_reg;
+    reg  [    C_W-1:0] far_reg;
+
+    wire [  SUM_W-1:0] log_span;
+    wire [ SPAN_W-1:0] span;
+    wire [ SPAN_W-1:0] rmax_log;
+    wire [ SPAN_W-1:0] shortfall;
+    wire [   SPAN_W:0] shortfall_round;
+    wire [SHIFT_W-1:0] shift_new;
+    wire [        1:0] unused_round_bits;
+    wire               unused_round_top;
+    wire               sum_taken;
+    wire               preset_start;
+    wire [       11:0] preset_ratio;
+    wire               preset_bit;
+    wire [        3:0] preset_octaves;
+    wire               preset_product;
+    wire               preset_halve;
+    wire               preset_end;
+
+    // Add the base once per ratio bit and halve, then halve once per octave; the result is the floor
+    function [C_W-1:0] preset_step;
+        input [C_W-1:0] acc;
+        input [C_W-1:0] preset;
+        input           add;
+        input           halve;
+        reg   [    C_W:0] sum;
+        begin
+            sum         = {acc[C_W-1], acc} + (add ? {preset[C_W-1], preset} : {(C_W + 1) {1'b0}});
+            preset_step = halve ? sum[C_W:1] : sum[C_W-1:0];
+        end
+    endfunction
+
+    // Take r_max from FINE_INIT through the shared log unit, twice because the logs are of power
+    assign rmax_log = (log_out >= LOG_UNITY) ? {SPAN_W{1'b0}} : {LOG_UNITY[SPAN_W-2:0] - log_out[SPAN_W-2:0], 1'b0};
+    assign log_span = log_sum - {1'b0, log_far_reg};
+    assign span = (|log_span[SUM_W-1:SPAN_W]) ? {SPAN_W{1'b1}} : log_span[SPAN_W-1:0];
+    assign shortfall = (span >= rmax_log) ? {SPAN_W{1'b0}} : rmax_log - span;
+    assign shortfall_round = {1'b0, shortfall} + 10'd2;
+    assign {unused_round_top, shift_new, unused_round_bits} = shortfall_round;
+
+    // Fix the shift at each PGA step that goes on past its sum, for the master only
+    assign sum_taken = (state_reg == ST_SUM) && !held_load && !gain_hold && !agc_set;
+
+    // Scale both presets again after each such step and after each preset write
+    assign preset_start   = sum_taken | preset_write;
+    assign preset_ratio   = step_ratio(shift_reg[2:0]);
+    assign preset_octaves = shift_reg[SHIFT_W-1:3];
+    assign preset_product = (preset_count_reg <= PRESET_LAST);
+    assign preset_bit     = preset_product & preset_ratio[preset_count_reg[3:0]];
+    assign preset_halve   = (preset_count_reg != PRESET_LAST);
+    assign preset_end     = (preset_count_reg == PRESET_LAST + {1'b0, preset_octaves});
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            shift_reg        <= {SHIFT_W{1'b0}};
+            preset_count_reg <= {COUNT_W{1'b0}};
+            preset_busy_reg  <= 1'b1;
+            near_reg         <= {C_W{1'b0}};
+            far_reg          <= {C_W{1'b0}};
+        end else begin
+            if (sum_taken) begin
+                shift_reg <= cfg_preset_scale ? shift_new : {SHIFT_W{1'b0}};
+            end
+
+            if (preset_start) begin
+                preset_count_reg <= {COUNT_W{1'b0}};
+                preset_busy_reg  <= 1'b1;
+                near_reg         <= {C_W{1'b0}};
+                far_reg          <= {C_W{1'b0}};
+            end else if (preset_busy_reg) begin
+                near_reg         <= preset_step(near_reg, cfg_preset_near, preset_bit, preset_halve);
+                far_reg          <= preset_step(far_reg, cfg_preset_far, preset_bit, preset_halve);
+                preset_count_reg <= preset_count_reg + 1'b1;
+                preset_busy_reg  <= !preset_end;
+            end
+        end
+    end
+
+    // Weak far end, or none measured
+    assign level_far = (log_far_reg == {LINE_W{1'b0}}) || (log_far_reg < cfg_preset_level);
+
+    assign log_far      = log_far_reg;
+    assign preset_near  = near_reg;
+    assign preset_far   = far_reg;
 
 endmodule

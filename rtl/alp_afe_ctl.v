@@ -30,13 +30,23 @@ module alp_afe_ctl #(
     input  wire [   `ALP_FINE_W-1:0] cfg_fine_init,
     input  wire                      cfg_pga_manual_en,
     input  wire [    `ALP_PGA_W-1:0] cfg_pga_manual,
+    input  wire [  `ALP_FFE_C_W-1:0] cfg_ffe_init,
+    input  wire [  `ALP_FFE_C_W-1:0] cfg_ffe_far,
+    input  wire [               9:0] cfg_preset_level,
+    input  wire [   `ALP_FINE_W-1:0] cfg_preset_fine,
+    input  wire                      cfg_preset_scale,
+    input  wire                      preset_write,
     output wire [  2*`ALP_ADC_W-1:0] rx_dc,
     output wire [2*`ALP_FFE_X_W-1:0] ffe_x,
     output wire [    `ALP_PGA_W-1:0] pga_code,
     output wire [   `ALP_FINE_W-1:0] fine_gain,
     output wire [               1:0] clip_inc,
     output wire                      agc_settled,
-    output wire                      sat_event
+    output wire                      sat_event,
+    output wire [               9:0] log_far,
+    output wire                      level_far,
+    output wire [  `ALP_FFE_C_W-1:0] preset_near,
+    output wire [  `ALP_FFE_C_W-1:0] preset_far
 );
 
     localparam integer ADC_W = `ALP_ADC_W;
@@ -315,11 +325,21 @@ module alp_afe_ctl #(
         .cfg_fine_init    (cfg_fine_init),
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
+        .cfg_preset_near  (cfg_ffe_init),
+        .cfg_preset_far   (cfg_ffe_far),
+        .cfg_preset_level (cfg_preset_level),
+        .cfg_preset_fine  (cfg_preset_fine),
+        .cfg_preset_scale (cfg_preset_scale),
+        .preset_write     (preset_write),
         .pga_code         (pga_code),
         .fine_mult        (fine_mult),
         .fine_gain        (fine_gain),
         .agc_settled      (agc_settled),
-        .sat_event        (agc_sat)
+        .sat_event        (agc_sat),
+        .log_far          (log_far),
+        .level_far        (level_far),
+        .preset_near      (preset_near),
+        .preset_far       (preset_far)
     );
 
     // Collect saturation events of valid samples and of reset state only

@@ -55,6 +55,13 @@ module alp_pair_slice #(
     input  wire [`ALP_PGA_W-1:0]                        cfg_pga_manual,
     input  wire [3:0]                                   cfg_ffe_cursor,
     input  wire [`ALP_FFE_C_W-1:0]                      cfg_ffe_init,
+    input  wire [`ALP_FFE_C_W-1:0]                      cfg_ffe_far,
+    input  wire [9:0]                                   cfg_preset_level,
+    input  wire [`ALP_FINE_W-1:0]                       cfg_preset_fine,
+    input  wire                                         cfg_preset_scale,
+    input  wire                                         preset_write,
+    input  wire                                         preset_load,
+    input  wire                                         preset_use_far,
 
     // Coefficient transfer: bank order ec, next0, next1, next2, ffe, dfe
     input  wire [5:0]                                   op_sel,
@@ -75,6 +82,8 @@ module alp_pair_slice #(
     output wire [`ALP_TILT_W-1:0]                       ffe_tilt,
     output wire [1:0]                                   clip_inc,
     output wire                                         agc_settled,
+    output wire [9:0]                                   log_far,
+    output wire                                         level_far,
     output wire [`ALP_SAT_W-1:0]                        sat_event
 );
 
@@ -103,6 +112,13 @@ module alp_pair_slice #(
     wire                      dfe_sat;
     wire                      afe_sat;
     wire                      ffe_negative;
+
+    // Cursor preset of an acquisition clear, else FFE_INIT
+    wire [`ALP_FFE_C_W-1:0]   preset_near;
+    wire [`ALP_FFE_C_W-1:0]   preset_far;
+    wire [`ALP_FFE_C_W-1:0]   ffe_clear_init;
+
+    assign ffe_clear_init = !preset_load ? cfg_ffe_init : preset_use_far ? preset_far : preset_near;
 
     // Register the update slot for the equalizers; the cancellers keep their own copies
     wire [`ALP_GROUP_W-1:0]   grp_phase;
@@ -156,13 +172,23 @@ module alp_pair_slice #(
         .cfg_pga_manual_en(cfg_pga_manual_en),
         .cfg_pga_manual   (cfg_pga_manual),
         .cfg_fine_init    (cfg_fine_init),
+        .cfg_ffe_init     (cfg_ffe_init),
+        .cfg_ffe_far      (cfg_ffe_far),
+        .cfg_preset_level (cfg_preset_level),
+        .cfg_preset_fine  (cfg_preset_fine),
+        .cfg_preset_scale (cfg_preset_scale),
+        .preset_write     (preset_write),
         .rx_dc            (rx_dc),
         .ffe_x            (ffe_x),
         .pga_code         (pga_code),
         .fine_gain        (fine_gain),
         .clip_inc         (clip_inc),
         .agc_settled      (agc_settled),
-        .sat_event        (afe_sat)
+        .sat_event        (afe_sat),
+        .log_far          (log_far),
+        .level_far        (level_far),
+        .preset_near      (preset_near),
+        .preset_far       (preset_far)
     );
 
     // Echo canceller
@@ -220,7 +246,7 @@ module alp_pair_slice #(
         .clear      (coef_clear[4]),
         .hold_cursor(ffe_hold),
         .cfg_cursor (cfg_ffe_cursor),
-        .cfg_init   (cfg_ffe_init),
+        .cfg_init   (ffe_clear_init),
         .grp_phase  (grp_phase),
         .op_sel     (op_sel[4]),
         .op_snapshot(op_snapshot),

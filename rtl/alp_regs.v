@@ -63,6 +63,9 @@ module alp_regs #(
     output wire [`ALP_PGA_W-1:0]                         cfg_pga_manual,
     output wire [3:0]                                    cfg_ffe_cursor,
     output wire [`ALP_FFE_C_W-1:0]                       cfg_ffe_init,
+    output wire [`ALP_FFE_C_W-1:0]                       cfg_ffe_far,
+    output wire [9:0]                                    cfg_preset_level,
+    output wire                                          cfg_preset_write,
     output wire [`ALP_PAIRS*`ALP_PGA_W-1:0]              cfg_held_pga,
     output wire [`ALP_PAIRS*`ALP_PHASE_W-1:0]            cfg_held_phase,
     output wire [`ALP_PAIRS*`ALP_FINE_W-1:0]             cfg_held_fine,
@@ -102,6 +105,8 @@ module alp_regs #(
     input  wire [`ALP_GEAR_W-1:0]                        seq_gear,
     input  wire [`ALP_RSN_W-1:0]                         seq_reason,
     input  wire [15:0]                                   acq_status,
+    input  wire [`ALP_PAIRS-1:0]                         acq_preset,
+    input  wire [`ALP_PAIRS*10-1:0]                      far_log,
     input  wire                                          link_up,
     input  wire                                          ev_link_up,
     input  wire                                          ev_link_down,
@@ -248,6 +253,7 @@ module alp_regs #(
             `ALP_A_SNR_REQ:       read_value = {24'd0, cfg_snr_req};
             `ALP_A_AGC:           read_value = {7'd0, cfg_pga_manual_en, 3'd0, cfg_pga_manual, cfg_agc_target};
             `ALP_A_FFE_INIT:      read_value = {12'd0, cfg_ffe_cursor, 2'd0, cfg_ffe_init};
+            `ALP_A_FFE_PRESET:    read_value = {6'd0, cfg_preset_level, 2'd0, cfg_ffe_far};
             `ALP_A_CANC:          read_value = {16'd0, cfg_err_shift_gear};
             `ALP_A_FINE_INIT:     read_value = {20'd0, cfg_fine_init};
             `ALP_A_CLIP_THRESH:   read_value = {16'd0, cfg_clip_thresh};
@@ -265,6 +271,8 @@ module alp_regs #(
             `ALP_A_LIVE_FINE_AB:  read_value = {4'd0, fine_gain[1*12+:12], 4'd0, fine_gain[0*12+:12]};
             `ALP_A_LIVE_FINE_CD:  read_value = {4'd0, fine_gain[3*12+:12], 4'd0, fine_gain[2*12+:12]};
             `ALP_A_LIVE_FREQ:     read_value = {16'd0, loop_freq};
+            `ALP_A_LIVE_FAR_AB:   read_value = {6'd0, far_log[1*10+:10], 6'd0, far_log[0*10+:10]};
+            `ALP_A_LIVE_FAR_CD:   read_value = {6'd0, far_log[3*10+:10], 6'd0, far_log[2*10+:10]};
             `ALP_A_HELD_PGA:      read_value = held_pga_word;
             `ALP_A_HELD_PHASE:    read_value = held_phase_word;
             `ALP_A_HELD_FINE_AB:  read_value = {4'd0, cfg_held_fine[1*12+:12], 4'd0, cfg_held_fine[0*12+:12]};
@@ -297,7 +305,7 @@ module alp_regs #(
             `ALP_A_ACQ_THRESH:    read_value = {22'd0, cfg_acq_check};
             `ALP_A_T_ACQ:         read_value = {cfg_t_w2wait, cfg_t_acq};
             `ALP_A_GEAR_KO:       read_value = {16'd0, cfg_gear_ko};
-            `ALP_A_ACQ_STATUS:    read_value = {16'd0, acq_status};
+            `ALP_A_ACQ_STATUS:    read_value = {12'd0, acq_preset, acq_status};
             `ALP_A_DIAG_RESULT:   read_value = {fault_amp, fault_tap, 6'd0, fault_short, fault_found};
             default:         mapped = 1'b0;
         endcase
@@ -373,6 +381,9 @@ module alp_regs #(
         .cfg_pga_manual    (cfg_pga_manual),
         .cfg_ffe_cursor    (cfg_ffe_cursor),
         .cfg_ffe_init      (cfg_ffe_init),
+        .cfg_ffe_far       (cfg_ffe_far),
+        .cfg_preset_level  (cfg_preset_level),
+        .cfg_preset_write  (cfg_preset_write),
         .cfg_held_pga      (cfg_held_pga),
         .cfg_held_phase    (cfg_held_phase),
         .cfg_held_fine     (cfg_held_fine),

@@ -55,6 +55,9 @@ module alp_regs_cfg #(
     output wire [`ALP_PGA_W-1:0]                         cfg_pga_manual,
     output wire [3:0]                                    cfg_ffe_cursor,
     output wire [`ALP_FFE_C_W-1:0]                       cfg_ffe_init,
+    output wire [`ALP_FFE_C_W-1:0]                       cfg_ffe_far,
+    output wire [9:0]                                    cfg_preset_level,
+    output wire                                          cfg_preset_write,
     output wire [`ALP_PAIRS*`ALP_PGA_W-1:0]              cfg_held_pga,
     output wire [`ALP_PAIRS*`ALP_PHASE_W-1:0]            cfg_held_phase,
     output wire [`ALP_PAIRS*`ALP_FINE_W-1:0]             cfg_held_fine,
@@ -95,6 +98,8 @@ module alp_regs_cfg #(
     localparam [15:0] AGC_TARGET_RESET = 16'h2000;
     localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h1200;
     localparam [3:0] FFE_CURSOR_RESET = 4'd2;
+    localparam [`ALP_FFE_C_W-1:0] FFE_FAR_RESET = 14'h1933;
+    localparam [9:0] PRESET_LEVEL_RESET = 10'd200;
     localparam [`ALP_GEARS*4-1:0] ERR_SHIFT_RESET = 16'h1246;
     localparam [`ALP_FINE_W-1:0] FINE_INIT_RESET = 12'h366;
     localparam [15:0] CLIP_THRESH_RESET = 16'h0010;
@@ -143,6 +148,9 @@ module alp_regs_cfg #(
     reg                                 pga_manual_en_reg;
     reg  [`ALP_FFE_C_W-1:0]             ffe_init_reg;
     reg  [3:0]                          ffe_cursor_reg;
+    reg  [`ALP_FFE_C_W-1:0]             ffe_far_reg;
+    reg  [9:0]                          preset_level_reg;
+    reg                                 preset_write_reg;
     reg  [`ALP_GEARS*4-1:0]             err_shift_reg;
     reg  [`ALP_FINE_W-1:0]              fine_init_reg;
     reg  [15:0]                         clip_thresh_reg;
@@ -251,6 +259,10 @@ module alp_regs_cfg #(
             ffe_init_reg   <= apb_rst_n ? wdata[13:0] : FFE_INIT_RESET;
             ffe_cursor_reg <= apb_rst_n ? wdata[19:16] : FFE_CURSOR_RESET;
         end
+        if (load(`ALP_A_FFE_PRESET)) begin
+            ffe_far_reg      <= apb_rst_n ? wdata[13:0] : FFE_FAR_RESET;
+            preset_level_reg <= apb_rst_n ? wdata[25:16] : PRESET_LEVEL_RESET;
+        end
         if (load(`ALP_A_CANC)) begin
             err_shift_reg <= apb_rst_n ? wdata[15:0] : ERR_SHIFT_RESET;
         end
@@ -260,6 +272,11 @@ module alp_regs_cfg #(
         if (load(`ALP_A_CLIP_THRESH)) begin
             clip_thresh_reg <= apb_rst_n ? wdata[15:0] : CLIP_THRESH_RESET;
         end
+    end
+
+    // Tell the pair slices to scale their presets again; set throughout a reset
+    always @(posedge clk) begin
+        preset_write_reg <= load(`ALP_A_FFE_INIT) || load(`ALP_A_FFE_PRESET);
     end
 
     // Gears and gear timers
@@ -389,6 +406,9 @@ module alp_regs_cfg #(
     assign cfg_pga_manual     = pga_manual_reg;
     assign cfg_ffe_cursor     = ffe_cursor_reg;
     assign cfg_ffe_init       = ffe_init_reg;
+    assign cfg_ffe_far        = ffe_far_reg;
+    assign cfg_preset_level   = preset_level_reg;
+    assign cfg_preset_write   = preset_write_reg;
     assign cfg_held_pga       = held_pga_reg;
     assign cfg_held_phase     = held_phase_reg;
     assign cfg_held_fine      = held_fine_reg;

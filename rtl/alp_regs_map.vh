@@ -33,11 +33,14 @@
 `define ALP_A_ACQ_THRESH    12'h0AC
 `define ALP_A_T_ACQ         12'h0B0
 `define ALP_A_GEAR_KO       12'h0B4
+`define ALP_A_FFE_PRESET    12'h0B8
 `define ALP_A_LIVE_PGA      12'h0C0
 `define ALP_A_LIVE_PHASE    12'h0C4
 `define ALP_A_LIVE_FINE_AB  12'h0C8
 `define ALP_A_LIVE_FINE_CD  12'h0CC
 `define ALP_A_LIVE_FREQ     12'h0D0
+`define ALP_A_LIVE_FAR_AB   12'h0D4
+`define ALP_A_LIVE_FAR_CD   12'h0D8
 `define ALP_A_HELD_PGA      12'h0E0
 `define ALP_A_HELD_PHASE    12'h0E4
 `define ALP_A_HELD_FINE_AB  12'h0E8

@@ -57,6 +57,7 @@ module alp_seq (
     input  wire                                          clip_over,
     input  wire [`ALP_PAIRS-1:0]                         agc_settled,
     input  wire [`ALP_PAIRS-1:0]                         tim_code_walking,
+    input  wire [`ALP_PAIRS-1:0]                         level_far,
     input  wire                                          dsk_done,
     input  wire                                          dsk_fail_skew,
     input  wire                                          dsk_fail_timeout,
@@ -74,6 +75,8 @@ module alp_seq (
     output wire [`ALP_PAIRS-1:0]                         tim_pair_start,
     output wire [`ALP_PAIRS-1:0]                         tim_pair_retry,
     output wire [15:0]                                   acq_status,
+    output wire [`ALP_PAIRS-1:0]                         preset_load,
+    output wire [`ALP_PAIRS-1:0]                         preset_far,
     output wire [1:0]                                    tx_mode,
     output wire                                          tx_ready_flag,
     output wire                                          tx_short_flag,
@@ -392,6 +395,7 @@ module alp_seq (
         .held            (held_attempt),
         .freeze          (acq_freeze),
         .code_walking    (tim_code_walking),
+        .level_far       (level_far),
         .dec_sym         (dec_sym),
         .eq_err          (eq_err),
         .pair_adapt      (acq_adapt),
@@ -405,6 +409,7 @@ module alp_seq (
         .lead_live       (acq_lead_live),
         .active          (acq_active),
         .passed          (acq_passed),
+        .preset_far      (preset_far),
         .done            (acq_done),
         .failed          (acq_failed),
         .retries         (acq_retries)
@@ -437,6 +442,7 @@ module alp_seq (
     assign dfe_adapt       = acq_run ? acq_adapt : out_dfe_adapt;
     assign coef_clear      = out_coef_clear | acq_clear_banks;
     assign ffe_hold        = acq_run ? acq_cursor_hold : {`ALP_PAIRS{1'b0}};
+    assign preset_load     = cfg_mode_100tx ? {`ALP_PAIRS{1'b0}} : acq_clear;
 
     // Sum every pair in the common loop outside the acquisition
     assign tim_common_mask = acq_run ? acq_common_mask : used_pairs;

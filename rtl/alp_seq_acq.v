@@ -17,6 +17,7 @@ module alp_seq_acq (
     input  wire                                 held,
     input  wire                                 freeze,
     input  wire [               `ALP_PAIRS-1:0] code_walking,
+    input  wire [               `ALP_PAIRS-1:0] level_far,
     input  wire [  `ALP_PAIRS*2*`ALP_SYM_W-1:0] dec_sym,
     input  wire [`ALP_PAIRS*2*`ALP_EQERR_W-1:0] eq_err,
     output wire [               `ALP_PAIRS-1:0] pair_adapt,
@@ -30,6 +31,7 @@ module alp_seq_acq (
     output wire                                 lead_live,
     output wire [               `ALP_PAIRS-1:0] active,
     output wire [               `ALP_PAIRS-1:0] passed,
+    output wire [               `ALP_PAIRS-1:0] preset_far,
     output wire                                 done,
     output wire                                 failed,
     output wire [                          3:0] retries
@@ -64,6 +66,7 @@ module alp_seq_acq (
     reg  [               NP-1:0] cleared_reg;
     reg  [               NP-1:0] start_reg;
     reg  [               NP-1:0] retry_reg;
+    reg  [               NP-1:0] far_reg;
     reg  [                  1:0] phase_reg;
     reg  [                  3:0] retries_reg;
     reg                          failed_reg;
@@ -156,6 +159,7 @@ module alp_seq_acq (
     reg [  NP-1:0] cleared_next;
     reg [  NP-1:0] start_next;
     reg [  NP-1:0] retry_next;
+    reg [  NP-1:0] far_next;
     reg [     1:0] phase_next;
     reg [     3:0] retries_next;
     reg            failed_next;
@@ -175,6 +179,7 @@ module alp_seq_acq (
         cleared_next = cleared_reg;
         start_next   = {NP{1'b0}};
         retry_next   = {NP{1'b0}};
+        far_next     = far_reg;
         phase_next   = phase_reg;
         retries_next = retries_reg;
         failed_next  = failed_reg;
@@ -255,13 +260,16 @@ module alp_seq_acq (
             end
         end
 
-        // Start each pair cleared, or straight into its check when it keeps its held state
+        // Start each pair cleared, or straight into its check when it keeps its held state. The first start
+        // takes its base preset from the level rule, and every retry takes the other one.
         for (i = 0; i < NP; i = i + 1) begin
             if (retry_next[i]) begin
                 state_next[i*2+:2]   = PS_CLEAR;
                 windows_next[i*4+:4] = 4'd0;
+                far_next[i]          = !far_reg[i];
             end else if (begin_pairs[i] && used_pairs[i]) begin
                 windows_next[i*4+:4] = 4'd0;
+                far_next[i]          = level_far[i];
                 if (held && !cleared_next[i]) begin
                     state_next[i*2+:2] = PS_TRAIN;
                     start_next[i]      = 1'b1;
@@ -295,6 +303,7 @@ module alp_seq_acq (
             cleared_reg      <= {NP{1'b0}};
             start_reg        <= {NP{1'b0}};
             retry_reg        <= {NP{1'b0}};
+            far_reg          <= {NP{1'b0}};
             phase_reg        <= PH_IDLE;
             retries_reg      <= 4'd0;
             failed_reg       <= 1'b0;
@@ -304,6 +313,7 @@ module alp_seq_acq (
             cleared_reg      <= cleared_next;
             start_reg        <= start_next;
             retry_reg        <= retry_next;
+            far_reg          <= far_next;
             phase_reg        <= phase_next;
             retries_reg      <= retries_next;
             failed_reg       <= failed_next;
@@ -341,6 +351,7 @@ module alp_seq_acq (
     assign active      = clearing | training;
     assign done        = run && ((passed | ~used_pairs) == {NP{1'b1}});
     assign failed      = failed_reg;
+    assign preset_far  = far_reg;
     assign retries     = retries_reg;
 
 endmodule

@@ -90,6 +90,13 @@ module alp_top #(
     wire [`ALP_PGA_W-1:0]             cfg_pga_manual;
     wire [3:0]                        cfg_ffe_cursor;
     wire [`ALP_FFE_C_W-1:0]           cfg_ffe_init;
+    wire [`ALP_FFE_C_W-1:0]           cfg_ffe_far;
+    wire [9:0]                        cfg_preset_level;
+    wire                              cfg_preset_write;
+    wire [NP-1:0]                     preset_load;
+    wire [NP-1:0]                     preset_far;
+    wire [NP-1:0]                     level_far;
+    wire [NP*10-1:0]                  far_log;
     wire [NP*`ALP_PGA_W-1:0]          cfg_held_pga;
     wire [NP*`ALP_PHASE_W-1:0]        cfg_held_phase;
     wire [NP*`ALP_FINE_W-1:0]         cfg_held_fine;
@@ -274,6 +281,11 @@ module alp_top #(
 
     assign afe_fine_init = (cfg_role_master && !cfg_mode_100tx) ? FINE_ONE : cfg_fine_init;
 
+    // Scale the master's cursor presets by the ratio that its AGC measured
+    wire master_preset;
+
+    assign master_preset = cfg_role_master && !cfg_mode_100tx;
+
     genvar p;
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_pair
@@ -330,6 +342,13 @@ module alp_top #(
                 .cfg_pga_manual   (pga_manual),
                 .cfg_ffe_cursor   (cfg_ffe_cursor),
                 .cfg_ffe_init     (cfg_ffe_init),
+                .cfg_ffe_far      (cfg_ffe_far),
+                .cfg_preset_level (cfg_preset_level),
+                .cfg_preset_fine  (cfg_fine_init),
+                .cfg_preset_scale (master_preset),
+                .preset_write     (cfg_preset_write),
+                .preset_load      (preset_load[p]),
+                .preset_use_far   (preset_far[p]),
                 .op_sel           (slice_sel),
                 .op_snapshot      (op_snapshot),
                 .op_preload       (op_preload),
@@ -346,6 +365,8 @@ module alp_top #(
                 .ffe_tilt         (ffe_tilt[p*`ALP_TILT_W +: `ALP_TILT_W]),
                 .clip_inc         (clip_inc[p*2 +: 2]),
                 .agc_settled      (agc_settled[p]),
+                .log_far          (far_log[p*10 +: 10]),
+                .level_far        (level_far[p]),
                 .sat_event        (pair_sat[p*`ALP_SAT_W +: `ALP_SAT_W])
             );
         end
@@ -505,6 +526,7 @@ module alp_top #(
         .mse_valid        (mse_valid),
         .agc_settled      (agc_settled),
         .tim_code_walking (tim_code_walking),
+        .level_far        (level_far),
         .dsk_done         (dsk_done),
         .dsk_fail_skew    (dsk_fail_skew),
         .dsk_fail_timeout (dsk_fail_timeout),
@@ -523,6 +545,8 @@ module alp_top #(
         .tim_pair_start   (tim_pair_start),
         .tim_pair_retry   (tim_pair_retry),
         .acq_status       (acq_status),
+        .preset_load      (preset_load),
+        .preset_far       (preset_far),
         .tx_mode          (tx_mode),
         .tx_ready_flag    (tx_ready_flag),
         .tx_short_flag    (tx_short_flag),
@@ -670,6 +694,9 @@ module alp_top #(
         .cfg_pga_manual   (cfg_pga_manual),
         .cfg_ffe_cursor   (cfg_ffe_cursor),
         .cfg_ffe_init     (cfg_ffe_init),
+        .cfg_ffe_far      (cfg_ffe_far),
+        .cfg_preset_level (cfg_preset_level),
+        .cfg_preset_write (cfg_preset_write),
         .cfg_held_pga     (cfg_held_pga),
         .cfg_held_phase   (cfg_held_phase),
         .cfg_held_fine    (cfg_held_fine),
@@ -709,6 +736,8 @@ module alp_top #(
         .seq_gear         (seq_gear),
         .seq_reason       (seq_reason),
         .acq_status       (acq_status),
+        .acq_preset       (preset_far),
+        .far_log          (far_log),
         .link_up          (link_up),
         .ev_link_up       (ev_link_up),
         .ev_link_down     (ev_link_down),

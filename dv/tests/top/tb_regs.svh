@@ -48,11 +48,14 @@ function automatic void reg_table(ref reg_entry_t table_out[$]);
       '{REG_FORCE + 12'hC, 32'h0000001A, 32'hFFFFFFFF, 32'h000003FF, "ACQ_THRESH"},
       '{REG_FORCE + 12'h10, 32'h01000E00, 32'hFFFFFFFF, 32'hFFFFFFFF, "T_ACQ"},
       '{REG_FORCE + 12'h14, 32'h00009876, 32'hFFFFFFFF, 32'h0000FFFF, "GEAR_KO"},
+      '{REG_FORCE + 12'h18, 32'h00C81933, 32'hFFFFFFFF, 32'h03FF3FFF, "FFE_PRESET"},
       '{REG_LIVE_PGA, 32'h10101010, 32'hFFFFFFFF, 32'h0, "LIVE_PGA"},
       '{REG_LIVE_PHASE, 32'h0, 32'hFFFFFFFF, 32'h0, "LIVE_PHASE"},
       '{REG_LIVE_FINE_AB, 32'h0, 32'hF000F000, 32'h0, "LIVE_FINE_AB"},
       '{REG_LIVE_FINE_CD, 32'h0, 32'hF000F000, 32'h0, "LIVE_FINE_CD"},
       '{REG_LIVE_FREQ, 32'h0, 32'hFFFFFFFF, 32'h0, "LIVE_FREQ"},
+      '{REG_LIVE_FREQ + 12'h4, 32'h0, 32'hFFFFFFFF, 32'h0, "LIVE_FAR_AB"},
+      '{REG_LIVE_FREQ + 12'h8, 32'h0, 32'hFFFFFFFF, 32'h0, "LIVE_FAR_CD"},
       '{REG_HELD_PGA, 32'h10101010, 32'hFFFFFFFF, 32'h1F1F1F1F, "HELD_PGA"},
       '{REG_HELD_PHASE, 32'h0, 32'hFFFFFFFF, 32'h7F7F7F7F, "HELD_PHASE"},
       '{REG_HELD_FINE_AB, 32'h04000400, 32'hFFFFFFFF, 32'h0FFF0FFF, "HELD_FINE_AB"},
@@ -233,7 +236,7 @@ task automatic test_regs();
 
   // Unmapped and misaligned addresses answer PSLVERR, read 0 and change nothing
   $display("%s: unmapped and misaligned addresses", test_name);
-  unmapped = '{12'h008, 12'h00C, 12'h020, 12'h03C, 12'h05C, 12'h0B8, 12'h0BC, 12'h0D4, 12'h0F8,
+  unmapped = '{12'h008, 12'h00C, 12'h020, 12'h03C, 12'h05C, 12'h0BC, 12'h0DC, 12'h0F8,
                12'h11C, 12'h138, 12'h148, 12'h17C, 12'h194, 12'h1BC, 12'h1CC, 12'h200, 12'h400,
                12'h800, 12'hFFC, 12'h011, 12'h012, 12'h013, 12'h071, 12'h142};
   reg_read(MASTER, REG_CTRL, previous_value);

@@ -32,6 +32,7 @@ module tb_seq_acq;
     logic held = 1'b0;
     logic freeze = 1'b0;
     logic [NP-1:0] code_walking = '0;
+    logic [NP-1:0] level_far = 4'b0101;
     logic [NP*2*SYM_W-1:0] dec_sym = '0;
     logic [NP*2*ERR_W-1:0] eq_err = '0;
 
@@ -46,6 +47,7 @@ module tb_seq_acq;
     wire lead_live;
     wire [NP-1:0] active;
     wire [NP-1:0] passed;
+    wire [NP-1:0] preset_far;
     wire done;
     wire failed;
     wire [3:0] retries;
@@ -65,6 +67,7 @@ module tb_seq_acq;
         .held            (held),
         .freeze          (freeze),
         .code_walking    (code_walking),
+        .level_far       (level_far),
         .dec_sym         (dec_sym),
         .eq_err          (eq_err),
         .pair_adapt      (pair_adapt),
@@ -78,6 +81,7 @@ module tb_seq_acq;
         .lead_live       (lead_live),
         .active          (active),
         .passed          (passed),
+        .preset_far      (preset_far),
         .done            (done),
         .failed          (failed),
         .retries         (retries)
@@ -94,6 +98,7 @@ module tb_seq_acq;
     int first_start_code[NP];
     int attempts[NP];
     int clears[NP];
+    int clear_bases[NP];
     int canc_clears[NP];
     int retry_pulses[NP];
     int offset_clocks[NP];
@@ -150,6 +155,7 @@ module tb_seq_acq;
             if (pair_clear[p] && !clear_prev[p]) begin
                 if (was_passed[p]) clears_after_pass[p]++;
                 clears[p]++;
+                clear_bases[p] = 2 * clear_bases[p] + int'(preset_far[p]);
             end
             if (canc_clear[p] && !clear_prev[p]) canc_clears[p]++;
             if (passed[p]) was_passed[p] = 1'b1;
@@ -215,6 +221,7 @@ module tb_seq_acq;
         for (int p = 0; p < NP; p++) begin
             attempts[p] = 0;
             clears[p] = 0;
+            clear_bases[p] = 0;
             canc_clears[p] = 0;
             retry_pulses[p] = 0;
             offset_clocks[p] = 0;
@@ -282,6 +289,7 @@ module tb_seq_acq;
         note(clears == '{1, 1, 1, 1} && canc_clears == '{0, 0, 0, 0}, "not one equalizer clear per pair");
         note(common_mask == 4'b1111 && offset_run == '0, "the loops are not handed over at the end");
         note(lead_loop_clocks > 0, "the common loop never took pair A");
+        note(clear_bases == '{1, 0, 1, 0} && preset_far == level_far, "a first start did not take the level rule");
         check_order();
         end_scenario();
 
@@ -296,6 +304,7 @@ module tb_seq_acq;
         note(start_code[1] == (first_start_code[1] + WALK) % 128, "pair B did not restart 32 codes on");
         $display("tb_seq_acq: pair B started at codes %0d and %0d", first_start_code[1], start_code[1]);
         note(clears_after_pass == '{0, 0, 0, 0}, "a passed pair was cleared");
+        note(clear_bases == '{1, 1, 1, 0}, "pair B's retry did not take the other preset");
         check_order();
         end_scenario();
 
@@ -307,6 +316,7 @@ module tb_seq_acq;
         note(attempts == '{2, 1, 1, 1} && retry_pulses == '{1, 0, 0, 0}, "pair A's retry was not a restart of pair A");
         $display("tb_seq_acq: pair A started at codes %0d and %0d", first_start_code[0], start_code[0]);
         note(start_code[0] == (first_start_code[0] + WALK) % 128, "code A did not move by 32");
+        note(clear_bases == '{2, 0, 1, 0}, "pair A's retry did not alternate, or pairs B to D left the level rule");
         check_order();
         end_scenario();
 
@@ -340,6 +350,7 @@ module tb_seq_acq;
         note(clears == '{0, 0, 1, 0} && canc_clears == '{0, 0, 1, 0}, "pair C alone must be cleared with its cancellers");
         note(retry_pulses == '{0, 0, 1, 0} && offset_clocks[2] > 0, "pair C's retry did not walk and run its offset loop");
         note(offset_clocks[1] == 0 && offset_clocks[3] == 0, "a held pair ran its offset loop");
+        note(clear_bases[2] == 0 && preset_far == 4'b0001, "the held pair C's retry did not take the other preset");
         check_order();
         end_scenario();
 

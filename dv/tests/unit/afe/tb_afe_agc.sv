@@ -12,6 +12,10 @@ module tb_afe_agc;
     localparam integer SET_TO_CODE = 21;
     localparam integer SET_TO_IDLE = 53;
     localparam integer FINE_INIT = 683;
+    localparam integer PRESET_NEAR = 14'h1200;
+    localparam integer PRESET_FAR = -14'sd4915;
+    localparam integer PRESET_FINE = 310;
+    localparam integer PRESET_LEVEL = 420;
 
     logic        clk = 1'b0;
     logic        rst_n = 1'b0;
@@ -36,6 +40,10 @@ module tb_afe_agc;
     wire  [ 1:0] clip_inc;
     wire         agc_settled;
     wire         sat_event;
+    wire  [ 9:0] log_far;
+    wire         level_far;
+    wire  [13:0] preset_near;
+    wire  [13:0] preset_far;
 
     always #8 clk = ~clk;
 
@@ -67,13 +75,23 @@ module tb_afe_agc;
         .cfg_fine_init    (12'(FINE_INIT)),
         .cfg_pga_manual_en(manual_en),
         .cfg_pga_manual   (5'd9),
+        .cfg_ffe_init     (14'(PRESET_NEAR)),
+        .cfg_ffe_far      (14'(PRESET_FAR)),
+        .cfg_preset_level (10'(PRESET_LEVEL)),
+        .cfg_preset_fine  (12'(PRESET_FINE)),
+        .cfg_preset_scale (1'b1),
+        .preset_write     (1'b0),
         .rx_dc            (rx_dc),
         .ffe_x            (ffe_x),
         .pga_code         (pga_code),
         .fine_gain        (fine_gain),
         .clip_inc         (clip_inc),
         .agc_settled      (agc_settled),
-        .sat_event        (sat_event)
+        .sat_event        (sat_event),
+        .log_far          (log_far),
+        .level_far        (level_far),
+        .preset_near      (preset_near),
+        .preset_far       (preset_far)
     );
 
     // AFE model: two sources through a PGA of gain 2^((code - 16) / 8)
@@ -302,6 +320,19 @@ module tb_afe_agc;
         return int'((acc + 1) / 2);
     endfunction
 
+    // Master's cursor preset after a step: the shortfall below r_max in whole codes scales the base
+    function automatic int expected_preset(int base, int span);
+        int ratio[8] = '{2048, 1878, 1722, 1579, 1448, 1328, 1218, 1117};
+        int rmax_log;
+        int shortfall;
+        int codes;
+        rmax_log = 2 * (161 - log_sixteenths(PRESET_FINE));
+        if (rmax_log < 0) rmax_log = 0;
+        shortfall = (span >= rmax_log) ? 0 : rmax_log - span;
+        codes = (shortfall + 2) / 4;
+        return int'(floor_div(longint'(base) * ratio[codes % 8], 11 + codes / 8));
+    endfunction
+
     // One clock: apply inputs, take the edge, follow the outputs
     task automatic tick();
         afe_drive();
@@ -385,11 +416,15 @@ module tb_afe_agc;
         int want_mult;
         int clips_before;
         int sat_before;
+        int want_near;
+        int want_far;
         bit want_sat;
         cfg_agc_target = 16'(target);
         code_before = pga_code;
         mult_before = ref_mult;
         want_code = expected_code(target);
+        want_near = expected_preset(PRESET_NEAR, log_sum() - ref_log_far);
+        want_far = expected_preset(PRESET_FAR, log_sum() - ref_log_far);
         move = want_code - code_before;
         // A step is compensated after an own-echo measurement or a held-state load
         want_mult = (ref_scale_en || ref_echo_last) ? expected_mult(mult_before, move, want_sat) : mult_before;
@@ -426,6 +461,17 @@ module tb_afe_agc;
             errors++;
             $display("cycle %0d: %0d saturation events, expected %0b", cycle, sat_count - sat_before, want_sat);
         end
+        if (int'($signed(preset_near)) != want_near || int'($signed(preset_far)) != want_far) begin
+            errors++;
+            $display("cycle %0d: presets %0d and %0d, expected %0d and %0d", cycle, $signed(preset_near),
+                     $signed(preset_far), want_near, want_far);
+        end
+        if (log_far != 10'(ref_log_far) || level_far != (ref_log_far == 0 || ref_log_far < PRESET_LEVEL)) begin
+            errors++;
+            $display("cycle %0d: far log %0d level bit %0b, expected %0d", cycle, log_far, level_far, ref_log_far);
+        end
+        $display("cycle %0d: presets %0d and %0d from the span %0d, level bit %0b", cycle, $signed(preset_near),
+                 $signed(preset_far), log_sum() - ref_log_far, level_far);
         ref_mult = want_mult;
         step_clips = counted_clips - clips_before;
         $display("cycle %0d: applied code %0d fine %0d (move %0d), %0d clipped samples counted during the step", cycle,
