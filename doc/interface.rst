@@ -459,7 +459,7 @@ AGC           24      PGA_MANUAL_EN   RW     0          use the manual PGA code
 FFE_INIT      13:0    INIT            RW     0x1200     FFE cursor tap after a clear (2.25)
 FFE_INIT      19:16   CURSOR          RW     2          FFE cursor tap
 FFE_PRESET    13:0    FAR             RW     0x1933     cursor preset for a weak far end (3.15)
-FFE_PRESET    25:16   LEVEL           RW     200        far-end log below which FAR is the base
+FFE_PRESET    25:16   LEVEL           RW     461        far-end log below which FAR is the base
 CANC          4n+3:4n ERR_SHIFTn      RW     see below  canceller error shift in gear n
 FINE_INIT     11:0    FINE_INIT       RW     0x366      fine gain at the start of W1, 1024/r_max
 ============= ======= =============== ====== ========== ======================================

@@ -99,7 +99,7 @@ module alp_regs_cfg #(
     localparam [`ALP_FFE_C_W-1:0] FFE_INIT_RESET = 14'h1200;
     localparam [3:0] FFE_CURSOR_RESET = 4'd2;
     localparam [`ALP_FFE_C_W-1:0] FFE_FAR_RESET = 14'h1933;
-    localparam [9:0] PRESET_LEVEL_RESET = 10'd200;
+    localparam [9:0] PRESET_LEVEL_RESET = 10'd461;
     localparam [`ALP_GEARS*4-1:0] ERR_SHIFT_RESET = 16'h1246;
     localparam [`ALP_FINE_W-1:0] FINE_INIT_RESET = 12'h366;
     localparam [15:0] CLIP_THRESH_RESET = 16'h0010;

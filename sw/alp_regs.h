@@ -285,7 +285,7 @@
 #define ALP_GEAR_KO_KO3_MASK            0x0000F000u
 
 #define ALP_REG_FFE_PRESET              0x0B8u
-#define ALP_FFE_PRESET_RESET            0x00C81933u
+#define ALP_FFE_PRESET_RESET            0x01CD1933u
 #define ALP_FFE_PRESET_RW_MASK          0x03FF3FFFu
 #define ALP_FFE_PRESET_FAR_SHIFT        0
 #define ALP_FFE_PRESET_FAR_MASK         0x00003FFFu
