@@ -52,9 +52,11 @@ Field                       Port                    Meaning
 The control inputs of every pair slice are recorded whenever one of them
 changes: ``grp_phase``, the adapt, clear and hold inputs, the step exponents,
 the AGC commands, ``far_silent``, ``five_level``, ``err_shift``, the held values,
-the ``cfg_*`` inputs, the coefficient transfer selects, and last ``ffe_hold``.
+the ``cfg_*`` inputs, the coefficient transfer selects, ``ffe_hold``, and last
+the cursor preset controls ``preset_load``, ``preset_use_far``, ``cfg_ffe_far``
+and the converter control's shift *n* as ``preset_shift``.
 The log header names them in the order of the record. A log written before
-``ffe_hold`` existed is replayed with it at 0. Logs written while the pair
+``ffe_hold`` or the preset controls existed is replayed with them at 0. Logs written while the pair
 slice still had the blind controls ``blind`` and ``blind_mu`` carry them after
 the transfer selects, and the replay reads past them, as if they were 0.
 
@@ -203,7 +205,11 @@ The preload records load the model's banks in the same clocks as the
 design's, with the FFE and DFE words saturated to their width. A slot that
 clears or preloads one NEXT canceller holds the other two of that pair, and a
 clear of the FFE loads ``cfg_ffe_init`` into the cursor tap and
--(``cfg_ffe_init`` >>> 1) into the tap after it. In a clock in reset no bank
+-(``cfg_ffe_init`` >>> 1) into the tap after it. In a clock with
+``preset_load`` set the replay forms the pair's preset from the logged base
+choice and shift by the rule of *Interface*, Cursor preset, and loads it in
+place of ``cfg_ffe_init``, so a preset that the design formed wrongly shows as a
+mismatch of the FFE output. In a clock in reset no bank
 is written, and a later core reset loads only what the unit pages reset: the
 group counter, the dither registers, the DC estimate and the baseline-wander
 integrator. The banks, lines,

@@ -36,10 +36,13 @@ RESET_SETTLE = 16
 UNITS = ("ffe_x", "y", "ec_est", "next_est", "dec_sym", "dec_soft", "eq_err", "canc_err")
 CONTROLS = ("ec_adapt", "next_adapt", "ffe_adapt", "dfe_adapt", "canc_off", "coef_clear", "ec_mu", "next_mu",
             "ffe_mu", "dfe_mu", "blw_run", "blw_mu", "dc_hold", "far_silent", "five_level", "err_shift", "cfg_mode_100tx",
-            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "ffe_hold")
+            "cfg_ffe_cursor", "cfg_ffe_init", "op_sel", "op_snapshot", "op_preload", "ffe_hold", "preset_load",
+            "preset_use_far", "cfg_ffe_far", "preset_shift")
 # Controls that logs of earlier designs lack, taken as 0 there. Logs that still carry the blind controls of the
 # removed blind start are replayed without them.
-OPTIONAL_CONTROLS = ("ffe_hold",)
+OPTIONAL_CONTROLS = ("ffe_hold", "preset_load", "preset_use_far", "cfg_ffe_far", "preset_shift")
+# Ratios 2^(11 - j/8) of one PGA code step, rounded, as the converter control page gives them
+STEP_RATIO = (2048, 1878, 1722, 1579, 1448, 1328, 1218, 1117)
 # Bits of coef_clear and op_sel in a pair slice, in filter index order
 SEL_EC, SEL_NEXT, SEL_FFE, SEL_DFE = 0x1, 0xE, 0x10, 0x20
 ALL_BANKS = 0x3F
@@ -61,6 +64,17 @@ FOLLOW_ROWS = 16384
 FOLLOW_POLL = 2.0
 FOLLOW_STALL = 600.0
 GROUP_OF_BANK = dict(ec="ec", next0="next", next1="next", next2="next", ffe="front", dfe="dfe")
+
+
+def signed_coef(value):
+    """A logged FFE coefficient field as a signed value."""
+    value = int(value) & ((1 << FFE_C_BITS) - 1)
+    return value - (1 << FFE_C_BITS) if value >= 1 << (FFE_C_BITS - 1) else value
+
+
+def cursor_preset(base, shift):
+    """Base preset times 2^(-shift/8): the floor of the product with the step ratio, then the octave shift."""
+    return (base * STEP_RATIO[shift % 8]) >> (11 + shift // 8)
 
 
 class Mismatch(Exception):
@@ -228,10 +242,15 @@ class EndReplay:
         self.spec_timing = SpecTiming()
 
     def set_ffe_clear(self, index):
-        """Cursor value and the -(init >>> 1) of the tap after it, which a clear loads."""
+        """Cursor value and the -(init >>> 1) of the tap after it, which a clear loads: FFE_INIT.INIT, or in an
+        acquisition clear the pair's base preset scaled down by its shift in PGA codes."""
         cursor = int(self.control("cfg_ffe_cursor", index)[0])
-        init = int(self.control("cfg_ffe_init", index)[0]) & ((1 << FFE_C_BITS) - 1)
-        init = init - (1 << FFE_C_BITS) if init >= 1 << (FFE_C_BITS - 1) else init
+        init = np.array([signed_coef(v) for v in self.control("cfg_ffe_init", index)], dtype=np.int64)
+        loads = self.control("preset_load", index)
+        for pair in np.nonzero(loads)[0]:
+            far = self.control("preset_use_far", index)[pair] != 0
+            base = signed_coef(self.control("cfg_ffe_far", index)[pair]) if far else int(init[pair])
+            init[pair] = cursor_preset(base, int(self.control("preset_shift", index)[pair]))
         self.ffe.cursor = cursor
         self.ffe.init = init
         self.ffe.post = -(init >> 1)

@@ -7,14 +7,14 @@
 bind alp_pair_slice alp_probe_slice #(
     .PAIR(PAIR),
     .X_W($bits(ffe_x) / 2),
-    .CONTROLS(37),
+    .CONTROLS(41),
     .CONTROL_NAMES({
       "ec_adapt next_adapt ffe_adapt dfe_adapt canc_off coef_clear ",
       "ec_mu next_mu ffe_mu dfe_mu agc_mu blw_mu agc_clear agc_meas_echo agc_meas_far agc_set ",
       "blw_run dc_hold gain_hold far_silent five_level err_shift held_load held_pga held_fine ",
       "cfg_loopback cfg_mode_100tx cfg_agc_target cfg_fine_init cfg_pga_manual_en ",
       "cfg_pga_manual cfg_ffe_cursor cfg_ffe_init op_sel op_snapshot op_preload ",
-      "ffe_hold"
+      "ffe_hold preset_load preset_use_far cfg_ffe_far preset_shift"
     })
 ) u_probe_slice (
     .clk(clk),
@@ -60,7 +60,11 @@ bind alp_pair_slice alp_probe_slice #(
       16'(op_sel),
       16'(op_snapshot),
       16'(op_preload),
-      16'(ffe_hold)
+      16'(ffe_hold),
+      16'(preset_load),
+      16'(preset_use_far),
+      16'(cfg_ffe_far),
+      16'(u_afe_ctl.u_agc.shift_reg)
     }),
     .op_sel(op_sel),
     .op_preload(op_preload),

@@ -5,6 +5,8 @@ localparam logic [11:0] REG_ACQ_CTRL = 12'h0A8;
 localparam logic [11:0] REG_ACQ_THRESH = 12'h0AC;
 localparam logic [11:0] REG_T_ACQ = 12'h0B0;
 localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
+localparam logic [11:0] REG_LIVE_FAR_AB = 12'h0D4;
+localparam logic [11:0] REG_LIVE_FAR_CD = 12'h0D8;
 
 localparam longint LINK_BUDGET_CLOCKS = (longint'(1) << 19) + 32768;
 localparam longint LINK_TARGET_SYMBOLS = longint'(1) << 20;
@@ -64,6 +66,19 @@ task automatic start_link();
   reg_write(SLAVE, REG_CTRL, 32'h41);
 endtask
 
+// Print the far-end logs of the AGC and the base preset of each pair's last start (1 is FAR)
+task automatic report_presets(input longint clock, input logic [31:0] master_acq, input logic [31:0] slave_acq);
+  logic [31:0] far_log[ENDS][2];
+  for (int e = 0; e < ENDS; e++) begin
+    reg_read(e, REG_LIVE_FAR_AB, far_log[e][0]);
+    reg_read(e, REG_LIVE_FAR_CD, far_log[e][1]);
+  end
+  $display("%s: clock %0d, far logs master %0d %0d %0d %0d, slave %0d %0d %0d %0d, presets master 0x%x slave 0x%x",
+           test_name, clock, far_log[MASTER][0][9:0], far_log[MASTER][0][25:16], far_log[MASTER][1][9:0],
+           far_log[MASTER][1][25:16], far_log[SLAVE][0][9:0], far_log[SLAVE][0][25:16], far_log[SLAVE][1][9:0],
+           far_log[SLAVE][1][25:16], master_acq[19:16], slave_acq[19:16]);
+endtask
+
 // Wait for link on both ends and print the sequencer progress
 task automatic wait_link(input longint budget, output bit reached, output longint clocks);
   logic [31:0] master_status;
@@ -89,6 +104,7 @@ task automatic wait_link(input longint budget, output bit reached, output longin
                test_name, cycles[MASTER] - start, master_status[4:0], master_status[9:8],
                master_status[15:12], master_acq[15:0], slave_status[4:0], slave_status[9:8], slave_status[15:12],
                slave_acq[15:0]);
+      report_presets(cycles[MASTER] - start, master_acq, slave_acq);
     end
   end
   clocks = cycles[MASTER] - start;
