@@ -16,8 +16,6 @@ OFFSETS_PPM = (0, 10, -10, 50, -50, 200, -200)
 # Start of the slave's pair A in grid steps (1/128 symbol) after its best phase; 64 is half a symbol
 PHASES = (0, 32, 64, 96)
 FIRST_SEED = 200
-# Cursor preset of the CI link tests, because the reset value of FFE_INIT is too small for the held start
-FFE_INIT = "00021933"
 TIMEOUT_SECONDS = 3600
 LINK_LINE = re.compile(r"first link, link up (\d+) symbols after the master's first training symbol")
 # The testbench's last line; a failed check also prints FAIL, so match the test's own end only
@@ -31,13 +29,14 @@ def sweep_name(channel, ppm, phase):
 
 
 def sweep_lines():
+    # Start from the register reset values, whose cursor presets follow the channel
     lines, seed = [], FIRST_SEED
     for channel in CHANNELS:
         for ppm in OFFSETS_PPM:
             for phase in PHASES:
                 name = sweep_name(channel, ppm, phase)
                 lines.append(f"{name}: bash dv/tb/run.sh probe +test=top_robust +channel=dv/tests/cases/{channel} "
-                             f"+verilator+seed+{seed} +ffe_init={FFE_INIT} +seed={seed} +max_cycles=700000 "
+                             f"+verilator+seed+{seed} +seed={seed} +max_cycles=700000 "
                              f"+ppb_slave={ppm * 1000} +slave_start_grid={phase}")
                 seed += 1
     return lines
