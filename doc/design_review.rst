@@ -271,11 +271,13 @@ Where this table says that a run is not done, no test covers the case yet.
      - high
      - The master runs the decision-directed start from the held cursor
        preset, with an offset loop per pair, check and retry, on all four
-       pairs at once in W2. The preset scaled by the ratio of far-end to
-       summed power is not built: the master loads FFE_INIT.INIT (known
-       issues).
+       pairs at once in W2. Each master pair scales its base preset down by
+       the part of its AGC's measured ratio that falls short of r_max, in
+       whole PGA codes (*Interface*, Cursor preset).
      - ``seq_acq`` (master start with a retry), ``seq_acq_fail_master``,
-       ``timing_master``. ``top_robust_fail_master_b_p200`` (long list)
+       ``timing_master``, and ``afe_agc_set`` and the other ``afe_agc_*``
+       tests, which check both scaled presets after every PGA step against a
+       reference of that rule. ``top_robust_fail_master_b_p200`` (long list)
        restarts both ends in step but cannot link within 2^20 symbols after
        a failed W2 start with the default timers (known issues).
    * - 23

@@ -565,8 +565,22 @@ LIVE_FAR_CD 25:16   FAR_D         RO     0      far-end log of pair D
 
 The LIVE_FAR fields are the ``log_far`` values of *Converter control*, Level
 measurement, which the quiet entry of every attempt that is not held clears
-to 0. The reset value of LEVEL lies between the logs that the testbench's
-100 m-class channels and ``short_5m`` give, as measured below.
+to 0. The reset value of LEVEL, 461, is the midpoint between the largest log
+measured on ``long_100m`` and the smallest on ``short_5m``, 11 units (about
+2 dB of power) from each:
+
+============== ======================= ======================= ======================================
+Channel        Master, pairs A to D    Slave, pairs A to D     Run
+============== ======================= ======================= ======================================
+``long_100m``  446 444 444 442         450 448 448 448         ``replay_b2b_long_100m`` (0 ppm)
+``long_100m``  442 444 442 442         450 444 446 448         ``top_b2b_reset_values_long_100m_p200``
+``short_5m``   486 486 486 484         484 476 482 478         ``top_b2b_reset_values_short_5m_p200``
+``short_5m``   478 472 478 480         482 482 486 482         ``top_robust`` on ``short_5m``, seed
+                                                               320, +200 ppm, 170,000 clocks
+============== ======================= ======================= ======================================
+
+The logs of ``long_100m_refl``, ``long_100m_rmax`` and ``long_100m_inv`` were
+not measured.
 
 Gears and force
 ~~~~~~~~~~~~~~~

@@ -168,7 +168,14 @@ Failing tests
        architecture asks of the master (scaled by its AGC's power ratio) and
        which the slave would need as well.
    * - The other runs of the sweep ``robust_*`` (long list)
-     - Not run. The sweep on revision a681ce1 ran the 200 ppm runs first and
+     - Not run with the present command lines. The sweep generator no longer
+       writes FFE_INIT 0x21933, so every run starts from the register reset
+       values and its channel-following cursor preset, and of the new lines
+       only the eight 200 ppm runs on ``short_5m`` have run. The results below
+       are of the earlier lines, which wrote FFE_INIT 0x21933. On
+       ``long_100m`` the reset values start every pair from FFE_PRESET.FAR
+       (3.15), the value that write gave, and differ where a pair retries,
+       which now alternates with 2.25, and in the master's scaling. The sweep on revision a681ce1 ran the 200 ppm runs first and
        stopped after 27 of its 140 runs, so no run at 0, 10 or 50 ppm has been
        made. The 200 ppm runs of ``long_100m`` and ``long_100m_inv`` ran again
        on the present revision and all 16 link in the first attempt with no
@@ -296,6 +303,9 @@ Failing tests
        of the reset value of FFE_INIT.INIT below, so the inverted pair is not
        the cause. With FFE_INIT 0x21933, which the other back-to-back lines
        write, the case links at +200 ppm (``top_b2b_long_100m_inv_p200``).
+       This run was made before the channel-following preset, with which the
+       reset values start a 100 m case from FFE_PRESET.FAR, and it has not
+       been made since.
    * - ``top_b2b_negative_cursor`` (long list, not in CI)
      - Every FFE starts at a negative cursor of INIT -2.25 (seed 9, slave at
        the best phase). On the present start, which holds the cursor at its
@@ -822,29 +832,40 @@ Weaknesses
   probability one half and the training power equals that of PAM-5 data,
   not the 1.25 dB above it that the architecture names. A PGA set on it still
   does not clip on data, because both have the same peak.
-* The master's cursor preset is not scaled by the ratio of far-end to summed
-  power that its AGC measured. The master loads FFE_INIT.INIT, which is the
-  slave's preset at r_max, so its preset is right for a far end at the r_max
-  limit and too large by up to r_max for a stronger one. The ratio lives in
-  the AGC of each pair slice, which has no output for it, so the sequencer and
-  the top cannot form the scaled preset. A scaling without a divider would
-  take the ratio in the AGC's log domain, halve it for the amplitude and map
-  it through a small antilog table to a shift and a 3-bit mantissa of the
-  preset. It would also need room: with the default preset of 2.25 and FFE
-  coefficients of at most 4.0, a ratio above about 1.8 (5 dB in power)
-  saturates the preset.
-* The slave's preset is scaled by r_max only through FFE_INIT.INIT, which
-  software must write as the needed cursor times r_max together with
-  FINE_INIT as 1024 / r_max. The core does not check that the two agree.
-* The reset value of FFE_INIT.INIT (2.25) is too small for the held-cursor
-  start on the 100 m-class channel. With it, ``top_b2b_long_100m`` (0 ppm,
-  slave at the best phase) did not link within 557,056 clocks: the slave
-  restarted on its acquisition (``ALP_RSN_ACQ``) or its W1 timeout in every
-  attempt. With INIT at 3.15 (0x1933, the 1.4 times 2.25 at which the
-  twin's cursor settles on ``long_100m``) both ends passed their checks
-  without a retry, so the back-to-back test lines write FFE_INIT 0x21933.
-  The reset value is left at 2.25, because the cable diagnostic's readings
-  scale with it and its tests were not run with another value.
+* The slave's preset is scaled by r_max only through FFE_INIT.INIT and
+  FFE_PRESET.FAR, which software must write as the needed cursors times
+  r_max together with FINE_INIT as 1024 / r_max. The core does not check
+  that they agree.
+* A held start loads no preset but notes the level rule's base, so the first
+  cleared retry of a held pair takes the other base (*Interface*, Cursor
+  preset). After a cable change the level rule would be the better first
+  choice. No held retrain has run with two different presets.
+* The master's shift *n* is fixed at its PGA steps, so a held retrain, which
+  takes no step, keeps the shift of the last step, and a core reset sets it to
+  0. A preloaded start after a core reset therefore loads the unscaled base
+  on a cleared retry. No run covers it.
+* FFE_INIT.INIT keeps its reset value of 2.25, which is too small for the
+  held-cursor start on the 100 m-class channel on its own: with it as the
+  only preset, ``top_b2b_long_100m`` did not link within 557,056 clocks on
+  an earlier revision. The 100 m cases now start from FFE_PRESET.FAR (3.15)
+  through the level rule, and INIT stays the preset of short cables and of
+  every clear outside the acquisition, because the cable diagnostic's
+  readings scale with it and its tests were not run with another value.
+  The back-to-back test lines of CI still write FFE_INIT 0x21933, which makes
+  NEAR equal to FAR.
+* FFE_PRESET.LEVEL (461) was set from the far-end logs of ``long_100m``
+  (442 to 450 at both ends) and ``short_5m`` (472 to 486), 11 units (about
+  2 dB of power) from each, as *Interface*, Cursor preset lists them. The
+  logs of ``long_100m_refl``, ``long_100m_rmax`` and ``long_100m_inv`` were not
+  measured, so whether their pairs start from FAR is not known. A far end
+  whose log falls on the wrong side of LEVEL still gets the other preset on
+  its first retry.
+* ``formal_seq_progress`` passed on this revision in 969 s of wall-clock time
+  (176 s of process time in SymbiYosys, 954 s in the proving engine), with a
+  load average of 20 to 26 on the 8 cores, against the script's limit of
+  1,200 s and a recorded 400 s on a quieter machine. The change adds a free
+  input and four state bits to the proof's sequencer. A time on an idle
+  machine was not taken, so the margin to the limit is not known.
 * After a failed master start the slave restarts two guards after its W3
   entry and listens again after its quiet time, so it enters its next W1 up
   to about 100 timer units (1,600 clocks) after the master's next W1 began.
