@@ -290,6 +290,7 @@ module alp_seq_acq (
             cleared_next = {NP{1'b0}};
             start_next   = {NP{1'b0}};
             retry_next   = {NP{1'b0}};
+            far_next     = far_reg;
             phase_next   = PH_IDLE;
             retries_next = 4'd0;
             failed_next  = 1'b0;

@@ -244,10 +244,15 @@ module tb_seq_acq;
     endtask
 
     task automatic end_scenario();
+        logic [NP-1:0] bases;
         @(negedge clk);
+        bases = preset_far;
         run = 1'b0;
         @(posedge clk);
         @(posedge clk);
+        // Wait a whole number of windows and offset-loop steps, so the next scenario keeps its alignment
+        repeat (7 * WINDOW) @(posedge clk);
+        note(preset_far == bases, "the base bits changed outside the acquisition");
         for (int p = 0; p < NP; p++) plan[p].delete();
     endtask
 
