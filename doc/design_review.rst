@@ -290,9 +290,13 @@ Where this table says that a run is not done, no test covers the case yet.
        offsets, phases and seeds (``robust_*``, long list) has run its 200 ppm
        runs on ``long_100m``, ``long_100m_refl`` and part of
        ``long_100m_rmax`` (19 of 19 link) and on ``short_5m`` (0 of 8 link),
-       and on the present revision its 200 ppm runs of ``long_100m`` and
-       ``long_100m_inv`` (16 of 16 link in the first attempt); its other runs
-       have not run (known issues).
+       and on the revision before the channel-following preset its 200 ppm
+       runs of ``long_100m`` and ``long_100m_inv`` (16 of 16 link in the first
+       attempt). The sweep now starts from the register reset values, and of
+       its runs only the 200 ppm runs on ``short_5m`` have run (7 of 8 link in
+       the first attempt). The four ``top_b2b_reset_values_*`` runs (long
+       list) link on ``short_5m`` and ``long_100m`` at +200 and -200 ppm with
+       no FFE_INIT write. The other runs have not run (known issues).
    * - 24
      - The pattern's share of zeros was given as one half and one third, so
        a check band centred on one half could fail every pair.

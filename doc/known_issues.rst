@@ -136,37 +136,23 @@ Failing tests
        2^20 symbols, and the next attempt takes 0.76 of it with the default
        timers, so no link can come within 2^20 symbols of the first
        training symbol after a failure in W2.
-   * - ``robust_short_5m_p200_*`` and ``robust_short_5m_m200_*`` (long
-       list)
-     - No link within 557,056 clocks in any of the 8 runs at +200 and -200 ppm
-       from every start phase, with 4 to 7 master and 5 to 13 slave W1
-       entries. Two starts fail. In the first attempt of every run the slave's
-       pair A has not passed after two retries at clock 33,290 (ACQ_STATUS
-       0x0210, pair A in its start and no pair passed), and the slave restarts
-       on its acquisition (reason 14) before clock 66,068. It enters W1 again
-       while the master's W1 still runs, and the master restarts on its W2
-       timeout (reason 3) before clock 98,846. In 6 of the runs the slave
-       passes a later W1 after 0 to 3 retries (ACQ_STATUS 0x100f to 0x130f),
-       and the master's W2 start then fails on all four pairs (ACQ_STATUS
-       0x2300, retries spent and no pair passed). The status samples, every
-       32,768 clocks, caught 8 master W2 starts failed in this way, and no
-       master W2 start passed. The likely cause is the cursor preset, which no
-       run with another value has confirmed. The sweep writes FFE_INIT 0x21933
-       (INIT 3.15), chosen for the trained cursor on ``long_100m``, while the
-       trained FFE gain on ``short_5m`` is about 1.7 against 2.45 on
-       ``long_100m`` (see the taper entry under *Weaknesses*), and every start
-       holds the cursor at its preset until the pair passes its check. The
-       master's preset is also not scaled by its AGC ratio. With the default
-       preset and the slave at its best phase at 0 ppm, ``top_b2b_short_5m``
-       linked on an earlier revision. A screen of the twin's W1 at +200 and
-       -200 ppm from phases 64 and 112 points the same way: with a slave preset
-       of 3.15 every run on ``short_5m`` failed and every run on ``long_100m``
-       passed, and at 2.65 both passed in part. In the RTL the two deskew runs
-       on ``short_5m`` at 0 ppm fail with INIT 2.65 (pair A fails its check in
-       every attempt) and pass with 2.25, so no single preset has acquired on
-       both channels. The lever is a preset that follows the channel, as the
-       architecture asks of the master (scaled by its AGC's power ratio) and
-       which the slave would need as well.
+   * - ``robust_short_5m_p200_g0`` (long list)
+     - With the register reset values and the channel-following preset,
+       7 of 8 of the 200 ppm runs on ``short_5m`` link in the first
+       attempt of both ends (797,954 to 798,724 symbols, no symbol error over
+       69,022 symbols or more each way). Every pair of both ends starts
+       from FFE_INIT.INIT (2.25), because the far-end logs on this channel
+       (472 to 488) lie above FFE_PRESET.LEVEL. In ``robust_short_5m_p200_g0``
+       (seed 220) the slave passes its W1 in every attempt (after two retries
+       in the first), but the master's W2 start fails on all four pairs
+       (ACQ_STATUS 0x2300, retries spent) in the first two attempts, and the
+       test ends at 557,056 clocks with 3 master and 3 slave W1 entries and
+       no link. Before the change all 8 runs failed, with FFE_INIT 0x21933
+       (3.15) as the slave's preset. What makes the master's start fail at
+       this phase (its scaled preset, its offset loops or the phase the
+       slave's clock leaves it) was not traced. The master's slicer SNR in
+       the runs that link is 24.0 to 42.0 dB, below 30 dB on one or two pairs
+       in three of them.
    * - The other runs of the sweep ``robust_*`` (long list)
      - Not run with the present command lines. The sweep generator no longer
        writes FFE_INIT 0x21933, so every run starts from the register reset
