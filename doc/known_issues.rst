@@ -846,12 +846,6 @@ Weaknesses
   measured, so whether their pairs start from FAR is not known. A far end
   whose log falls on the wrong side of LEVEL still gets the other preset on
   its first retry.
-* ``formal_seq_progress`` passed on this revision in 969 s of wall-clock time
-  (176 s of process time in SymbiYosys, 954 s in the proving engine), with a
-  load average of 20 to 26 on the 8 cores, against the script's limit of
-  1,200 s and a recorded 400 s on a quieter machine. The change adds a free
-  input and four state bits to the proof's sequencer. A time on an idle
-  machine was not taken, so the margin to the limit is not known.
 * After a failed master start the slave restarts two guards after its W3
   entry and listens again after its quiet time, so it enters its next W1 up
   to about 100 timer units (1,600 clocks) after the master's next W1 began.
