@@ -271,11 +271,13 @@ Where this table says that a run is not done, no test covers the case yet.
      - high
      - The master runs the decision-directed start from the held cursor
        preset, with an offset loop per pair, check and retry, on all four
-       pairs at once in W2. The preset scaled by the ratio of far-end to
-       summed power is not built: the master loads FFE_INIT.INIT (known
-       issues).
+       pairs at once in W2. Each master pair scales its base preset down by
+       the part of its AGC's measured ratio that falls short of r_max, in
+       whole PGA codes (*Interface*, Cursor preset).
      - ``seq_acq`` (master start with a retry), ``seq_acq_fail_master``,
-       ``timing_master``. ``top_robust_fail_master_b_p200`` (long list)
+       ``timing_master``, and ``afe_agc_set`` and the other ``afe_agc_*``
+       tests, which check both scaled presets after every PGA step against a
+       reference of that rule. ``top_robust_fail_master_b_p200`` (long list)
        restarts both ends in step but cannot link within 2^20 symbols after
        a failed W2 start with the default timers (known issues).
    * - 23
@@ -288,9 +290,13 @@ Where this table says that a run is not done, no test covers the case yet.
        offsets, phases and seeds (``robust_*``, long list) has run its 200 ppm
        runs on ``long_100m``, ``long_100m_refl`` and part of
        ``long_100m_rmax`` (19 of 19 link) and on ``short_5m`` (0 of 8 link),
-       and on the present revision its 200 ppm runs of ``long_100m`` and
-       ``long_100m_inv`` (16 of 16 link in the first attempt); its other runs
-       have not run (known issues).
+       and on the revision before the channel-following preset its 200 ppm
+       runs of ``long_100m`` and ``long_100m_inv`` (16 of 16 link in the first
+       attempt). The sweep now starts from the register reset values, and of
+       its runs only the 200 ppm runs on ``short_5m`` have run (7 of 8 link in
+       the first attempt). The four ``top_b2b_reset_values_*`` runs (long
+       list) link on ``short_5m`` and ``long_100m`` at +200 and -200 ppm with
+       no FFE_INIT write. The other runs have not run (known issues).
    * - 24
      - The pattern's share of zeros was given as one half and one third, so
        a check band centred on one half could fail every pair.
