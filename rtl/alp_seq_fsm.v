@@ -537,12 +537,16 @@ module alp_seq_fsm (
         // Software controls override the window
         if (state_reg != ST_IDLE && state_reg != ST_DIAG) begin
             if (!cfg_link_en) begin
-                state_next        = ST_IDLE;
-                step_next         = STEP_WAIT;
-                window_enter      = 1'b1;
-                restart           = 1'b0;
-                agc_set_next      = 1'b0;
-                dsk_start_next    = 1'b0;
+                // Finish a quiet-state bank clear before idle. A cut clear would leave a bank partly
+                // cleared with its valid bit set, and a preload could start beside it.
+                if (state_reg != ST_QUIET || clear_done) begin
+                    state_next        = ST_IDLE;
+                    step_next         = STEP_WAIT;
+                    window_enter      = 1'b1;
+                    restart           = 1'b0;
+                    agc_set_next      = 1'b0;
+                    dsk_start_next    = 1'b0;
+                end
             end else if (restart_edge || force_edge) begin
                 restart        = 1'b1;
                 restart_reason = `ALP_RSN_SOFTWARE;

@@ -518,7 +518,12 @@ Coefficient clearing
 --------------------
 
 The quiet state holds ``coef_clear`` for 8 clocks on every bank that must be
-cleared and then pulses ``bank_cleared`` for one clock on the same banks. In a
+cleared and then pulses ``bank_cleared`` for one clock on the same banks. A
+clear that has begun always runs to its ``bank_cleared`` pulse. If
+``cfg_link_en`` is cleared during it, the sequencer stays in the quiet state,
+silent, until the pulse and enters idle in the clock after it, at most 9 clocks
+after its quiet entry. A cut clear would leave a bank partly cleared with its
+valid bit still set, and ``seq_idle`` would let a preload start beside it. In a
 full training every bank is cleared. In a held attempt only the banks whose
 ``bank_valid`` bit is low are cleared, so a bank that was never written or that
 an aborted preload left behind is never used. In 100BASE-TX mode the quiet
@@ -645,7 +650,8 @@ The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, becaus
 W3 and W4 have no wait of their own.
 
 Clearing ``cfg_link_en`` returns the sequencer to idle from any state, silent and
-without a reason. A link that was up pulses ``ev_link_down``.
+without a reason. A link that was up pulses ``ev_link_down``. The one delay is
+a bank clear of the quiet state, which ends first (Coefficient clearing).
 
 Retrain and held state
 ----------------------
@@ -910,6 +916,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        master W3 and slave W2
    * - ``seq_quiet``
      - quiet time at W1 entries after reset, link enable and restart
+   * - ``seq_link_off_in_clear``
+     - ``cfg_link_en`` cleared three clocks into the quiet state's clear, at
+       link enable and after a link lost on a cut line: the clear is held
+       8 clocks and reported on every bank before idle, ``seq_idle`` follows,
+       and the ends link again
    * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
      - a failed held or loaded attempt is followed by a full attempt
    * - ``seq_case_marker_quiet``

@@ -90,6 +90,11 @@ module alp_seq_check (
             assert property (@(posedge clk) disable iff (!rst_n)
                              bank_cleared[i] |-> $past(coef_clear[i]))
                 else $error("alp_seq_check: bank %0d reported cleared without a clear", i);
+
+            // A quiet-state clear runs to its report, also when the link is disabled during it
+            assert property (@(posedge clk) disable iff (!rst_n)
+                             $past(state == ST_QUIET) && $fell(coef_clear[i]) |-> bank_cleared[i])
+                else $error("alp_seq_check: quiet-state clear of bank %0d ended without its report", i);
         end
     endgenerate
 

@@ -668,6 +668,57 @@ module tb_seq;
         end
     endtask
 
+    // Disable the link a few clocks into a quiet-state bank clear, and expect the clear to end first
+    task automatic link_off_in_clear(input string label);
+        integer clears;
+        integer clear_clks;
+        integer count;
+        begin
+            clears = u_m.clear_banks;
+            repeat (3) @(posedge clk);
+            u_m.cfg_link_en = 1'b0;
+            clear_clks = 3;
+            count = 0;
+            while (u_m.state != S_IDLE && count < 100) begin
+                @(posedge clk);
+                count = count + 1;
+                if (u_m.coef_clear != 0) clear_clks = clear_clks + 1;
+            end
+            if (u_m.state != S_IDLE) fail($sformatf("%s: master not idle 100 clocks after LINK_EN fell", label));
+            $display("[%0d] %s: idle %0d clocks after LINK_EN fell, clear held %0d clocks", u_m.cycle, label, count,
+                     clear_clks);
+            if (clear_clks < 8) fail($sformatf("%s: clear held %0d clocks, fewer than 8", label, clear_clks));
+            expect_equal({label, ": banks reported cleared"}, u_m.clear_banks, clears + `ALP_FILTERS);
+            repeat (2) @(posedge clk);
+            expect_equal({label, ": idle for a preload"}, u_m.seq_idle, 1);
+        end
+    endtask
+
+    task automatic test_link_off_in_clear;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            repeat (3) @(posedge clk);
+
+            // At link enable
+            u_m.cfg_link_en = 1'b1;
+            wait (u_m.state == S_QUIET);
+            link_off_in_clear("link enable");
+
+            // After a link lost on a cut line, as before a preload
+            start_both();
+            wait_both_link(60000);
+            s_to_m = 1'b0;
+            wait (u_m.state == S_QUIET);
+            link_off_in_clear("link lost");
+            s_to_m = 1'b1;
+            u_m.cfg_link_en = 1'b1;
+            wait_both_link(120000);
+        end
+    endtask
+
     // Case 2: a failed held attempt invalidates held state
     task automatic test_case_held_fail;
         integer clears;
@@ -1172,6 +1223,7 @@ module tb_seq;
             "software":        test_software();
             "w3_energy":       test_w3_energy();
             "quiet":           test_quiet();
+            "link_off_in_clear": test_link_off_in_clear();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
             "case_slave_acq": test_case_slave_acq();
