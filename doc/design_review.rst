@@ -372,8 +372,8 @@ reviewed in the same way, with these results.
        check runs. A pair that fails retries as in a cleared start, with its
        canceller banks cleared.
      - ``seq_acq`` (held retrain keeps the codes, held failure);
-       ``top_retrain_held_p200`` (long list) links in its held attempt with
-       no code moved but fails on one symbol error, and
+       ``top_retrain_held_p200`` (long list) links in its held attempt on
+       the short timers with no code moved and no symbol error, and
        ``top_robust_cable_change_held_p200`` has not run (known issues)
    * - 30
      - Two build T ends in 100BASE-TX both loop-time their transmitters, so

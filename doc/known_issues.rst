@@ -67,26 +67,6 @@ Failing tests
        offset loops of the starts find (master codes 61, 24, 61 and 10, slave
        codes B to D 127, 6 and 77 after one retry of pair D) and by the
        formats (*Slicer SNR* below).
-   * - ``top_retrain_held_p200`` (long list)
-     - The held retrain at +200 ppm links, but its data has a symbol error. After
-       the first link (seed 52) the cable is cut for 8,192 symbols at master
-       clock 450,421. Both ends leave the link, enter W1 258 clocks apart and
-       link in their first attempt, 503,554 symbols after the master's W1
-       entry. W3 and W4 run on the short timers (W3 32,766 clocks at the
-       master and 33,792 at the slave, W4 16,384 at both), ACQ_STATUS reads
-       0x100f at both ends with no retry, and no offset code moves. In link the
-       master's slicer SNR is 21.0, 23.4, 21.5 and 20.1 dB on pairs A to D,
-       against 33.9, 36.5, 30.4 and 34.6 dB in the first link of the same run,
-       and the slave-to-master data has one symbol error on pair A (-1 sent,
-       -2 decided) in 69,024 symbols, so the test fails. The slave's SNR is
-       unchanged (36.0 to 38.3 dB) and the master-to-slave data has no error.
-       The loss was not traced. The held retrain keeps the full W2, over
-       which the slave's held frequency lets it drift against the master's
-       held codes (*Weaknesses*), while W3 and W4, in which the master's
-       equalizers would take that drift back, are a quarter as long. The
-       preloaded retrain of ``top_robust_retrain_preloaded_p200`` (seed 74),
-       with the same timers, keeps the master at 33.1 to 37.1 dB, so the loss
-       does not come with every short retrain.
    * - ``top_robust_retrain_preloaded_p200`` (long list)
      - The preloaded retrain at +200 ppm (seed 74) links and passes data, but
        a bound checker fails. After the first link the testbench snapshots
@@ -540,10 +520,9 @@ Not built yet
   the wraps of code A, a fractional skew of 3.5 symbols and a reset of
   either end in link have run with the decision-directed start and its
   offset loops, and all linked in their first attempt with no retry forced.
-  A cleared retrain after a cut links too. The held retrain at 200 ppm
-  (``top_retrain_held_p200``) links on the short timers with its codes held
-  but fails on a symbol error, and the preloaded one passes data but fails a
-  bound checker on a bank clear cut short. A forced failure
+  A cleared retrain after a cut links too, and so does the held retrain at
+  200 ppm (``top_retrain_held_p200``), on the short timers with its codes
+  held and no symbol error. A forced failure
   of pair A or pair C, a master-side forced failure and its wait for the
   slave's W2 (finding 28), build T against build T in 100BASE-TX, and the
   sweep over offsets, phases and seeds are not run. The sequencer's unit
@@ -605,7 +584,16 @@ Weaknesses
   that run gives the average 3,356 at the W2 entry. With the average in the
   design the slave held 3,356 in the same run and drifted 1.0 code over W2,
   and the master's pairs read 36.2, 39.1, 36.3 and 34.9 dB at the end of W2
-  and 36.7, 38.3, 36.4 and 35.7 dB in link (``top_snr_long_100m_p200``). A hold from the slave's acquisition freeze, as the model's timed
+  and 36.7, 38.3, 36.4 and 35.7 dB in link (``top_snr_long_100m_p200``). In
+  ``top_retrain_held_p200`` (seed 52) the slave held 3,354 in the W2 of the
+  first link and again in the W2 of the held retrain, and over each its code A
+  took 6,865 steps in 134,142 clocks, 3.1 codes fewer than at exactly
+  200 ppm. The master's pairs read 38.2, 37.6, 36.1 and 34.0 dB at the end of
+  the retrain's W2 and 38.1, 37.3, 36.5 and 36.0 dB in the link after it, which
+  W3 and W4 reach on the short timers. On the revision before the average the
+  same run fell to 20.1 to 23.4 dB at the master after the retrain with one
+  symbol error. That fits the larger drift of the held frequency then, but
+  that revision was not traced. A hold from the slave's acquisition freeze, as the model's timed
   link has, was not added: in that run the slave's last nonzero decision
   came 448 clocks before its W1 exit, and the loop did not move after it.
   The last clocks of the master's signal moved ``loop_freq`` from 3,368 to
