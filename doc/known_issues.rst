@@ -111,11 +111,23 @@ Failing tests
        ``ALP_RSN_ACQ`` at about clock 217,100 and the slave with
        ``ALP_RSN_ENERGY`` two guards later, and both are in W1 by clock
        262,736 with two W1 entries each. The test's link wait ends at
-       557,056 clocks with both ends in W3. A failed W2 start costs the
-       master's W1, the slave's whole W2 and the quiet time, about 0.41 of
-       2^20 symbols, and the next attempt takes 0.76 of it with the default
-       timers, so no link can come within 2^20 symbols of the first
-       training symbol after a failure in W2.
+       557,056 clocks with both ends in W3. With the default timers the
+       budget in symbols from the master's first training symbol is as
+       follows. The failed attempt lasts the master's W1 (131,072), then the
+       slave's W2 as the master sees it (the slave's energy-detect delay of
+       at most 1,030, the guard of 2,048, T_W2SUB of 4,096 and T_W2 of
+       262,144, and 1,030 more until the master's energy detect drops), then
+       the quiet time (32,768), about 434,200 symbols or 0.41 of 2^20. A
+       first attempt links at 798,434 symbols (0.76) in
+       ``top_b2b_long_100m_p200``, so the second attempt links near
+       1,232,600 symbols, 1.18 of 2^20 and about 184,000 symbols late. A
+       link within 2^20 after a failed master W2 start would need that much
+       taken out of one of the two attempts. The failed one is fixed by the
+       slave's W2, which the master cannot end early because the slave's
+       energy detect sees its own untrained echo there. The next one would
+       need, for example, W2 and W3 of about 2^17.4 symbols each instead of
+       2^18, and those timers are set by the twin's schedule. Neither is
+       changed, so this case misses the link-up target.
    * - ``robust_short_5m_p200_*`` and ``robust_short_5m_m200_*`` (long
        list)
      - No link within 557,056 clocks in any of the 8 runs at +200 and -200 ppm

@@ -945,6 +945,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - the same with the master's pair B also without energy, so the
        slave's W2 shows on three pairs only: the master's wait still ends,
        and pair B fails its check instead
+   * - ``seq_acq_fail_master_then_slave``
+     - a master pair that fails in W2 gives ``ALP_RSN_ACQ``, and a slave pair
+       that fails in the next attempt ends the master's next W2 wait with
+       ``ALP_RSN_W2_TIMEOUT``, the reason that the master then shows in its
+       third W1; both ends link after it, in step
    * - ``seq_case_preload_reset``
      - full training after a reset, held training only from loaded state
    * - ``seq_case_short``, ``seq_case_short_one_side``

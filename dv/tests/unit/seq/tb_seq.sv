@@ -509,6 +509,29 @@ module tb_seq;
         end
     endtask
 
+    // A failed master start reads ALP_RSN_ACQ, and a failed slave in the attempt after it then ends the
+    // master's next W2 wait with ALP_RSN_W2_TIMEOUT, the reason that the following W1 shows
+    task automatic test_acq_fail_master_then_slave;
+        begin
+            u_m.acq_collapse = 4'b0010;
+            start_both();
+            wait_restart_m(60000);
+            expect_equal("master reason after its failed start", u_m.last_reason, `ALP_RSN_ACQ);
+            u_m.acq_collapse = 4'b0000;
+            u_s.acq_collapse = 4'b0100;
+            wait_restart_s(60000);
+            expect_equal("slave reason in its next W1", u_s.last_reason, `ALP_RSN_ENERGY);
+            wait_restart_s(60000);
+            expect_equal("slave reason after its failed start", u_s.last_reason, `ALP_RSN_ACQ);
+            u_s.acq_collapse = 4'b0000;
+            wait_restart_m(60000);
+            expect_equal("master reason after the failed slave", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
+            wait_both_link(120000);
+            expect_equal("master restarts", u_m.restarts, 2);
+            check_in_step();
+        end
+    endtask
+
     // Slave absent: master waits in W2 for the slave's transmission
     task automatic test_timeout_w2;
         begin
@@ -1212,6 +1235,7 @@ module tb_seq;
             "acq_fail_slave":  test_acq_fail_slave();
             "acq_fail_master": test_acq_fail_master(1'b0);
             "acq_dead_master": test_acq_fail_master(1'b1);
+            "acq_fail_master_then_slave": test_acq_fail_master_then_slave();
             "timeout_w2":      test_timeout_w2();
             "timeout_ready":   test_timeout_ready();
             "timeout_skew":    test_timeout_deskew(1'b1);
