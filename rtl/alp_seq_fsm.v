@@ -384,9 +384,10 @@ module alp_seq_fsm (
                             end
                         end
                     endcase
+                    // Give a start that has not passed its own reason, also when the timer ends the wait
                     if (win_expired && !forced_reg && state_next == ST_W2 && !restart) begin
                         restart        = 1'b1;
-                        restart_reason = `ALP_RSN_W2_TIMEOUT;
+                        restart_reason = (in_run && !acq_done) ? `ALP_RSN_ACQ : `ALP_RSN_W2_TIMEOUT;
                     end
                 end else begin
                     // Gap, own echo, PGA for the sum, canceller training

@@ -481,7 +481,11 @@ common loop reaches its narrow gear after the acquisition.
 
 A master whose acquisition fails, or whose far end goes silent before every
 pair has passed, stays silent in W2 until the slave's W2 transmission ends
-(no used pair has energy) and then restarts with ``ALP_RSN_ACQ``. Its W3 never
+(no used pair has energy) and then restarts with ``ALP_RSN_ACQ``. If its W2
+timer runs out first, it restarts at the timer with ``ALP_RSN_ACQ`` as well,
+so that STATUS.REASON names the failed start. This happens when a failed
+pair's slicer input keeps its energy detect up after the far end has gone
+silent. Its W3 never
 starts, so the slave, which hears no master two guards after its W3 entry,
 restarts with ``ALP_RSN_ENERGY`` and listens after its quiet time.
 
@@ -625,8 +629,9 @@ quiet state. ``reason`` keeps its value until the next restart and reads
        went silent before the PGA was set, every pair had passed and a valid
        frame was seen
    * - ``ALP_RSN_W2_TIMEOUT``
-     - the master W2 is not finished (far energy, PGA, acquisition, far end
-       silent again) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus three guards,
+     - the master W2 is not finished (far energy, PGA, far end silent again
+       after a passed acquisition) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus
+       three guards,
        or the far energy has not gone away and come back within
        ``cfg_t_w2wait``, or the slave's PGA has not settled by the end of its
        W2
@@ -644,7 +649,8 @@ quiet state. ``reason`` keeps its value until the next restart and reads
    * - ``ALP_RSN_ACQ``
      - the acquisition check failed after its retries, the slave's budget
        ``cfg_t_acq`` ran out, or, at the master, the slave's W2 transmission
-       ended before every pair passed (Equalizer acquisition)
+       or the master's W2 timer ended before every pair passed (Equalizer
+       acquisition)
 
 The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, because
 W3 and W4 have no wait of their own.
@@ -950,6 +956,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        that fails in the next attempt ends the master's next W2 wait with
        ``ALP_RSN_W2_TIMEOUT``, the reason that the master then shows in its
        third W1; both ends link after it, in step
+   * - ``seq_acq_fail_master_stuck``
+     - the failed master start of ``seq_acq_fail_master`` with the energy
+       detect of master pair D held up after the slave's W2: the master's W2
+       runs to its timer and ends with ``ALP_RSN_ACQ``, and both ends link
+       after it, in step
    * - ``seq_case_preload_reset``
      - full training after a reset, held training only from loaded state
    * - ``seq_case_short``, ``seq_case_short_one_side``

@@ -78,6 +78,7 @@ module seq_end #(
     reg                       inject_marker = 1'b0;
     reg  [NP-1:0]             acq_collapse = '0;
     reg  [NP-1:0]             dead_pairs = '0;
+    reg  [NP-1:0]             stuck_pairs = '0;
     reg                       diag_never = 1'b0;
     reg                       diag_abort = 1'b0;
     reg                       mse_force_bad = 1'b0;
@@ -367,7 +368,7 @@ module seq_end #(
     end
 
     always @(*) begin
-        energy_det = {NP{ed_det}} & ~dead_pairs;
+        energy_det = ({NP{ed_det}} | stuck_pairs) & ~dead_pairs;
     end
 
     // Far-end frames: a frame starts with the far end's training and is reported when it is complete

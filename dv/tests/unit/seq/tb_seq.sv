@@ -532,6 +532,25 @@ module tb_seq;
         end
     endtask
 
+    // A master whose start failed and whose energy detect stays up after the slave's W2 restarts on its
+    // W2 timer, with the reason of the failed start
+    task automatic test_acq_fail_master_stuck;
+        begin
+            u_m.acq_collapse = 4'b0010;
+            start_both();
+            wait_state_s(S_W2, 40000);
+            u_m.stuck_pairs = 4'b1000;
+            wait_restart_m(60000);
+            expect_equal("master W2 length in units", (u_m.state_length[S_W2] + 15) / 16,
+                         u_m.cfg_t_w2sub + u_m.cfg_t_w2 + 3 * 64);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_ACQ);
+            u_m.stuck_pairs = 4'b0000;
+            u_m.acq_collapse = 4'b0000;
+            wait_both_link(120000);
+            check_in_step();
+        end
+    endtask
+
     // Slave absent: master waits in W2 for the slave's transmission
     task automatic test_timeout_w2;
         begin
@@ -1236,6 +1255,7 @@ module tb_seq;
             "acq_fail_master": test_acq_fail_master(1'b0);
             "acq_dead_master": test_acq_fail_master(1'b1);
             "acq_fail_master_then_slave": test_acq_fail_master_then_slave();
+            "acq_fail_master_stuck": test_acq_fail_master_stuck();
             "timeout_w2":      test_timeout_w2();
             "timeout_ready":   test_timeout_ready();
             "timeout_skew":    test_timeout_deskew(1'b1);
