@@ -84,16 +84,31 @@ Failing tests
        when LINK_EN is cleared and asks for clears of at least four clocks,
        and does not say which wins. The same 47 reports came earlier at 0 ppm
        on ``short_5m`` (*Weaknesses*). Not traced to the RTL.
-   * - ``top_robust_cable_change_held_p200`` and
-       ``top_robust_retrain_held_fixed_phase`` (long list)
-     - Not run on the present design. They start the slave free-running at
-       +200 or -200 ppm with the acquisition registers of
-       ``top_b2b_long_100m_p200``, which now links in its first attempt, as
-       do the other ``top_robust`` runs (wraps of code A both ways, either
-       end ready last, echo at r_max, half-symbol phase, 3.5-symbol skew, a
-       four-clock reset of either end in link, a cleared retrain after a cut),
-       while the held and preloaded retrains fail (above).
-       Each is listed in ``dv/tests/known_failures.txt`` until it has run.
+   * - ``top_robust_cable_change_held_p200`` (long list)
+     - The held retrain after the cable changes from ``long_100m`` to
+       ``short_5m`` does not link, because neither end acquires on
+       ``short_5m`` with the cursor preset of the run. The first link comes
+       up at 798,434 symbols (seed 75, +200 ppm). The cable is cut at master
+       clock 450,421 and restored as ``short_5m`` 8,192 symbols later, and
+       both ends enter W1 at clocks 467,207 and 467,465 (reason 1) for the
+       held attempt. The slave's held pairs fail their checks, its retries
+       as cleared starts fail too (ACQ_STATUS 0x0310), and it restarts with
+       ``ALP_RSN_ACQ``, so the master's W2 wait ends with
+       ``ALP_RSN_W2_TIMEOUT``. The same repeats in step every 86,016 clocks
+       (T_W1, T_W2WAIT and T_QUIET) in 11 of the 12 full attempts after it,
+       in most of them with pair A still in its start when the status is
+       sampled. In the tenth the slave passes (0x130f),
+       and the master's W2 start then fails on all four pairs (0x2300). The
+       test's wait ends 1,179,648 clocks after the cut with 13 W1 entries
+       at each end and no checker error. This is the start of
+       ``robust_short_5m_*`` below, on a cable that the held state does not
+       fit, so finding 29's second attempt cannot link until a preset that
+       follows the channel is built.
+   * - ``top_robust_retrain_held_fixed_phase`` (long list)
+     - Not run on the present design. It runs the held retrain of
+       ``top_retrain_held_p200`` at 0 ppm with the slave at its best phase
+       and the default registers. It is listed in
+       ``dv/tests/known_failures.txt`` until it has run.
        ``top_robust_fail_slave_a_p200``, ``top_robust_fail_slave_c_p200``
        and ``top_robust_fail_slave_c_every_p200`` have run and pass
        (*Verification*, Acquisition robustness, gives what they force). In
@@ -568,13 +583,22 @@ Weaknesses
   attempt at 970,468 symbols, 172,032 symbols later than the first-attempt
   links of the sweep (798,434 and 798,436), so a second failed attempt would
   miss 2^20 symbols.
-* After a failed master W2 start in the sweep runs on ``short_5m``,
-  STATUS.REASON of the master reads 3 (W2 timeout) in the W1 that follows,
-  while *Startup sequencer*, Equalizer acquisition has a master whose start
-  fails wait for the end of the slave's W2 transmission and then restart
-  with ``ALP_RSN_ACQ`` (14). The runs read STATUS every 32,768 clocks, so
-  they do not show whether the master's W2 timer ran out before the slave's
-  W2 transmission ended. This was not traced.
+* After a failed master W2 start on ``short_5m`` the master's energy detect
+  can stay up after the slave's W2 has ended. In
+  ``top_robust_cable_change_held_p200``, after the slave passed its tenth W1
+  and the master's start failed on all four pairs (ACQ_STATUS 0x2300), the
+  master's W2 lasted 136,192 clocks, exactly its timer (T_W2SUB, T_W2 and
+  three guards), while the slave had left its W2 at least 1,800 clocks before
+  the timer, as its next W1 entry shows. The master therefore restarted on
+  the timer, with ``ALP_RSN_W2_TIMEOUT`` (3), which is what the sweep runs
+  read. A master whose start has not passed now restarts with
+  ``ALP_RSN_ACQ`` at the timer as well (*Startup sequencer*, Equalizer
+  acquisition, and ``seq_acq_fail_master_stuck``). The ends stayed in step
+  (the slave's next W1 entry came 769 clocks after the master's). Which
+  master pair kept its energy up, and why, was not traced, because the run
+  wrote no probe log. The W2 timer leaves two guards less both ends'
+  energy-detect delays (about 1,000 clocks) for the master to see the
+  slave's W2 end.
 * *Startup sequencer*, Restarts names the restart reasons, but neither the
   specification nor the register header gives their numeric codes, so the
   codes in these entries are read from the define header that the RTL and
