@@ -67,23 +67,6 @@ Failing tests
        offset loops of the starts find (master codes 61, 24, 61 and 10, slave
        codes B to D 127, 6 and 77 after one retry of pair D) and by the
        formats (*Slicer SNR* below).
-   * - ``top_robust_retrain_preloaded_p200`` (long list)
-     - The preloaded retrain at +200 ppm (seed 74) links and passes data, but
-       a bound checker fails. After the first link the testbench snapshots
-       every bank of both ends and reads the live registers, cuts the cable at
-       master clock 457,702, and at each end's link drop clears CTRL.LINK_EN,
-       preloads the banks, writes the held registers and HELD_VALID and starts
-       the link with CTRL.USE_LOADED, as *Held state* describes. Both ends
-       link in their first attempt on the short timers (503,170 symbols, W3
-       32,766 and 33,792 clocks, W4 16,384) with no offset code move and no
-       symbol error over 69,024 symbols each way, and the master's slicer SNR
-       is 33.1 to 37.1 dB. But ``alp_seq_check`` reports that the clear of
-       every bank (0 to 23) at both ends was shorter than four clocks, about
-       293 clocks after the cut, where LINK_EN was cleared during the quiet
-       state's bank clear. *Startup sequencer* returns to idle from any state
-       when LINK_EN is cleared and asks for clears of at least four clocks,
-       and does not say which wins. The same 47 reports came earlier at 0 ppm
-       on ``short_5m`` (*Weaknesses*). Not traced to the RTL.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
@@ -599,6 +582,13 @@ Weaknesses
   wrote no probe log. The W2 timer leaves two guards less both ends'
   energy-detect delays (about 1,000 clocks) for the master to see the
   slave's W2 end.
+* With slave pair A set to collapse in the sequencer unit testbench, a case
+  that no registered test runs, the testbench's check of ``tim_loop_run`` in
+  W1 reports two one-clock mismatches (the loop run low where the check,
+  which ends it at pair A's ``tim_pair_retry``, expects it high) about
+  112 clocks apart, before the slave restarts with ``ALP_RSN_ACQ``. It was
+  not traced, so it is open whether the check or ``alp_seq`` has the clock
+  of the retry wrong.
 * *Startup sequencer*, Restarts names the restart reasons, but neither the
   specification nor the register header gives their numeric codes, so the
   codes in these entries are read from the define header that the RTL and
@@ -1008,13 +998,17 @@ Weaknesses
 * *Startup sequencer* still says that alp_timing takes the anchor reference
   in the clock of ``tim_pair_start``, which holds now only for a pair with no
   offset loop.
-* The sequencer checker reported a clear of a bank shorter than four clocks
-  47 times in a preloaded retrain on ``short_5m`` at 0 ppm (a run of the
-  ``top_robust`` sequence with ``+retrain=preloaded``), when the link was
-  disabled during the quiet state's bank clear. It reported the same 48
-  times at +200 ppm in ``top_robust_retrain_preloaded_p200`` (long list),
-  which fails on it. It was not traced to the RTL, and no test of
-  ``make test`` runs that order.
+* A bank clear of the quiet state runs to its report when CTRL.LINK_EN is
+  cleared during it, and the sequencer enters idle only after that
+  (*Startup sequencer*, Coefficient clearing). The 47 and 48 reports of
+  clears shorter than four clocks, in a preloaded retrain on ``short_5m`` at
+  0 ppm and in ``top_robust_retrain_preloaded_p200``, came from that order,
+  and the latter now passes (``seq_link_off_in_clear`` covers the order in
+  ``make test``). The clears of the acquisition, which hold a pair's banks
+  for a whole check window, are still cut when LINK_EN is cleared in their
+  first three clocks, and the bank keeps its valid bit. A held attempt after
+  that would start that pair from a partly cleared bank, and only the pair's
+  acquisition check would catch it. No test clears LINK_EN there.
 * ``.ci/run`` can take longer than its half-hour aim on a loaded machine. On
   a clean clone with nothing else running it took 1,711 s. The
   longest chain of ``make test`` is the probe build of build G followed by
