@@ -374,7 +374,9 @@ reviewed in the same way, with these results.
      - ``seq_acq`` (held retrain keeps the codes, held failure);
        ``top_retrain_held_p200`` (long list) links in its held attempt on
        the short timers with no code moved and no symbol error, and
-       ``top_robust_cable_change_held_p200`` has not run (known issues)
+       ``top_robust_cable_change_held_p200`` does not link after the change
+       to ``short_5m``, where neither end acquires with the run's cursor
+       preset (known issues)
    * - 30
      - Two build T ends in 100BASE-TX both loop-time their transmitters, so
        their loop integrators ramp together to the limit.
