@@ -88,10 +88,17 @@ Failing tests
        fit, so finding 29's second attempt cannot link until a preset that
        follows the channel is built.
    * - ``top_robust_retrain_held_fixed_phase`` (long list)
-     - Not run on the present design. It runs the held retrain of
-       ``top_retrain_held_p200`` at 0 ppm with the slave at its best phase
-       and the default registers. It is listed in
-       ``dv/tests/known_failures.txt`` until it has run.
+     - The run never reaches its first link, so the held retrain is not
+       tried. It leaves the acquisition registers and gears at their
+       defaults, so FFE_INIT keeps its reset value (INIT 2.25), and at 0 ppm
+       with the slave at its best phase (seed 9) the slave's start fails in
+       every attempt as in ``top_b2b_long_100m_inv`` (ACQ_STATUS 0x0210,
+       0x0110 or 0x0310 before each restart with ``ALP_RSN_ACQ``). The
+       master's W2 waits end with ``ALP_RSN_W2_TIMEOUT``, and after 7 W1
+       entries at each end, each slave entry 258 clocks after the master's,
+       the wait ends at 557,056 clocks with no link and no checker error. The retrain
+       this test is meant for would need the cursor preset of the other
+       ``top_robust`` runs, or a reset INIT that acquires on ``long_100m``.
        ``top_robust_fail_slave_a_p200``, ``top_robust_fail_slave_c_p200``
        and ``top_robust_fail_slave_c_every_p200`` have run and pass
        (*Verification*, Acquisition robustness, gives what they force). In
