@@ -30,11 +30,19 @@ Failing tests
        in the MSE. The silent residual and the energy release of the same test
        pass.
    * - ``top_b2b_long_100m_p200_retry``
-     - Long list, not run with the new start. Before it, at +200 ppm (seed
-       19) a check threshold of 0 failed pair A's first check and the slave
-       retried (ACQ_STATUS 0x0100 at clock 29,706), but the pairs did not all
-       pass within the budget, so there was no link within 586,850 clocks
-       (1,140,886 symbols after the master's first W1 entry).
+     - Long list. The test line writes no FFE_INIT, so the cursor preset
+       keeps its reset value (INIT 2.25), at which the slave does not acquire
+       on ``long_100m`` (as in ``top_b2b_long_100m_inv``). At +200 ppm (seed
+       19) the check threshold of 0 fails pair A's first check and the slave
+       retries (ACQ_STATUS 0x0110 at clock 25,824), but that attempt and the
+       six after it end with ``ALP_RSN_ACQ`` before every pair has passed
+       (0x0310, 0x0110, 0x02e1, 0x0010 and 0x0210 in the status samples), and
+       the master's W2 waits with ``ALP_RSN_W2_TIMEOUT``. Both ends stay in
+       step (each slave W1 entry 257 to 513 clocks after the master's), and
+       the wait ends with no link 1,133,312 symbols after the master's first
+       W1 entry and no checker error. The forced retry therefore has not run
+       with the preset of ``top_b2b_long_100m_p200``, with which the same
+       start passes.
    * - ``top_snr_long_100m_p200``
      - The RTL links: at +200 ppm from the phase of seed 18 the link comes
        up in the first attempt with no symbol error (798,434 symbols from
