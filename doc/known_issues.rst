@@ -40,9 +40,8 @@ Failing tests
        the master's W2 waits with ``ALP_RSN_W2_TIMEOUT``. Both ends stay in
        step (each slave W1 entry 257 to 513 clocks after the master's), and
        the wait ends with no link 1,133,312 symbols after the master's first
-       W1 entry and no checker error. The forced retry therefore has not run
-       with the preset of ``top_b2b_long_100m_p200``, with which the same
-       start passes.
+       W1 entry and no checker error. The forced retry has therefore not run
+       with the preset 0x21933 that ``top_b2b_long_100m_p200`` writes.
    * - ``top_snr_long_100m_p200``
      - The RTL links: at +200 ppm from the phase of seed 18 the link comes
        up in the first attempt with no symbol error (798,434 symbols from
