@@ -120,10 +120,12 @@ Failing tests
        link within the target. Master pair B reads zero from the master's
        W2 entry (clock 81,944), fails its check, and the master waits,
        silent, until the slave's W2 transmission ends. It restarts with
-       ``ALP_RSN_ACQ`` at about clock 217,100 and the slave with
-       ``ALP_RSN_ENERGY`` two guards later, and both are in W1 by clock
-       262,736 with two W1 entries each. The test's link wait ends at
-       557,056 clocks with both ends in W3. With the default timers the
+       ``ALP_RSN_ACQ`` at clock 217,115 and the slave with
+       ``ALP_RSN_ENERGY`` about two guards later, and they enter their second
+       W1 at clocks 233,479 and 235,016, 434,144 symbols after the master's
+       first training symbol. In that attempt the slave's W1 and the master's
+       W2 start pass (ACQ_STATUS 0x100f at both), but the test's link wait
+       ends at 557,056 clocks with both ends in W3. With the default timers the
        budget in symbols from the master's first training symbol is as
        follows. The failed attempt lasts the master's W1 (131,072), then the
        slave's W2 as the master sees it (the slave's energy-detect delay of
