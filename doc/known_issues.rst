@@ -87,8 +87,8 @@ Failing tests
        ``ALP_RSN_W2_TIMEOUT``. The same repeats in step every 86,016 clocks
        (T_W1, T_W2WAIT and T_QUIET) in 11 of the 12 full attempts after it,
        in most of them with pair A still in its start when the status is
-       sampled. In the tenth the slave passes (0x130f),
-       and the master's W2 start then fails on all four pairs (0x2300). The
+       sampled. In the tenth the slave passes (0x130f), and the master's W2
+       start then fails on all four pairs (0x2300). The
        test's wait ends 1,179,648 clocks after the cut with 13 W1 entries
        at each end and no checker error. This is the start of
        ``robust_short_5m_*`` below, on a cable that the held state does not
@@ -103,18 +103,10 @@ Failing tests
        0x0110 or 0x0310 before each restart with ``ALP_RSN_ACQ``). The
        master's W2 waits end with ``ALP_RSN_W2_TIMEOUT``, and after 7 W1
        entries at each end, each slave entry 258 clocks after the master's,
-       the wait ends at 557,056 clocks with no link and no checker error. The retrain
-       this test is meant for would need the cursor preset of the other
-       ``top_robust`` runs, or a reset INIT that acquires on ``long_100m``.
-       ``top_robust_fail_slave_a_p200``, ``top_robust_fail_slave_c_p200``
-       and ``top_robust_fail_slave_c_every_p200`` have run and pass
-       (*Verification*, Acquisition robustness, gives what they force). In
-       each the slave restarted with ``ALP_RSN_ACQ`` after the forced pair's
-       starts failed, listened through the rest of the master's first W1,
-       and both ends entered their second W1 at clocks 102,423 and 102,665
-       (242 clocks apart). The links came up 970,722, 970,468 and 970,468
-       symbols after the master's first training symbol (0.93 of 2^20) with
-       no symbol error over about 69,000 symbols each way.
+       the wait ends at 557,056 clocks with no link and no checker error.
+       The retrain that this test is meant for would need the cursor preset
+       of the other ``top_robust`` runs, or a reset INIT that acquires on
+       ``long_100m``.
    * - ``top_robust_fail_master_b_p200``
      - Long list. Both ends restart in step, but the second attempt cannot
        link within the target. Master pair B reads zero from the master's
@@ -142,6 +134,16 @@ Failing tests
        need, for example, W2 and W3 of about 2^17.4 symbols each instead of
        2^18, and those timers are set by the twin's schedule. Neither is
        changed, so this case misses the link-up target.
+       The runs that force the failure at the slave,
+       ``top_robust_fail_slave_a_p200``, ``top_robust_fail_slave_c_p200``
+       and ``top_robust_fail_slave_c_every_p200``, have run and pass
+       (*Verification*, Acquisition robustness, gives what they force). In
+       each the slave restarted with ``ALP_RSN_ACQ`` after the forced pair's
+       starts failed, listened through the rest of the master's first W1,
+       and both ends entered their second W1 at clocks 102,423 and 102,665
+       (242 clocks apart). The links came up 970,722, 970,468 and 970,468
+       symbols after the master's first training symbol (0.93 of 2^20) with
+       no symbol error over about 69,000 symbols each way.
    * - ``robust_short_5m_p200_*`` and ``robust_short_5m_m200_*`` (long
        list)
      - No link within 557,056 clocks in any of the 8 runs at +200 and -200 ppm
@@ -548,10 +550,10 @@ Not built yet
   offset loops, and all linked in their first attempt with no retry forced.
   A cleared retrain after a cut links too, and so does the held retrain at
   200 ppm (``top_retrain_held_p200``), on the short timers with its codes
-  held and no symbol error. A forced failure
-  of pair A or pair C, a master-side forced failure and its wait for the
-  slave's W2 (finding 28), build T against build T in 100BASE-TX, and the
-  sweep over offsets, phases and seeds are not run. The sequencer's unit
+  held and no symbol error. The forced failures of slave pairs A and C and
+  of master pair B (finding 28) have run (Failing tests). Build T against
+  build T in 100BASE-TX and the sweep over offsets, phases and seeds are
+  not run in full. The sequencer's unit
   tests (``seq_acq``, ``seq_acq_fail_master``, ``seq_acq_fail_slave``) cover
   those orders against a scripted line only.
 * The model has no snapshot or preload operation, no per-canceller clear and no
@@ -595,9 +597,9 @@ Weaknesses
   acquisition, and ``seq_acq_fail_master_stuck``). The ends stayed in step
   (the slave's next W1 entry came 769 clocks after the master's). Which
   master pair kept its energy up, and why, was not traced, because the run
-  wrote no probe log. The W2 timer leaves two guards less both ends'
-  energy-detect delays (about 1,000 clocks) for the master to see the
-  slave's W2 end.
+  wrote no probe log. Note that the master's W2 timer leaves it only about
+  1,000 clocks (two guards less both ends' energy-detect delays) to see the
+  end of the slave's W2.
 * With slave pair A set to collapse in the sequencer unit testbench, a case
   that no registered test runs, the testbench's check of ``tim_loop_run`` in
   W1 reports two one-clock mismatches (the loop run low where the check,
