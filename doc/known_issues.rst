@@ -17,11 +17,18 @@ Failing tests
    * - Test
      - Reason
    * - ``top_b2b_long_100m_p200_retry``
-     - Long list, not run with the new start. Before it, at +200 ppm (seed
-       19) a check threshold of 0 failed pair A's first check and the slave
-       retried (ACQ_STATUS 0x0100 at clock 29,706), but the pairs did not all
-       pass within the budget, so there was no link within 586,850 clocks
-       (1,140,886 symbols after the master's first W1 entry).
+     - Long list. The test line writes no FFE_INIT, so the cursor preset
+       keeps its reset value (INIT 2.25), at which the slave does not acquire
+       on ``long_100m`` (as in ``top_b2b_long_100m_inv``). At +200 ppm (seed
+       19) the check threshold of 0 fails pair A's first check and the slave
+       retries (ACQ_STATUS 0x0110 at clock 25,824), but that attempt and the
+       six after it end with ``ALP_RSN_ACQ`` before every pair has passed
+       (0x0310, 0x0110, 0x02e1, 0x0010 and 0x0210 in the status samples), and
+       the master's W2 waits with ``ALP_RSN_W2_TIMEOUT``. Both ends stay in
+       step (each slave W1 entry 257 to 513 clocks after the master's), and
+       the wait ends with no link 1,133,312 symbols after the master's first
+       W1 entry and no checker error. The forced retry has therefore not run
+       with the preset 0x21933 that ``top_b2b_long_100m_p200`` writes.
    * - ``top_snr_long_100m_p200``
      - The RTL links: at +200 ppm from the phase of seed 18 the link comes
        up in the first attempt with no symbol error (798,434 symbols from
@@ -54,55 +61,69 @@ Failing tests
        offset loops of the starts find (master codes 61, 24, 61 and 10, slave
        codes B to D 127, 6 and 77 after one retry of pair D) and by the
        formats (*Slicer SNR* below).
-   * - ``top_retrain_held_p200`` (long list)
-     - The held retrain at +200 ppm links, but its data has a symbol error. After
-       the first link (seed 52) the cable is cut for 8,192 symbols at master
-       clock 450,421. Both ends leave the link, enter W1 258 clocks apart and
-       link in their first attempt, 503,554 symbols after the master's W1
-       entry. W3 and W4 run on the short timers (W3 32,766 clocks at the
-       master and 33,792 at the slave, W4 16,384 at both), ACQ_STATUS reads
-       0x100f at both ends with no retry, and no offset code moves. In link the
-       master's slicer SNR is 21.0, 23.4, 21.5 and 20.1 dB on pairs A to D,
-       against 33.9, 36.5, 30.4 and 34.6 dB in the first link of the same run,
-       and the slave-to-master data has one symbol error on pair A (-1 sent,
-       -2 decided) in 69,024 symbols, so the test fails. The slave's SNR is
-       unchanged (36.0 to 38.3 dB) and the master-to-slave data has no error.
-       The loss was not traced. The held retrain keeps the full W2, over
-       which the slave's held frequency lets it drift against the master's
-       held codes (*Weaknesses*), while W3 and W4, in which the master's
-       equalizers would take that drift back, are a quarter as long. The
-       preloaded retrain of ``top_robust_retrain_preloaded_p200`` (seed 74),
-       with the same timers, keeps the master at 33.1 to 37.1 dB, so the loss
-       does not come with every short retrain.
-   * - ``top_robust_retrain_preloaded_p200`` (long list)
-     - The preloaded retrain at +200 ppm (seed 74) links and passes data, but
-       a bound checker fails. After the first link the testbench snapshots
-       every bank of both ends and reads the live registers, cuts the cable at
-       master clock 457,702, and at each end's link drop clears CTRL.LINK_EN,
-       preloads the banks, writes the held registers and HELD_VALID and starts
-       the link with CTRL.USE_LOADED, as *Held state* describes. Both ends
-       link in their first attempt on the short timers (503,170 symbols, W3
-       32,766 and 33,792 clocks, W4 16,384) with no offset code move and no
-       symbol error over 69,024 symbols each way, and the master's slicer SNR
-       is 33.1 to 37.1 dB. But ``alp_seq_check`` reports that the clear of
-       every bank (0 to 23) at both ends was shorter than four clocks, about
-       293 clocks after the cut, where LINK_EN was cleared during the quiet
-       state's bank clear. *Startup sequencer* returns to idle from any state
-       when LINK_EN is cleared and asks for clears of at least four clocks,
-       and does not say which wins. The same 47 reports came earlier at 0 ppm
-       on ``short_5m`` (*Weaknesses*). Not traced to the RTL.
-   * - ``top_robust_cable_change_held_p200`` and
-       ``top_robust_retrain_held_fixed_phase`` (long list)
-     - Not run on the present design. They start the slave free-running at
-       +200 or -200 ppm with the acquisition registers of
-       ``top_b2b_long_100m_p200``, which now links in its first attempt, as
-       do the other ``top_robust`` runs (wraps of code A both ways, either
-       end ready last, echo at r_max, half-symbol phase, 3.5-symbol skew, a
-       four-clock reset of either end in link, a cleared retrain after a cut),
-       while the held and preloaded retrains fail (above).
-       Each is listed in ``dv/tests/known_failures.txt`` until it has run.
+   * - ``top_robust_cable_change_held_p200`` (long list)
+     - The held retrain after the cable changes from ``long_100m`` to
+       ``short_5m`` does not link, because neither end acquires on
+       ``short_5m`` with the cursor preset of the run. The first link comes
+       up at 798,434 symbols (seed 75, +200 ppm). The cable is cut at master
+       clock 450,421 and restored as ``short_5m`` 8,192 symbols later, and
+       both ends enter W1 at clocks 467,207 and 467,465 (reason 1) for the
+       held attempt. The slave's held pairs fail their checks, its retries
+       as cleared starts fail too (ACQ_STATUS 0x0310), and it restarts with
+       ``ALP_RSN_ACQ``, so the master's W2 wait ends with
+       ``ALP_RSN_W2_TIMEOUT``. The same repeats in step every 86,016 clocks
+       (T_W1, T_W2WAIT and T_QUIET) in 11 of the 12 full attempts after it,
+       in most of them with pair A still in its start when the status is
+       sampled. In the tenth the slave passes (0x130f), and the master's W2
+       start then fails on all four pairs (0x2300). The
+       test's wait ends 1,179,648 clocks after the cut with 13 W1 entries
+       at each end and no checker error. This is the start of
+       ``robust_short_5m_*`` below, on a cable that the held state does not
+       fit, so finding 29's second attempt cannot link until a preset that
+       follows the channel is built.
+   * - ``top_robust_retrain_held_fixed_phase`` (long list)
+     - The run never reaches its first link, so the held retrain is not
+       tried. It leaves the acquisition registers and gears at their
+       defaults, so FFE_INIT keeps its reset value (INIT 2.25), and at 0 ppm
+       with the slave at its best phase (seed 9) the slave's start fails in
+       every attempt as in ``top_b2b_long_100m_inv`` (ACQ_STATUS 0x0210,
+       0x0110 or 0x0310 before each restart with ``ALP_RSN_ACQ``). The
+       master's W2 waits end with ``ALP_RSN_W2_TIMEOUT``, and after 7 W1
+       entries at each end, each slave entry 258 clocks after the master's,
+       the wait ends at 557,056 clocks with no link and no checker error.
+       The retrain that this test is meant for would need the cursor preset
+       of the other ``top_robust`` runs, or a reset INIT that acquires on
+       ``long_100m``.
+   * - ``top_robust_fail_master_b_p200``
+     - Long list. Both ends restart in step, but the second attempt cannot
+       link within the target. Master pair B reads zero from the master's
+       W2 entry (clock 81,944), fails its check, and the master waits,
+       silent, until the slave's W2 transmission ends. It restarts with
+       ``ALP_RSN_ACQ`` at clock 217,115 and the slave with
+       ``ALP_RSN_ENERGY`` about two guards later, and they enter their second
+       W1 at clocks 233,479 and 235,016, 434,144 symbols after the master's
+       first training symbol. In that attempt the slave's W1 and the master's
+       W2 start pass (ACQ_STATUS 0x100f at both), but the test's link wait
+       ends at 557,056 clocks with both ends in W3. With the default timers the
+       budget in symbols from the master's first training symbol is as
+       follows. The failed attempt lasts the master's W1 (131,072), then the
+       slave's W2 as the master sees it (the slave's energy-detect delay of
+       at most 1,030, the guard of 2,048, T_W2SUB of 4,096 and T_W2 of
+       262,144, and 1,030 more until the master's energy detect drops), then
+       the quiet time (32,768), about 434,200 symbols or 0.41 of 2^20. A
+       first attempt links at 798,434 symbols (0.76) in
+       ``top_b2b_long_100m_p200``, so the second attempt links near
+       1,232,600 symbols, 1.18 of 2^20 and about 184,000 symbols late. A
+       link within 2^20 after a failed master W2 start would need that much
+       taken out of one of the two attempts. The failed one is fixed by the
+       slave's W2, which the master cannot end early because the slave's
+       energy detect sees its own untrained echo there. The next one would
+       need, for example, W2 and W3 of about 2^17.4 symbols each instead of
+       2^18, and those timers are set by the twin's schedule. Neither is
+       changed, so this case misses the link-up target.
+       The runs that force the failure at the slave,
        ``top_robust_fail_slave_a_p200``, ``top_robust_fail_slave_c_p200``
-       and ``top_robust_fail_slave_c_every_p200`` have run and pass
+       and ``top_robust_fail_slave_c_every_p200``, have run and pass
        (*Verification*, Acquisition robustness, gives what they force). In
        each the slave restarted with ``ALP_RSN_ACQ`` after the forced pair's
        starts failed, listened through the rest of the master's first W1,
@@ -112,19 +133,6 @@ Failing tests
        no symbol error over about 69,000 symbols each way. With the loop
        cleared at every cleared attempt ``top_robust_fail_slave_a_p200``
        links at 970,466 symbols, with the same W1 entries.
-   * - ``top_robust_fail_master_b_p200``
-     - Long list. Both ends restart in step, but the second attempt cannot
-       link within the target. Master pair B reads zero from the master's
-       W2 entry (clock 81,944), fails its check, and the master waits,
-       silent, until the slave's W2 transmission ends. It restarts with
-       ``ALP_RSN_ACQ`` at about clock 217,100 and the slave with
-       ``ALP_RSN_ENERGY`` two guards later, and both are in W1 by clock
-       262,736 with two W1 entries each. The test's link wait ends at
-       557,056 clocks with both ends in W3. A failed W2 start costs the
-       master's W1, the slave's whole W2 and the quiet time, about 0.41 of
-       2^20 symbols, and the next attempt takes 0.76 of it with the default
-       timers, so no link can come within 2^20 symbols of the first
-       training symbol after a failure in W2.
    * - ``robust_short_5m_p200_g0`` (long list)
      - With the register reset values and the channel-following preset,
        7 of 8 of the 200 ppm runs on ``short_5m`` link in the first
@@ -472,13 +480,12 @@ Not built yet
   the wraps of code A, a fractional skew of 3.5 symbols and a reset of
   either end in link have run with the decision-directed start and its
   offset loops, and all linked in their first attempt with no retry forced.
-  A cleared retrain after a cut links too. The held retrain at 200 ppm
-  (``top_retrain_held_p200``) links on the short timers with its codes held
-  but fails on a symbol error, and the preloaded one passes data but fails a
-  bound checker on a bank clear cut short. A forced failure
-  of pair A or pair C, a master-side forced failure and its wait for the
-  slave's W2 (finding 28), build T against build T in 100BASE-TX, and the
-  sweep over offsets, phases and seeds are not run. The sequencer's unit
+  A cleared retrain after a cut links too, and so does the held retrain at
+  200 ppm (``top_retrain_held_p200``), on the short timers with its codes
+  held and no symbol error. The forced failures of slave pairs A and C and
+  of master pair B (finding 28) have run (Failing tests). Build T against
+  build T in 100BASE-TX and the sweep over offsets, phases and seeds are
+  not run in full. The sequencer's unit
   tests (``seq_acq``, ``seq_acq_fail_master``, ``seq_acq_fail_slave``) cover
   those orders against a scripted line only.
 * The model has no snapshot or preload operation, no per-canceller clear and no
@@ -509,13 +516,29 @@ Weaknesses
   attempt at 970,468 symbols, 172,032 symbols later than the first-attempt
   links of the sweep (798,434 and 798,436), so a second failed attempt would
   miss 2^20 symbols.
-* After a failed master W2 start in the sweep runs on ``short_5m``,
-  STATUS.REASON of the master reads 3 (W2 timeout) in the W1 that follows,
-  while *Startup sequencer*, Equalizer acquisition has a master whose start
-  fails wait for the end of the slave's W2 transmission and then restart
-  with ``ALP_RSN_ACQ`` (14). The runs read STATUS every 32,768 clocks, so
-  they do not show whether the master's W2 timer ran out before the slave's
-  W2 transmission ended. This was not traced.
+* After a failed master W2 start on ``short_5m`` the master's energy detect
+  can stay up after the slave's W2 has ended. In
+  ``top_robust_cable_change_held_p200``, after the slave passed its tenth W1
+  and the master's start failed on all four pairs (ACQ_STATUS 0x2300), the
+  master's W2 lasted 136,192 clocks, exactly its timer (T_W2SUB, T_W2 and
+  three guards), while the slave had left its W2 at least 1,800 clocks before
+  the timer, as its next W1 entry shows. The master therefore restarted on
+  the timer, with ``ALP_RSN_W2_TIMEOUT`` (3), which is what the sweep runs
+  read. A master whose start has not passed now restarts with
+  ``ALP_RSN_ACQ`` at the timer as well (*Startup sequencer*, Equalizer
+  acquisition, and ``seq_acq_fail_master_stuck``). The ends stayed in step
+  (the slave's next W1 entry came 769 clocks after the master's). Which
+  master pair kept its energy up, and why, was not traced, because the run
+  wrote no probe log. Note that the master's W2 timer leaves it only about
+  1,000 clocks (two guards less both ends' energy-detect delays) to see the
+  end of the slave's W2.
+* With slave pair A set to collapse in the sequencer unit testbench, a case
+  that no registered test runs, the testbench's check of ``tim_loop_run`` in
+  W1 reports two one-clock mismatches (the loop run low where the check,
+  which ends it at pair A's ``tim_pair_retry``, expects it high) about
+  112 clocks apart, before the slave restarts with ``ALP_RSN_ACQ``. It was
+  not traced, so it is open whether the check or ``alp_seq`` has the clock
+  of the retry wrong.
 * *Startup sequencer*, Restarts names the restart reasons, but neither the
   specification nor the register header gives their numeric codes, so the
   codes in these entries are read from the define header that the RTL and
@@ -537,7 +560,16 @@ Weaknesses
   that run gives the average 3,356 at the W2 entry. With the average in the
   design the slave held 3,356 in the same run and drifted 1.0 code over W2,
   and the master's pairs read 36.2, 39.1, 36.3 and 34.9 dB at the end of W2
-  and 36.7, 38.3, 36.4 and 35.7 dB in link (``top_snr_long_100m_p200``). A hold from the slave's acquisition freeze, as the model's timed
+  and 36.7, 38.3, 36.4 and 35.7 dB in link (``top_snr_long_100m_p200``). In
+  ``top_retrain_held_p200`` (seed 52) the slave held 3,354 in the W2 of the
+  first link and again in the W2 of the held retrain, and over each its code A
+  took 6,865 steps in 134,142 clocks, 3.1 codes fewer than at exactly
+  200 ppm. The master's pairs read 38.2, 37.6, 36.1 and 34.0 dB at the end of
+  the retrain's W2 and 38.1, 37.3, 36.5 and 36.0 dB in the link after it, which
+  W3 and W4 reach on the short timers. On the revision before the average the
+  same run fell to 20.1 to 23.4 dB at the master after the retrain with one
+  symbol error. That fits the larger drift of the held frequency then, but
+  that revision was not traced. A hold from the slave's acquisition freeze, as the model's timed
   link has, was not added: in that run the slave's last nonzero decision
   came 448 clocks before its W1 exit, and the loop did not move after it.
   The last clocks of the master's signal moved ``loop_freq`` from 3,368 to
@@ -927,13 +959,17 @@ Weaknesses
 * *Startup sequencer* still says that alp_timing takes the anchor reference
   in the clock of ``tim_pair_start``, which holds now only for a pair with no
   offset loop.
-* The sequencer checker reported a clear of a bank shorter than four clocks
-  47 times in a preloaded retrain on ``short_5m`` at 0 ppm (a run of the
-  ``top_robust`` sequence with ``+retrain=preloaded``), when the link was
-  disabled during the quiet state's bank clear. It reported the same 48
-  times at +200 ppm in ``top_robust_retrain_preloaded_p200`` (long list),
-  which fails on it. It was not traced to the RTL, and no test of
-  ``make test`` runs that order.
+* A bank clear of the quiet state runs to its report when CTRL.LINK_EN is
+  cleared during it, and the sequencer enters idle only after that
+  (*Startup sequencer*, Coefficient clearing). The 47 and 48 reports of
+  clears shorter than four clocks, in a preloaded retrain on ``short_5m`` at
+  0 ppm and in ``top_robust_retrain_preloaded_p200``, came from that order,
+  and the latter now passes (``seq_link_off_in_clear`` covers the order in
+  ``make test``). The clears of the acquisition, which hold a pair's banks
+  for a whole check window, are still cut when LINK_EN is cleared in their
+  first three clocks, and the bank keeps its valid bit. A held attempt after
+  that would start that pair from a partly cleared bank, and only the pair's
+  acquisition check would catch it. No test clears LINK_EN there.
 * ``.ci/run`` can take longer than its half-hour aim on a loaded machine. On
   a clean clone with nothing else running it took 1,711 s. The
   longest chain of ``make test`` is the probe build of build G followed by

@@ -509,7 +509,11 @@ common loop reaches its narrow gear after the acquisition.
 
 A master whose acquisition fails, or whose far end goes silent before every
 pair has passed, stays silent in W2 until the slave's W2 transmission ends
-(no used pair has energy) and then restarts with ``ALP_RSN_ACQ``. Its W3 never
+(no used pair has energy) and then restarts with ``ALP_RSN_ACQ``. If its W2
+timer runs out first, it restarts at the timer with ``ALP_RSN_ACQ`` as well,
+so that STATUS.REASON names the failed start. This happens when a failed
+pair's slicer input keeps its energy detect up after the far end has gone
+silent. Its W3 never
 starts, so the slave, which hears no master two guards after its W3 entry,
 restarts with ``ALP_RSN_ENERGY`` and listens after its quiet time.
 
@@ -546,7 +550,12 @@ Coefficient clearing
 --------------------
 
 The quiet state holds ``coef_clear`` for 8 clocks on every bank that must be
-cleared and then pulses ``bank_cleared`` for one clock on the same banks. In a
+cleared and then pulses ``bank_cleared`` for one clock on the same banks. A
+clear that has begun always runs to its ``bank_cleared`` pulse. If
+``cfg_link_en`` is cleared during it, the sequencer stays in the quiet state,
+silent, until the pulse and enters idle in the clock after it, at most 9 clocks
+after its quiet entry. A cut clear would leave a bank partly cleared with its
+valid bit still set, and ``seq_idle`` would let a preload start beside it. In a
 full training every bank is cleared. In a held attempt only the banks whose
 ``bank_valid`` bit is low are cleared, so a bank that was never written or that
 an aborted preload left behind is never used. In 100BASE-TX mode the quiet
@@ -648,8 +657,9 @@ quiet state. ``reason`` keeps its value until the next restart and reads
        went silent before the PGA was set, every pair had passed and a valid
        frame was seen
    * - ``ALP_RSN_W2_TIMEOUT``
-     - the master W2 is not finished (far energy, PGA, acquisition, far end
-       silent again) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus three guards,
+     - the master W2 is not finished (far energy, PGA, far end silent again
+       after a passed acquisition) within ``cfg_t_w2sub`` + ``cfg_t_w2`` plus
+       three guards,
        or the far energy has not gone away and come back within
        ``cfg_t_w2wait``, or the slave's PGA has not settled by the end of its
        W2
@@ -667,13 +677,15 @@ quiet state. ``reason`` keeps its value until the next restart and reads
    * - ``ALP_RSN_ACQ``
      - the acquisition check failed after its retries, the slave's budget
        ``cfg_t_acq`` ran out, or, at the master, the slave's W2 transmission
-       ended before every pair passed (Equalizer acquisition)
+       or the master's W2 timer ended before every pair passed (Equalizer
+       acquisition)
 
 The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, because
 W3 and W4 have no wait of their own.
 
 Clearing ``cfg_link_en`` returns the sequencer to idle from any state, silent and
-without a reason. A link that was up pulses ``ev_link_down``.
+without a reason. A link that was up pulses ``ev_link_down``. The one delay is
+a bank clear of the quiet state, which ends first (Coefficient clearing).
 
 Retrain and held state
 ----------------------
@@ -946,6 +958,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        master W3 and slave W2
    * - ``seq_quiet``
      - quiet time at W1 entries after reset, link enable and restart
+   * - ``seq_link_off_in_clear``
+     - ``cfg_link_en`` cleared three clocks into the quiet state's clear, at
+       link enable and after a link lost on a cut line: the clear is held
+       8 clocks and reported on every bank before idle, ``seq_idle`` follows,
+       and the ends link again
    * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
      - a failed held or loaded attempt is followed by a full attempt
    * - ``seq_case_marker_quiet``
@@ -970,6 +987,16 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - the same with the master's pair B also without energy, so the
        slave's W2 shows on three pairs only: the master's wait still ends,
        and pair B fails its check instead
+   * - ``seq_acq_fail_master_then_slave``
+     - a master pair that fails in W2 gives ``ALP_RSN_ACQ``, and a slave pair
+       that fails in the next attempt ends the master's next W2 wait with
+       ``ALP_RSN_W2_TIMEOUT``, the reason that the master then shows in its
+       third W1; both ends link after it, in step
+   * - ``seq_acq_fail_master_stuck``
+     - the failed master start of ``seq_acq_fail_master`` with the energy
+       detect of master pair D held up after the slave's W2: the master's W2
+       runs to its timer and ends with ``ALP_RSN_ACQ``, and both ends link
+       after it, in step
    * - ``seq_case_preload_reset``
      - full training after a reset, held training only from loaded state
    * - ``seq_case_short``, ``seq_case_short_one_side``

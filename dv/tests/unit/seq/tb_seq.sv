@@ -509,6 +509,48 @@ module tb_seq;
         end
     endtask
 
+    // A failed master start reads ALP_RSN_ACQ, and a failed slave in the attempt after it then ends the
+    // master's next W2 wait with ALP_RSN_W2_TIMEOUT, the reason that the following W1 shows
+    task automatic test_acq_fail_master_then_slave;
+        begin
+            u_m.acq_collapse = 4'b0010;
+            start_both();
+            wait_restart_m(60000);
+            expect_equal("master reason after its failed start", u_m.last_reason, `ALP_RSN_ACQ);
+            u_m.acq_collapse = 4'b0000;
+            u_s.acq_collapse = 4'b0100;
+            wait_restart_s(60000);
+            expect_equal("slave reason in its next W1", u_s.last_reason, `ALP_RSN_ENERGY);
+            wait_restart_s(60000);
+            expect_equal("slave reason after its failed start", u_s.last_reason, `ALP_RSN_ACQ);
+            u_s.acq_collapse = 4'b0000;
+            wait_restart_m(60000);
+            expect_equal("master reason after the failed slave", u_m.last_reason, `ALP_RSN_W2_TIMEOUT);
+            wait_both_link(120000);
+            expect_equal("master restarts", u_m.restarts, 2);
+            check_in_step();
+        end
+    endtask
+
+    // A master whose start failed and whose energy detect stays up after the slave's W2 restarts on its
+    // W2 timer, with the reason of the failed start
+    task automatic test_acq_fail_master_stuck;
+        begin
+            u_m.acq_collapse = 4'b0010;
+            start_both();
+            wait_state_s(S_W2, 40000);
+            u_m.stuck_pairs = 4'b1000;
+            wait_restart_m(60000);
+            expect_equal("master W2 length in units", (u_m.state_length[S_W2] + 15) / 16,
+                         u_m.cfg_t_w2sub + u_m.cfg_t_w2 + 3 * 64);
+            expect_equal("master reason", u_m.last_reason, `ALP_RSN_ACQ);
+            u_m.stuck_pairs = 4'b0000;
+            u_m.acq_collapse = 4'b0000;
+            wait_both_link(120000);
+            check_in_step();
+        end
+    endtask
+
     // Slave absent: master waits in W2 for the slave's transmission
     task automatic test_timeout_w2;
         begin
@@ -665,6 +707,57 @@ module tb_seq;
             expect_equal("master quiet errors", u_m.quiet_errors, 0);
             expect_equal("slave quiet errors", u_s.quiet_errors, 0);
             if (u_m.w1_entries < 4 || u_s.w1_entries < 4) fail("too few W1 entries");
+        end
+    endtask
+
+    // Disable the link a few clocks into a quiet-state bank clear, and expect the clear to end first
+    task automatic link_off_in_clear(input string label);
+        integer clears;
+        integer clear_clks;
+        integer count;
+        begin
+            clears = u_m.clear_banks;
+            repeat (3) @(posedge clk);
+            u_m.cfg_link_en = 1'b0;
+            clear_clks = 3;
+            count = 0;
+            while (u_m.state != S_IDLE && count < 100) begin
+                @(posedge clk);
+                count = count + 1;
+                if (u_m.coef_clear != 0) clear_clks = clear_clks + 1;
+            end
+            if (u_m.state != S_IDLE) fail($sformatf("%s: master not idle 100 clocks after LINK_EN fell", label));
+            $display("[%0d] %s: idle %0d clocks after LINK_EN fell, clear held %0d clocks", u_m.cycle, label, count,
+                     clear_clks);
+            if (clear_clks < 8) fail($sformatf("%s: clear held %0d clocks, fewer than 8", label, clear_clks));
+            expect_equal({label, ": banks reported cleared"}, u_m.clear_banks, clears + `ALP_FILTERS);
+            repeat (2) @(posedge clk);
+            expect_equal({label, ": idle for a preload"}, u_m.seq_idle, 1);
+        end
+    endtask
+
+    task automatic test_link_off_in_clear;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            repeat (3) @(posedge clk);
+
+            // At link enable
+            u_m.cfg_link_en = 1'b1;
+            wait (u_m.state == S_QUIET);
+            link_off_in_clear("link enable");
+
+            // After a link lost on a cut line, as before a preload
+            start_both();
+            wait_both_link(60000);
+            s_to_m = 1'b0;
+            wait (u_m.state == S_QUIET);
+            link_off_in_clear("link lost");
+            s_to_m = 1'b1;
+            u_m.cfg_link_en = 1'b1;
+            wait_both_link(120000);
         end
     endtask
 
@@ -1161,6 +1254,8 @@ module tb_seq;
             "acq_fail_slave":  test_acq_fail_slave();
             "acq_fail_master": test_acq_fail_master(1'b0);
             "acq_dead_master": test_acq_fail_master(1'b1);
+            "acq_fail_master_then_slave": test_acq_fail_master_then_slave();
+            "acq_fail_master_stuck": test_acq_fail_master_stuck();
             "timeout_w2":      test_timeout_w2();
             "timeout_ready":   test_timeout_ready();
             "timeout_skew":    test_timeout_deskew(1'b1);
@@ -1172,6 +1267,7 @@ module tb_seq;
             "software":        test_software();
             "w3_energy":       test_w3_energy();
             "quiet":           test_quiet();
+            "link_off_in_clear": test_link_off_in_clear();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
             "case_slave_acq": test_case_slave_acq();
