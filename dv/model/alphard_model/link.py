@@ -58,7 +58,7 @@ class Schedule:
     ffe_init: int = 4608
     # Far preset and the far-end log below which a pair takes it (FFE_PRESET)
     ffe_far: int = 6451
-    preset_level: int = 465
+    preset_level: int = 461
     ffe_post: int = -2304
     dfe_extra: int = 0
     bulk_delay: int = 14
