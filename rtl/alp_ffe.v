@@ -275,17 +275,23 @@ module alp_ffe (
         end
     endgenerate
 
-    // Swap the taps on a negative cursor, so the tilt keeps the sign it has on an upright FFE
-    assign tilt_pre_index = cursor_sign ? {1'b0, cfg_cursor} + 5'd2 : {1'b0, cfg_cursor};
-    assign tilt_post_index = cursor_sign ? {1'b0, cfg_cursor} : {1'b0, cfg_cursor} + 5'd2;
+    assign tilt_pre_index = {1'b0, cfg_cursor};
+    assign tilt_post_index = {1'b0, cfg_cursor} + 5'd2;
+
+    // Negate the difference on a negative cursor, so the tilt keeps the sign it has on an upright
+    // FFE. The sign selects after the tap select, because the cursor sign also feeds the baseline
+    // loop and cannot take the load of the tap indices.
+    wire [`ALP_TILT_W-1:0] tilt_difference;
+
+    assign tilt_difference = {tilt_tap[tilt_pre_index][C_W-1], tilt_tap[tilt_pre_index]} -
+                             {tilt_tap[tilt_post_index][C_W-1], tilt_tap[tilt_post_index]};
 
     // Register the tilt, because the tap select and the anchor arithmetic behind it do not fit
     // one clock. The taps move slowly, so the extra clock does not matter to the anchor.
     reg [`ALP_TILT_W-1:0] tilt_reg;
 
     always @(posedge clk) begin
-        tilt_reg <= {tilt_tap[tilt_pre_index][C_W-1], tilt_tap[tilt_pre_index]} -
-                    {tilt_tap[tilt_post_index][C_W-1], tilt_tap[tilt_post_index]};
+        tilt_reg <= cursor_sign ? {`ALP_TILT_W{1'b0}} - tilt_difference : tilt_difference;
     end
 
     assign ffe_tilt = tilt_reg;
