@@ -272,7 +272,9 @@ task automatic test_regs();
   preload_and_check(MASTER, 9, 40, `ALP_COEF_W);
   preload_and_check(MASTER, 17, 12, `ALP_FFE_C_W);
   preload_and_check(MASTER, 22, 16, `ALP_DFE_C_W);
-  reg_expect(MASTER, REG_BANK_VALID, 32'h00420201, 32'hFFFFFFFF, 1'b0);
+  // The access checks set LINK_EN for a few clocks, and the quiet state's bank clear that began
+  // then runs to its end, so every bank is valid as well as the preloaded ones
+  reg_expect(MASTER, REG_BANK_VALID, 32'h00FFFFFF, 32'hFFFFFFFF, 1'b0);
 
   // Raise and clear the completion interrupt
   $display("%s: interrupt status, enable and write-one-to-clear", test_name);
