@@ -16,21 +16,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_b2b_long_100m_p200_retry``
-     - Long list. The test line writes no FFE_INIT, so the cursor preset
-       keeps its reset value (INIT 2.25), at which the slave does not acquire
-       on ``long_100m`` (as in ``top_b2b_long_100m_inv``). At +200 ppm (seed
-       19) the check threshold of 0 fails pair A's first check and the slave
-       retries (ACQ_STATUS 0x0110 at clock 25,824), but that attempt and the
-       six after it end with ``ALP_RSN_ACQ`` before every pair has passed
-       (0x0310, 0x0110, 0x02e1, 0x0010 and 0x0210 in the status samples), and
-       the master's W2 waits with ``ALP_RSN_W2_TIMEOUT``. Both ends stay in
-       step (each slave W1 entry 257 to 513 clocks after the master's), and
-       the wait ends with no link 1,133,312 symbols after the master's first
-       W1 entry and no checker error. The forced retry has therefore not run
-       with the preset 0x21933 that ``top_b2b_long_100m_p200`` writes.
    * - ``top_snr_long_100m_p200``
-     - The RTL links: at +200 ppm from the phase of seed 18 the link comes
+     - With the master's preset scaled by its AGC ratio the clean-clone
+       ``.ci/run`` of this revision gives 38.1, 38.1, 36.6 and 39.8 dB at the
+       master and 37.8, 36.2, 37.7 and 38.0 dB at the slave, so master pairs B
+       and C and slave pairs B and D are 1.4 to 3.4 dB below the twin's file,
+       and the test still fails. That file was written by the twin before it
+       had the specified AGC and the preset rule, and it was not written
+       again. The figures below are of the revisions before.
+       The RTL links: at +200 ppm from the phase of seed 18 the link comes
        up in the first attempt with no symbol error (798,434 symbols from
        the master's first training symbol), and slave code A wraps from 127
        to 0 with no assertion error. With the slave's held frequency started
@@ -81,19 +75,6 @@ Failing tests
        ``robust_short_5m_*`` below, on a cable that the held state does not
        fit, so finding 29's second attempt cannot link until a preset that
        follows the channel is built.
-   * - ``top_robust_retrain_held_fixed_phase`` (long list)
-     - The run never reaches its first link, so the held retrain is not
-       tried. It leaves the acquisition registers and gears at their
-       defaults, so FFE_INIT keeps its reset value (INIT 2.25), and at 0 ppm
-       with the slave at its best phase (seed 9) the slave's start fails in
-       every attempt as in ``top_b2b_long_100m_inv`` (ACQ_STATUS 0x0210,
-       0x0110 or 0x0310 before each restart with ``ALP_RSN_ACQ``). The
-       master's W2 waits end with ``ALP_RSN_W2_TIMEOUT``, and after 7 W1
-       entries at each end, each slave entry 258 clocks after the master's,
-       the wait ends at 557,056 clocks with no link and no checker error.
-       The retrain that this test is meant for would need the cursor preset
-       of the other ``top_robust`` runs, or a reset INIT that acquires on
-       ``long_100m``.
    * - ``top_robust_fail_master_b_p200``
      - Long list. Both ends restart in step, but the second attempt cannot
        link within the target. Master pair B reads zero from the master's
@@ -154,24 +135,25 @@ Failing tests
      - Not run with the present command lines. The sweep generator no longer
        writes FFE_INIT 0x21933, so every run starts from the register reset
        values and its channel-following cursor preset, and of the new lines
-       only the eight 200 ppm runs on ``short_5m`` have run. The results below
-       are of the earlier lines, which wrote FFE_INIT 0x21933. On
-       ``long_100m`` the reset values start every pair from FFE_PRESET.FAR
-       (3.15), the value that write gave, and differ where a pair retries,
-       which now alternates with 2.25, and in the master's scaling. The sweep on revision a681ce1 ran the 200 ppm runs first and
-       stopped after 27 of its 140 runs, so no run at 0, 10 or 50 ppm has been
-       made. The 200 ppm runs of ``long_100m`` and ``long_100m_inv`` ran again
-       on the present revision and all 16 link in the first attempt with no
-       symbol error, so the other 200 ppm runs (``short_5m``,
-       ``long_100m_refl`` and ``long_100m_rmax``) have run only on a681ce1.
-       Of the other 200 ppm
-       runs, ``robust_long_100m_rmax_m200_g64``,
-       ``robust_long_100m_rmax_p200_g32``, ``robust_long_100m_rmax_m200_g32``,
-       ``robust_long_100m_rmax_p200_g96`` and
-       ``robust_long_100m_rmax_m200_g96`` did not run either. The slave has
-       therefore not been run free-running at 0, 10 or 50 ppm with the
-       acquisition on, where the phase does not walk off the detector's
-       unstable null.
+       only the eight 200 ppm runs on ``short_5m`` (above) and
+       ``robust_long_100m_refl_p200_g64`` (first attempt, 798,466 symbols, no
+       symbol error) have run. On the
+       100 m cases the reset values start every pair from FFE_PRESET.FAR
+       (3.15), the value that the earlier lines wrote, and differ from them
+       where a pair retries, which now alternates with 2.25, and in the
+       master's scaling. With the earlier lines, on the RTL of the revision
+       before the channel-following preset (ec810c0), 34 runs at 0, 10 and
+       50 ppm were made (30 on that revision and 4 on the same RTL with the
+       MSE change): every one linked in the first attempt of both ends at
+       798,434 or 798,436 symbols with no symbol error, on ``long_100m`` (all
+       four phases at 0 ppm and 8 runs at 10 and 50 ppm), ``long_100m_refl``
+       (4 and 5), ``long_100m_rmax`` (4 and 4) and ``long_100m_inv`` (1 and
+       4). So the slave has run free-running at 0, 10 and 50 ppm, and the
+       detector's unstable null did not stop a start in those runs. On that
+       RTL the 200 ppm runs of ``long_100m`` and ``long_100m_inv`` linked too
+       (16 of 16), and the other 200 ppm runs (``long_100m_refl`` and
+       ``long_100m_rmax``) ran only on a681ce1, where 11 of 11 linked and five
+       ``long_100m_rmax`` runs did not run.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -256,20 +238,6 @@ Failing tests
        phases of pairs B to D only, while its FFE trains, and the timing loop
        that sets pair A is decision-directed, so nothing brings the sampling
        phase near the best one before the decision-directed start.
-   * - ``top_b2b_long_100m_inv`` (long list, not in CI)
-     - On ``long_100m_inv`` (pair C received inverted, seed 9, slave at the
-       best phase) the test line leaves FFE_INIT at its reset value, and the
-       slave's pair A, which is upright, fails its acquisition check in every
-       attempt. The slave restarts on its check (reason 14) or its W1 timeout
-       (reason 2) and the master on its W2 wait (reason 3), so there is no
-       link within 557,056 clocks. The same command on ``long_100m`` goes
-       through the same states and ACQ_STATUS values, which is the weakness
-       of the reset value of FFE_INIT.INIT below, so the inverted pair is not
-       the cause. With FFE_INIT 0x21933, which the other back-to-back lines
-       write, the case links at +200 ppm (``top_b2b_long_100m_inv_p200``).
-       This run was made before the channel-following preset, with which the
-       reset values start a 100 m case from FFE_PRESET.FAR, and it has not
-       been made since.
    * - ``top_b2b_negative_cursor`` (long list, not in CI)
      - Every FFE starts at a negative cursor of INIT -2.25 (seed 9, slave at
        the best phase). On the present start, which holds the cursor at its
@@ -317,14 +285,17 @@ Targets
      - Figure and reason
    * - Build G area at most 3.5 mm^2
      - missed, fourth attempt
-     - ``make synth`` gives 4.098 mm^2 for build G (4.089 before the anchor
-       hold-off of alp_timing and the diagnostic's hybrid-echo path, 3.989
-       before the 16-bit DFE coefficients, the per-pair detectors and offset
-       loops of alp_timing and the registered FFE tilt; 4.636 before the
-       receiver revision). Against the budget per unit: alp_ec 1.092 of 1.05,
-       alp_next 1.211 of 1.10, alp_ffe 0.680 of 0.60, alp_dfe 0.350 of 0.20,
-       alp_afe_ctl 0.177 of 0.08, and the control and register units 0.588
-       of 0.42 mm^2 (alp_timing 0.064 of it, the anchor about 0.020). The
+     - ``make synth`` gives 4.140 mm^2 for build G (4.098 before the two
+       cursor presets with the master's scaling in alp_afe_ctl, the MSE
+       fraction bits, the signed FFE tilt, the loop clear and the
+       held-frequency average, 4.089 before the anchor hold-off of alp_timing
+       and the diagnostic's hybrid-echo path, 3.989 before the 16-bit DFE
+       coefficients, the per-pair detectors and offset loops of alp_timing
+       and the registered FFE tilt; 4.636 before the receiver revision).
+       Against the budget per unit: alp_ec 1.092 of 1.05, alp_next 1.211 of
+       1.10, alp_ffe 0.681 of 0.60, alp_dfe 0.349 of 0.20, alp_afe_ctl 0.205
+       of 0.08 (0.177 before the presets), and the control and register units
+       0.602 of 0.42 mm^2 (alp_timing 0.069 of it, the anchor about 0.020). The
        16-bit DFE coefficient, which brought the slicer SNR about 6 dB closer
        to the twin, costs about 0.019 mm^2 after the taper of taps 4 to 15 to
        12 bits. Levers tried that keep the behaviour gained nothing: a
@@ -335,7 +306,7 @@ Targets
        for ABC. A delay line of latches needs two latches per position
        (54.4 um^2 against 49.0 um^2 for a flip-flop), so it does not pay
        either. The levers that remain change formats or spans, and together
-       they come to about 0.2 mm^2, short of the 0.59 mm^2 gap: a taper of
+       they come to about 0.2 mm^2, short of the 0.64 mm^2 gap: a taper of
        the FFE taps far from the cursor (about 0.019 mm^2 per pair), one AGC
        measurement and log block shared by the four pairs (about 0.016 mm^2
        per pair), merged DC and baseline integrators, the fine bit on the
@@ -347,16 +318,19 @@ Targets
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
      - met, with a small margin
-     - ``make synth`` reports +0.556 ns over the flop data pins, with 0.3625
+     - ``make synth`` reports +0.771 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
-       path runs from a configuration register through the sequencer into the
-       detector arithmetic of alp_timing. With the anchor hold-off's enable
-       ahead of the detector's adders it had -0.710 ns, so the anchored sum is
-       now selected after them, and with the tilt taken straight from the FFE
-       taps an earlier path had -1.810 ns, so alp_ffe registers it.
-       alp_afe_ctl follows with 1.371 ns and alp_regs with 1.484 ns. Wire delay is not included before placement, so these paths
-       may fail after it. The lever is a register on the anchor's shifted
-       term, which delays the anchor by one more clock.
+       path runs from the FFE_INIT.CURSOR register through the FFE's
+       cursor-sign select into the baseline loop of alp_afe_ctl, and alp_timing
+       follows with 0.944 ns. With the FFE tilt's tap indices swapped by the
+       cursor sign that path had -0.804 ns, so the tilt is negated after the
+       tap select. Earlier the detector arithmetic of alp_timing had -0.710 ns
+       with the anchor hold-off's enable ahead of its adders, and -1.810 ns
+       with the tilt taken straight from the FFE taps, so the anchored sum is
+       selected after the adders and alp_ffe registers the tilt. Wire delay is
+       not included before placement, so these paths may fail after it. The
+       levers are a register on the cursor sign into the baseline loop and on
+       the anchor's shifted term, each one clock of delay.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers

@@ -1186,9 +1186,10 @@ Test                               Result     Figure or reason
                                               energy
 ``top_b2b_long_100m_any_phase``    fail       three slave pairs collapse in W1 at a sampling
                                               phase far from the best one
-``top_b2b_long_100m_inv``          fail       FFE_INIT at its reset value: the slave's pair
-                                              A (upright) fails its check in every attempt,
-                                              as on ``long_100m`` with that value
+``top_b2b_long_100m_inv``          pass       register reset values with the
+                                              channel-following preset: link at 798,468
+                                              symbols, INVERTED 0x4 at both ends, no symbol
+                                              error
 ``top_b2b_long_100m_inv_p200``     pass       pair C received inverted, +200 ppm: link at
                                               798,436 symbols, PAIR_STATUS.INVERTED 0x4 at
                                               both ends, no symbol error

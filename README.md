@@ -44,7 +44,13 @@ SG13G2 with least standard-cell area as the design goal.
   decision-directed from the held cursor preset with its loop closed, passes a
   check of error power and zero-decision share, or is retried a quarter symbol
   further on; a master whose start fails waits out the slave's W2, and a held
-  retrain keeps its codes and runs only the check.
+  retrain keeps its codes and runs only the check. The cursor preset follows
+  the channel: each pair takes the near or the far preset from its far-end
+  level (FFE_PRESET), alternates the two on its retries, and in the master is
+  scaled by the far-end to summed ratio that its AGC measured, so the register
+  reset values link on the short and the 100 m cables.
+- The timing anchor takes the FFE tilt with the cursor's sign, and the common
+  loop's integral term is cleared at every cleared attempt.
 - AGC with a PGA set once for summed echo and far-end power and a fine gain
   of at most 1, DC offset removal, and baseline-wander correction whose sign
   follows the FFE cursor, so it stays negative feedback in either cursor
@@ -58,6 +64,11 @@ SG13G2 with least standard-cell area as the design goal.
   through the 48-symbol extension of the transmit line with the pair's NEXT
   cancellers taking its hybrid echo, with the peak search in one scale across
   the tapered canceller segments and its own PGA code.
+- Per-pair MSE in 1/8 slicer unit squared over 2^16-symbol windows, SNR and
+  SNR margin in quarter dB.
+- In 100BASE-TX the AGC measures the peak, the zero-share check has no lower
+  bound and the anchor follows the FFE until the receive pair passes, so build
+  T acquires on the baseline-wander stress pattern.
 - APB register file with interrupts, coefficient snapshot and preload through
   a shadow buffer, and a C register header in `sw/alp_regs.h`.
 - Builds G and T from one RTL (`rtl/alp_build_g.f`, `rtl/alp_build_t.f`).
@@ -113,58 +124,61 @@ not fit beside this round's work.
 
 | Figure | Target | Measured | Command | Run |
 | --- | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 4.098 mm^2 (4.089 before the anchor hold-off of alp_timing and the diagnostic's hybrid-echo path, 3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
+| Build G standard-cell area | at most 3.5 mm^2 | 4.140 mm^2 (4.098 before the channel-following preset, the MSE fraction bits, the signed FFE tilt, the loop clear and the held-frequency average, 3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
 | Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.680 / 0.350 / 0.177 mm^2 | `make synth` | rerun |
-| Control and register units (budget 0.42) | | 0.588 mm^2, of which alp_timing 0.064 | `make synth` | rerun |
-| Build T standard-cell area | | 4.099 mm^2, on the revision before the anchored detector sum was selected after its adders (build G grew by 0.0002 mm^2 with that change) | `make synth` | rerun, one revision earlier |
-| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.556 ns, met. Worst per unit: alp_timing 0.556, alp_afe_ctl 1.371, alp_regs 1.484, alp_ffe 1.986, alp_next 2.155, alp_ec 2.194, alp_dfe 4.577, alp_diag 4.586, alp_seq 5.433, alp_tx 7.032, alp_deskew 8.947 ns. The worst path runs from a configuration register through the sequencer into the detector arithmetic of alp_timing. With the anchor hold-off's enable ahead of the detector's adders the same path had -0.710 ns, so the anchored sum is now selected after them | `make synth` (report in `build/synth/sta_top_g.log`) | rerun |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.681 / 0.349 / 0.205 mm^2 (alp_afe_ctl 0.177 before the two presets and their scaling) | `make synth` | rerun |
+| Control and register units (budget 0.42) | | 0.602 mm^2, of which alp_timing 0.069 | `make synth` | rerun |
+| Build T standard-cell area | | 4.144 mm^2, on the revision before the FFE tilt was negated after its tap select (build G lost 0.004 mm^2 with that change) | `make synth` | rerun, one revision earlier |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.771 ns, met. Worst per unit: alp_afe_ctl 0.771, alp_timing 0.944, alp_next 2.070, alp_ffe 2.079, alp_ec 2.109, alp_regs 2.714, alp_diag 3.569, alp_dfe 4.410, alp_seq 5.167, alp_tx 7.525, alp_deskew 9.196 ns. The worst path runs from the FFE_INIT.CURSOR register through the FFE's cursor-sign select into the baseline loop of alp_afe_ctl. With the tilt's tap indices swapped by the cursor sign the same path had -0.804 ns, so the tilt is now negated after the tap select | `make synth` (report in `build/synth/sta_top_g.log`) | rerun |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
-| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients | within 1 dB | master 39.1 37.5 39.2 39.0, slave 37.7 37.1 38.5 37.9 dB against the twin's 40.2 38.4 41.1 40.3 and 39.4 38.6 41.0 dB (the twin's slave pair D collapsed), 0.9 to 2.5 dB below, missed | `make test-long` (`model_link_fixed`, `model_link_twin`) | rerun |
+| Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) | earlier, not rerun |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) | earlier, not rerun |
-| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax` | every attempt passes | twin 26 of 32 (+200) and 28 of 32 (-200); fixed point 29 of 32 and 29 of 32; missed, see the model guide | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`) | rerun |
-| Whole link of the timed twin with the new start at +200 ppm on `long_100m`, slave drift over its W2, slicer SNR | at most 1/16 symbol | one link from slave phase 54 (seed 1): link-up 797,184 symbols, no symbol error, loop 0.226 ppm off at the end of W1, drift 0.047 symbol over W2, slicer SNR 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB; the links over phases and cases (`model_link_timed_twin_*`) were not run | `make test-long` (`model_twin_snr_long_100m`, run through `dv/model/twin_case.py`, 2,196 s) | rerun |
-| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase, acquisition with offset loops, FFE_INIT 3.15 | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over 69,022 and 69,454 symbols | `make test` (`top_b2b_long_100m`) | rerun |
-| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,490 symbols; slicer SNR 34.2 36.7 36.9 37.5 / 37.9 36.1 37.7 37.9 dB with the held-frequency average and the slave's loop closed from pair A's start (35.4 38.0 36.6 35.1 / 36.8 36.2 38.2 36.4 dB before both) | `make test` (`top_b2b_long_100m_p200`, clean-clone `.ci/run`) | this change |
-| Back-to-back link-up of the RTL on `long_100m_inv` (pair C received inverted both ways), +200 ppm, slave free-running from the phase of seed 18, FFE_INIT 3.15, with PAIR_STATUS.INVERTED of both ends | link, zero symbol errors, INVERTED 0x4 | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,490 symbols, INVERTED 0x4 at both ends, slicer SNR 35.0 35.5 38.5 33.1 / 36.8 36.4 38.1 36.1 dB. At 0 ppm with FFE_INIT at its reset value (`top_b2b_long_100m_inv`) no link, because the slave's upright pair A fails its check as on `long_100m` with that value, missed | `make test-long` (`top_b2b_long_100m_inv_p200`, `top_b2b_long_100m_inv`) | this change |
-| Back-to-back link-up of the RTL on `long_100m` with every FFE started at a negative cursor of the reset magnitude (FFE_INIT -2.25) and of -3.15, 0 ppm, slave at each pair's best phase | link, zero symbol errors | no link: the slave's pair A fails its check in every attempt, as with the reset value, missed. It linked on the earlier start with the energy search. With INIT -3.15 the slave passes W1 and the master's W2 start fails on all four pairs, missed | `make test-long` (`top_b2b_negative_cursor`, `top_b2b_negative_scaled`) | this change |
-| 100BASE-TX receive of build T as slave against the standard transmitter model on `tx100_100m`, +100 and -100 ppm, and with runs of one MLT-3 level after the link, and build T facing build T (master and slave at +100 ppm) | zero symbol errors over 2^16 symbols | 0 errors in 65,584, 65,578 and 65,584 symbols, loop at -101.45, +99.24 and -99.54 ppm, SNR 38.5, 38.6 and 36.4 dB; build T facing build T links at clock 91,704 with 0 errors in 65,568 and 65,570 symbols and the slave loop at +100.49 ppm, met; the stress pattern from the far end's start does not link, missed | `make test` (`top_100tx_p100`, `top_100tx_m100`, `top_100tx_blw_link`), `make test-long` (`top_100tx_b2b`, `top_100tx_blw`) | rerun |
+| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax`, with the specified AGC and the channel-following preset from the register defaults | every attempt passes | twin 28 of 32 (+200) and 32 of 32 (-200); fixed point 28 of 32 and 32 of 32 (26, 28, 29 and 29 of 32 with one preset); missed at +200 ppm, see the model guide | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`; 296, 201, 496 and 377 s) | this change |
+| Whole links of the timed twin with the default timers, gears and registers, +200 and -200 ppm, eight slave phases each, `short_5m` and `long_100m` | every run links within 2^20 symbols, slave drift over its W2 at most 1/16 symbol | `short_5m` 13 of 16 (8 of 8 at -200 ppm, 5 of 8 at +200 ppm: pair A fails all three starts from two phases, and one run links but drifts 0.094 symbol over W2); `long_100m` 12 of 16 (8 of 8 at -200 ppm, 4 of 8 at +200 ppm: slave pair C fails from two phases, master pair B decides wrong after passing its check from one, master pair D fails all four starts from one). Every run that linked did so at 797,184 symbols with no symbol error; missed. `long_100m_refl` was not run | `make test-long` (`model_link_timed_twin_short_5m`, `_long_100m`; 3,008 and 4,045 s) | this change |
+| Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase, acquisition with offset loops, FFE_INIT 3.15 | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB with the master's preset scaled by its AGC ratio | `make test` (`top_b2b_long_100m`) | rerun |
+| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 38.2 38.2 36.6 39.8 / 37.9 36.2 37.8 38.0 dB with the master's preset scaled by its AGC ratio (34.2 36.7 36.9 37.5 / 37.9 36.1 37.7 37.9 dB before) | `make test` (`top_b2b_long_100m_p200`) | rerun |
+| Back-to-back link-up of the RTL on `long_100m_inv` (pair C received inverted both ways), +200 ppm from the phase of seed 18 with FFE_INIT 3.15, and 0 ppm at the best phase from the register reset values, with PAIR_STATUS.INVERTED of both ends | link, zero symbol errors, INVERTED 0x4 | +200 ppm: 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols, INVERTED 0x4 at both ends, slicer SNR 37.6 37.9 39.3 38.9 / 37.4 36.1 38.1 37.7 dB; 0 ppm from the reset values: 798,468 symbols, 0 symbol errors, INVERTED 0x4, slicer SNR 39.0 36.9 39.3 38.8 / 37.0 37.2 37.6 38.2 dB; met | `make test-long` (`top_b2b_long_100m_inv_p200`, `top_b2b_long_100m_inv`, 533 and 393 s) | this revision |
+| Back-to-back link-up of the RTL on `long_100m` with every FFE started at a negative cursor of -3.15 and of the reset magnitude (FFE_INIT -2.25), 0 ppm, slave at each pair's best phase, with the FFE tilt negated while the cursor is negative | link, zero symbol errors | -3.15: link at 798,468 symbols, 0 symbol errors over about 69,000 symbols each way, INVERTED 0xf at both ends, slicer SNR 35.6 37.7 36.6 37.3 / 37.6 37.3 37.8 37.7 dB, met. -2.25: no link, because the slave's pair A fails its check in every attempt at that magnitude, missed | `make test-long` (`top_b2b_negative_scaled`, `top_b2b_negative_cursor`) | this change |
+| 100BASE-TX receive of build T as slave against the standard transmitter model on `tx100_100m`, +100 and -100 ppm, with runs of one MLT-3 level after the link and from the far end's first frame, and build T facing build T (master and slave at +100 ppm) | zero symbol errors over 2^16 symbols | 0 errors in 65,584 symbols at +100 and -100 ppm (loop at -99.66 and +99.18 ppm, SNR 39.3 and 38.2 dB), with the stress pattern after the link (-99.90 ppm, 35.6 dB) and with the stress pattern from the far end's first frame (link at clock 81,935, -99.42 ppm, SNR 20.1 dB); build T facing build T links at clock 97,848 with 0 errors in 65,568 and 65,570 symbols and the slave loop at +101.03 ppm; met | `make test` (`top_100tx_p100`, `top_100tx_m100`, `top_100tx_blw_link`), `make test-long` (`top_100tx_b2b`, `top_100tx_blw`) | this change |
 | Acquisition robustness of the RTL at 200 ppm with the slave free-running: code A wrapping 127 to 0 at +200 ppm and 0 to 127 at -200 ppm, the master and the slave ready last, the echo at r_max (`long_100m_rmax`), slave pair A half a symbol from its best phase, and through paths delayed by 0, 3.5, 1.5 and 0.5 symbols | link within 2^20 symbols counted across restarts, no symbol error over 2^16 symbols each way, at most one phase code step per clock | all seven link in their first attempt, at 798,436 symbols (821,216 and 821,220 symbols with one end held unready for 2,048 clocks after the other was ready), with 0 symbol errors over 69,022 to 69,480 symbols each way, 158 to 163 wraps of code A in the expected direction and no code step over one per clock on any code of either end. Slicer SNR in link 30.1 to 39.1 dB on `long_100m` and 24.8 to 27.7 dB on `long_100m_rmax` | `make test-long` (`top_robust_wrap_p200`, `_wrap_m200`, `_master_last_p200`, `_slave_last_p200`, `_echo_rmax_p200`, `_any_phase_p200`, `_skew_3p5_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
 | A four-clock core reset of the slave, and in another run of the master, in link at +200 ppm, then link again | the other end leaves the link, both restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave reset: the master left the link 416 clocks after the reset and entered W1 373 clocks before the slave, link at 798,466 symbols in one attempt, 0 symbol errors over 69,022 and 69,460 symbols, master slicer SNR after the retrain 31.3, 31.6, 25.2 and 31.6 dB against 28.8 to 34.4 dB in the first link. Master reset: the slave left the link 416 clocks after the reset and entered W1 401 clocks after the master, link at 798,468 symbols in one attempt, 0 symbol errors over 69,022 and 69,238 symbols. No code step over one per clock in either | `make test-long` (`top_robust_reset_slave_p200`, `top_robust_reset_master_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
-| Held retrain at +200 ppm after the cable is cut for 8,192 symbols in link | link within 2^20 symbols on the short retrain timers, no offset code move, no symbol error over 2^16 symbols each way | link in the held attempt at 503,554 symbols, W3 32,766 and 33,792 clocks and W4 16,384 clocks at master and slave, no offset code move, but one symbol error in 69,024 symbols from slave to master, with the master's slicer SNR at 20.1 to 23.4 dB against 30.4 to 36.5 dB in the first link; missed | `make test-long` (`top_retrain_held_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
-| Cleared and preloaded retrains at +200 ppm after the same cut | link within 2^20 symbols (the preloaded one on the short timers), no symbol error over 2^16 symbols each way, no checker error | cleared: link at 798,468 symbols in one attempt, 0 symbol errors over 69,022 and 69,654 symbols, master slicer SNR 26.4 to 34.2 dB. Preloaded: link at 503,170 symbols on the short timers with no offset code move, 0 symbol errors over 69,024 symbols each way, master SNR 33.1 to 37.1 dB, but 48 checker errors, every bank clear at both ends cut below four clocks when LINK_EN was cleared to preload; missed | `make test-long` (`top_robust_retrain_cleared_p200`, `top_robust_retrain_preloaded_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
-| Forced failures at +200 ppm: slave pair A, slave pair C once and in every retry, master pair B, each pair's ADC samples zeroed on the port | both ends restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave pair A, pair C and pair C in every retry: both ends in their second W1 242 clocks apart, link at 970,722, 970,468 and 970,468 symbols, 0 symbol errors, met; master pair B: both ends restart in step (in W1 by clock 262,736) but no link within 557,056 clocks, because a failed W2 start and the next attempt need more than 2^20 symbols with the default timers, missed | `make test-long` (`top_robust_fail_slave_a_p200`, `_fail_slave_c_p200`, `_fail_slave_c_every_p200`, `_fail_master_b_p200`) | this revision's sequencer, before the held-frequency average |
-| Robustness sweep of the RTL of a681ce1, slave free-running from 0, 32, 64 and 96 grid steps after its best phase, link-up counted across restarts | every run links within 2^20 symbols | `long_100m` 4 of 4 at +200 and 4 of 4 at -200 ppm (798,434 to 970,468 symbols, 0 symbol errors); `short_5m` 0 of 4 at +200 and 0 of 4 at -200 ppm; `long_100m_refl` 4 of 4 at +200 and 4 of 4 at -200 ppm (798,434 to 798,436 symbols, 0 symbol errors); `long_100m_rmax` 2 of 2 at +200 and 1 of 1 at -200 ppm (798,434 to 798,436 symbols, 0 symbol errors); missed on `short_5m`. 113 of the 140 runs did not run: every run at 0, 10 and 50 ppm and the 200 ppm runs of `long_100m_inv`. Of the other 200 ppm runs, `robust_long_100m_rmax_m200_g64`, `robust_long_100m_rmax_p200_g32`, `robust_long_100m_rmax_m200_g32`, `robust_long_100m_rmax_p200_g96` and `robust_long_100m_rmax_m200_g96` did not run either | `make test-long` (`robust_*`, counted by `gen_sweep.py --report`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision |
-| The same sweep runs on this revision: `long_100m` and `long_100m_inv` (pair C received inverted) at +200 and -200 ppm from the four start phases | every run links within 2^20 symbols | 16 of 16 link in the first attempt of both ends, 798,434 to 798,436 symbols, 0 symbol errors each way; master slicer SNR 29.6 to 39.3 dB on `long_100m` | `make test-long` (`robust_long_100m_p200_*`, `_m200_*`, `robust_long_100m_inv_p200_*`, `_m200_*`, eight at a time, 565 to 580 s each at load 8) | this revision |
-| The same on `short_5m` | at most 2^20 symbols | 798,468 symbols, 0 symbol errors | `make test-long` (`top_b2b_short_5m`) | earlier, not rerun |
-| The same on `long_100m_refl` | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
+| Held retrain at +200 ppm after the cable is cut for 8,192 symbols in link | link within 2^20 symbols on the short retrain timers, no offset code move, no symbol error over 2^16 symbols each way | link in the held attempt at 503,554 symbols, W3 32,766 and 33,792 clocks and W4 16,384 clocks at master and slave, no offset code move, 0 symbol errors over 69,024 and 69,603 symbols, master slicer SNR 38.1 37.3 36.5 36.0 dB (37.8 35.9 37.5 36.8 dB in the first link), met | `make test-long` (`top_retrain_held_p200`, 2,153 s with its probe log) | this revision's sequencer, before the channel-following preset |
+| Forced retry of the slave's pair A at +200 ppm (a check threshold of 0 for its first check), and a held retrain at 0 ppm with the slave at its best phase, both from the register reset values | link within 2^20 symbols, no symbol error over 2^16 symbols each way | retry: ACQ_STATUS 0x0110 after the forced failure at clock 25,824, link at 798,468 symbols, 0 symbol errors over 69,022 and 69,112 symbols. Held retrain: first link at 798,466 symbols, held attempt at 503,554 symbols, 0 symbol errors over 69,024 and 69,036 symbols, master slicer SNR 39.0 37.0 39.5 39.2 dB after it; met | `make test-long` (`top_b2b_long_100m_p200_retry`, `top_robust_retrain_held_fixed_phase`, 538 and 658 s) | this revision |
+| Cleared and preloaded retrains at +200 ppm after the same cut | link within 2^20 symbols (the preloaded one on the short timers), no symbol error over 2^16 symbols each way, no checker error | cleared: link at 798,468 symbols in one attempt, 0 symbol errors over 69,022 and 69,654 symbols, master slicer SNR 26.4 to 34.2 dB (RTL of a681ce1). Preloaded, with a bank clear that has begun finishing before the sequencer goes to idle: link at 503,170 symbols on the short timers with no offset code move, 0 symbol errors over 69,024 symbols each way, master SNR 34.1 35.8 35.2 34.3 dB and slave 37.2 35.8 38.2 37.5 dB, no checker error, met | `make test-long` (`top_robust_retrain_cleared_p200`, `top_robust_retrain_preloaded_p200`) | preloaded: this revision's sequencer, before the channel-following preset |
+| Forced failures at +200 ppm: slave pair A, slave pair C once and in every retry, master pair B, each pair's ADC samples zeroed on the port | both ends restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave pair A with the loop cleared at every cleared attempt: link at 970,466 symbols, the integral term at 0 for pair A's first start of the second attempt (32,745 before the quiet state), 0 symbol errors, met; slave pair C and pair C in every retry: both ends in their second W1 242 clocks apart, link at 970,468 symbols, 0 symbol errors, met (before the held-frequency average); master pair B: the master restarts with ALP_RSN_ACQ at clock 217,115 and both ends enter their second W1 at 434,144 symbols, but a failed W2 start and the next attempt need about 1.18 of 2^20 symbols with the default timers, missed | `make test-long` (`top_robust_fail_slave_a_p200`, `_fail_slave_c_p200`, `_fail_slave_c_every_p200`, `_fail_master_b_p200`) | slave pair A and master pair B: this revision's sequencer, before the channel-following preset |
+| Robustness sweep of the RTL of a681ce1, command lines that wrote FFE_INIT 0x21933, slave free-running from 0, 32, 64 and 96 grid steps after its best phase, link-up counted across restarts | every run links within 2^20 symbols | `long_100m` 4 of 4 at +200 and 4 of 4 at -200 ppm (798,434 to 970,468 symbols, 0 symbol errors); `short_5m` 0 of 4 at +200 and 0 of 4 at -200 ppm; `long_100m_refl` 4 of 4 at +200 and 4 of 4 at -200 ppm; `long_100m_rmax` 2 of 2 at +200 and 1 of 1 at -200 ppm; missed on `short_5m` | `make test-long` (`robust_*` of that revision, counted by `gen_sweep.py --report`) | RTL of a681ce1 |
+| The same command lines (FFE_INIT 0x21933) at 0, 10 and 50 ppm of both signs on the RTL of the revision before the channel-following preset (ec810c0, and 4 runs on the same RTL with the MSE change), and at 200 ppm on `long_100m` and `long_100m_inv` | every run links within 2^20 symbols | 34 of 34 at 0, 10 and 50 ppm link in the first attempt of both ends at 798,434 to 798,436 symbols with 0 symbol errors: `long_100m` 4 of 4 at 0 ppm and 8 at 10 and 50 ppm, `long_100m_refl` 4 of 4 at 0 ppm and 5 at 10 and 50 ppm, `long_100m_rmax` 4 of 4 at 0 ppm and 4 at 10 and 50 ppm, `long_100m_inv` 1 at 0 ppm and 4 at 10 and 50 ppm; at 200 ppm `long_100m` and `long_100m_inv` 16 of 16 in the first attempt. 90 of the 140 runs were not made on that RTL | `make test-long` (the `robust_*` lines of that revision, six at a time at load 12 to 24, 765 to 845 s each) | RTL of ec810c0 |
+| The sweep from the register reset values with the channel-following preset (the present `robust_*` lines), `short_5m` at +200 and -200 ppm from the four start phases | every run links within 2^20 symbols | 7 of 8 link in the first attempt of both ends, 797,954 to 798,724 symbols, 0 symbol errors; in `robust_short_5m_p200_g0` the slave passes W1 in every attempt but the master's W2 start fails on all four pairs in two attempts, no link, missed. Master slicer SNR 24.0 to 42.0 dB in the runs that link. Of the other present lines `robust_long_100m_refl_p200_g64` ran on this revision and links in the first attempt at 798,466 symbols with 0 symbol errors (slicer SNR 26.6 to 27.5 dB); the other 131 were not run | `make test-long` (`robust_short_5m_p200_*`, `_m200_*`, 440 to 590 s each) | this change |
+| Back-to-back link-up from the register reset values (no FFE_INIT write) with the channel-following preset, +200 and -200 ppm, slave free-running from a seeded phase | at most 2^20 symbols, zero symbol errors | `long_100m` 798,466 and 798,468 symbols, master slicer SNR 36.9 to 39.2 and 37.9 to 39.3 dB, slave 36.6 to 37.9 and 36.3 to 38.7 dB; `short_5m` 798,722 and 797,954 symbols, master 39.9 to 41.1 and 33.0 to 36.7 dB, slave 32.1 to 40.1 and 34.9 to 39.6 dB; all in the first attempt with 0 symbol errors, met | `make test-long` (`top_b2b_reset_values_long_100m_p200`, `_m200`, `top_b2b_reset_values_short_5m_p200`, `_m200`) | this change |
+| Back-to-back link-up on `long_100m_refl` at 0 ppm with the slave at each pair's best phase (the earlier start without a per-pair check) | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed. The 200 ppm and 0 ppm sweep runs of this channel link (rows above) | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` | earlier, not rerun |
-| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | 28.8 million unit output values and 436 captured bank groups per end match, and so do the timing unit's codes, walk flags, loop frequency and saturation pulse and the AFE phase codes in all 450,430 clocks per end, the FFE tilt, the four acquisition checks of each end (all passed at their window end, as the model decides), 4.7 and 6.2 million gear exponents and 5 and 6 gear times. The slave's phase is fixed in this run, so its codes do not steer the testbench. With the held-frequency average the run writes a probe log that is byte for byte the same, and the replay's timing unit with the average equals the design in every clock of the slave (`python3 dv/model/replay_timing.py LOG --end 1`); the whole replay was not run again | `make test` (`replay_b2b_long_100m`) | rerun |
+| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | every unit output value (7.2 million per end in the front group and 14.4 million in the DFE group alone) and 64 captured bank groups per group match, and so do the timing unit's outputs, the FFE tilt in 450,496 clocks, the acquisition decisions and the cursor presets with the master's scaling in all 450,582 clocks per end | `make test` (`replay_b2b_long_100m`) | rerun |
 | The same for the `long_100m` run at +200 ppm with the slave free-running from the phase of seed 18, which does not link | every logged value | 35.7 million unit output values and 540 captured bank groups per end match, and so do the timing unit's outputs and the AFE phase codes in all 557,403 and 557,548 clocks of master and slave, through 22 acquisition checks that agree with the model (the slave's pair A fails six times on error power, 73,136 to 92,006 against 26,624, with five retries and one restart, and passes in both attempts), 4.6 and 6.2 million gear exponents and 15 gear times | `make test-long` (`replay_b2b_long_100m_p200`), replayed with `replay_top.py --jobs 10` on the log of its run | rerun |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) | earlier, not rerun |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) | earlier, not rerun |
 | Cable fault location, open and short at 10, 36, 50, 75 and 100 m on pair A, an open at 100 m on pair C, and the short at 100 m as master | within 2 symbols of the channel model's fault, right sign | 0.30 to 1.05 symbols late, every sign right. `long_100m` without a fault reads none in both roles (largest 3 at position 11 as slave and 4 at position 50 as master, threshold 12), met | `make test` (`tb_diag_*`) | this change |
 | Deskew at the top level, pairs delayed 5, 0, 7 and 2 symbols, 8 symbols of skew at the slave (out of order) | absorbed, link with no symbol error | offsets 3 8 0 6 at the slave and 2 7 0 5 at the master as computed, link at 798,468 symbols, 0 errors over 69,024 and 69,391 symbols | `make test` (`top_deskew_skew8`) | rerun |
 | Skew of 9 symbols | training restarts with its status reason | the slave restarts from the ready state with reason 7 (skew) at clock 414,485, no link | `make test` (`top_deskew_skew9`) | rerun |
-| MSE window, SNR and margin against the testbench's own sum of `eq_err` squares, energy detect on a silent and an active far end | within a quarter dB | MSE equal to the testbench's sum (4,118 to 4,190 with the far end training, 0 with it silent), SNR within 0.07 dB of the sum and margin as specified, energy set 129 and released 402 to 404 clocks after the signal. Compared with the receiver held in the quiet state | `make test` (`top_diag_mse_energy`) | rerun |
-| MSE window, SNR and margin in a link against the testbench's own sum of `eq_err` squares over the same window, `long_100m`, both ends | within a quarter dB | MSE 3 to 6, the floor of the testbench's 3.38 to 6.81 as specified, 0.11 to 1.04 dB low, SNR up to 1.16 dB high, margin as specified; missed on six of eight pairs, because the MSE has no fraction bits | `make test-long` (`top_corner_link_mse`) | rerun |
-| Silent residual at the slicer input in a link, far end's transmitter silenced, against the energy detector's release threshold (ED_LO 12) | below ED_LO | energy window level 0 on every pair of both ends, 1.40 to 2.02 slicer units rms at the subtraction point, at least 15.5 dB below ED_LO; the slave then releases energy detect 156 clocks after ED_LO is restored and leaves the link with reason energy | `make test-long` (`top_corner_link_mse`) | rerun |
+| MSE window, SNR and margin against the testbench's own sum of `eq_err` squares, energy detect on a silent and an active far end | within a quarter dB | MSE equal to the rounded sum (4,118.25 to 4,190.125 with the far end training, 0 with it silent), SNR 9.00 dB against 8.93 to 9.01 dB and margin as specified, energy set 129 and released 402 to 404 clocks after the signal. Compared with the receiver held in the quiet state | `make test` (`top_diag_mse_energy`) | rerun |
+| MSE window, SNR and margin in a link against the testbench's own sum of `eq_err` squares over the same window, `long_100m`, both ends, with the MSE in 1/8 slicer unit squared | within a quarter dB | MSE 4.75 to 9.375 against the testbench's 4.77 to 9.36 slicer units squared (-0.040 to +0.021 dB), SNR 35.50 to 38.50 dB (-0.07 to +0.18 dB), margin as specified, met | `make test-long` (`top_corner_link_mse`, 442 s) | this change |
+| Silent residual at the slicer input in a link, far end's transmitter silenced, against the energy detector's release threshold (ED_LO 12) | below ED_LO | energy window level 0 on every pair of both ends, 1.61 to 2.02 slicer units rms at the subtraction point, at least 15.5 dB below ED_LO; the slave then releases energy detect 156 clocks after ED_LO is restored and leaves the link with reason energy | `make test-long` (`top_corner_link_mse`) | this change |
 | ADC clipping during the slave's AGC steps in W1, line gain 3 or 4 ahead of the PGA from the start, or 3 from the middle of the second measurement part | final code within 1.5 codes of the target within the four parts and their steps, every clip counted, CLIP interrupt | PGA codes from 16 to 3 to 7, last move 2,210 clocks after the W1 entry (bound 2,388), settled level -0.37 to +0.77 dB from the target, 2, 9 and 17 samples clipped inside a step (gain 3, 4 and the stepped gain), CLIP counters equal to the port's count, `irq` 3 clocks after the first clipped sample, no clip or move in the next 20,000 clocks | `make test` (`top_corner_agc_clip`, `top_corner_agc_clip_loud`, `top_corner_agc_clip_step`) | rerun |
 | Bit-exact replay of the clipping run and of snapshots of adapting cancellers read through COEF_DATA | every logged value | 3.0 million values per end through the clipping, and 3.1 million values and 64 captured groups of 16 snapshots in gears 0 to 3 match; every word read through COEF_DATA equals the capture bus | `make test` (`replay_corner_agc_clip`, `tb_corner_snapshot`, `replay_corner_snapshot`) | rerun |
+| Snapshots of an echo and a NEXT canceller taken while they adapt in forced W3 on `long_100m`, read back through COEF_DATA, against the model's bank at the snapshot clock | every tap | 12 snapshots of filters 1 and 8 in gears 0 and 1, every word read back equals the model's bank at its snapshot clock and the capture bus; 85 to 94 of 96 echo taps and 37 to 40 of 40 NEXT taps changed between two snapshots, and the snapshots' own slots moved 12 to 54 echo and 6 to 23 NEXT taps, met | `make test` (`tb_echo_snapshot`, `replay_echo_snapshot`) | rerun |
 | Fixed and training patterns on the DAC codes through the shaping FIR, both builds | every code | every code of three fixed patterns and three raw training runs (8,216 codes each) matches, met | `make test` (`tb_tx_patterns`, `tb_tx_patterns_t`) | rerun |
 | Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | valid one clock after the forced link entry, latency 13 clocks as specified, 0 symbol errors after settling over 262,152 symbols in gigabit mode on both builds and 65,538 symbols in 100BASE-TX mode, met | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) | rerun |
 | Every interrupt source raised, masked and cleared, both builds | as specified | as specified on both builds, with no bound checker firing. CLIP comes from a manual PGA code of 31 set in idle after the cable diagnostic, in force in the clock after its write (12,006 and 12,004 clipped samples), met | `make test` (`top_irq_sources`, `top_irq_sources_t`) | rerun |
 | Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved, and the snapshot and sequencer proofs fail on their planted faults. The sequencer proof and its planted faults were rerun with the present harness, which drives every input, in 299 to 549 s at load averages of 21 to 37 (see the test times) | the five scripts of `make formal` through the runner (`formal_snapshot`, `formal_seq_progress`, `timing_formal_step`, `eq_dfe_formal`, `deskew_formal_fifo`), and `formal_*_fault` | rerun |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at +200 ppm with the slave's held frequency started from a running average and its loop closed from pair A's start: 34.2 36.8 37.0 37.6 / 37.8 36.2 37.8 37.9 dB against the twin's 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB, so master pairs A to C and slave pairs B and D are 1.5 to 3.9 dB below, missed (36.7 38.3 36.4 35.7 / 36.7 36.2 38.1 36.1 dB with the average alone, 35.4 38.0 36.6 35.1 / 36.8 36.2 38.2 36.4 dB before both, with 7.0 codes of slave drift over W2 where the average leaves 1.0). At 0 ppm: 35.5 37.5 36.9 37.9 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 1.0 to 4.6 dB below on seven pairs, missed, from the command of `replay_b2b_long_100m`, whose probe log is byte for byte that of the revision before; `top_b2b_long_100m` gave 37.0 dB on master pair C there and was not rerun. Master pairs A and C lose 3.4 and 3.2 dB at 0 ppm to the codes that the anchor reference of the hold-off gives the master's start (see the known issues) | `make test` (`top_snr_long_100m_p200`, `replay_b2b_long_100m`'s run) | this change |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at +200 ppm, slave free-running from the phase of seed 18: 38.1 38.1 36.6 39.8 / 37.8 36.2 37.7 38.0 dB against the twin's 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB, so master pairs B and C and slave pairs B and D are 1.4 to 3.4 dB below, missed (34.2 36.8 37.0 37.6 / 37.8 36.2 37.8 37.9 dB before the master's preset was scaled by its AGC ratio). At 0 ppm (`top_b2b_long_100m`, slave at the best phase): 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 1.2 to 2.6 dB below on five pairs, missed (35.5 37.5 37.0 37.9 on the master before). The twin's figures are of its own runs with the single preset of its earlier revision (`dv/tests/cases/long_100m/twin_snr_p200.txt`), not rerun with the preset rule | `make test` (`top_snr_long_100m_p200`, `top_b2b_long_100m`) | rerun |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 189 registered tests and reports the failures listed in
+`make test` runs 196 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
