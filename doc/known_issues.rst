@@ -135,9 +135,10 @@ Failing tests
      - Not run with the present command lines. The sweep generator no longer
        writes FFE_INIT 0x21933, so every run starts from the register reset
        values and its channel-following cursor preset, and of the new lines
-       only the eight 200 ppm runs on ``short_5m`` (above) and
-       ``robust_long_100m_refl_p200_g64`` (first attempt, 798,466 symbols, no
-       symbol error) have run. On the
+       only the eight 200 ppm runs on ``short_5m`` (above),
+       ``robust_long_100m_refl_p200_g64``, ``robust_long_100m_rmax_p200_g32``
+       and ``robust_long_100m_m200_g0`` (each in the first attempt at 798,466
+       symbols with no symbol error) have run. On the
        100 m cases the reset values start every pair from FFE_PRESET.FAR
        (3.15), the value that the earlier lines wrote, and differ from them
        where a pair retries, which now alternates with 2.25, and in the
@@ -456,10 +457,11 @@ Not built yet
   offset loops, and all linked in their first attempt with no retry forced.
   A cleared retrain after a cut links too, and so does the held retrain at
   200 ppm (``top_retrain_held_p200``), on the short timers with its codes
-  held and no symbol error. The forced failures of slave pairs A and C and
-  of master pair B (finding 28) have run (Failing tests). Build T against
-  build T in 100BASE-TX and the sweep over offsets, phases and seeds are
-  not run in full. The sequencer's unit
+  held and no symbol error, and the preloaded retrain. The forced failures
+  of slave pairs A and C and of master pair B (finding 28) have run (Failing
+  tests), and build T against build T in 100BASE-TX links
+  (``top_100tx_b2b``). The sweep over offsets, phases and seeds has not run
+  in full with the present command lines. The sequencer's unit
   tests (``seq_acq``, ``seq_acq_fail_master``, ``seq_acq_fail_slave``) cover
   those orders against a scripted line only.
 * The model has no snapshot or preload operation, no per-canceller clear and no
