@@ -131,14 +131,29 @@ Failing tests
        slave's clock leaves it) was not traced. The master's slicer SNR in
        the runs that link is 24.0 to 42.0 dB, below 30 dB on one or two pairs
        in three of them.
+   * - ``robust_short_5m_p0_g0`` (long list)
+     - From the register reset values at 0 ppm (seed 200) both ends link in
+       their first attempt at 798,722 symbols, but the master-to-slave data
+       has 11 symbol errors in 69,567 symbols. The slave's far-end logs are
+       478 to 488, so every pair starts from NEAR, and its pair C failed its
+       first check and passed on the retry, which takes FAR (ACQ_STATUS
+       0x130f, PRESET 0x4). In link that pair reads 19.0 dB against 39.1 to
+       42.3 dB on the other slave pairs. A pair can therefore pass its check
+       at the preset that does not fit its channel and train to a poor
+       equalizer. The lever is a check that also bounds the error power more
+       tightly, or a retry that keeps the level rule's preset and moves only
+       the phase, as the twin's runs suggest (its pairs that passed on a
+       retry nearly all did so with the preset of their first start).
    * - The other runs of the sweep ``robust_*`` (long list)
      - Not run with the present command lines. The sweep generator no longer
        writes FFE_INIT 0x21933, so every run starts from the register reset
        values and its channel-following cursor preset, and of the new lines
-       only the eight 200 ppm runs on ``short_5m`` (above),
-       ``robust_long_100m_refl_p200_g64``, ``robust_long_100m_rmax_p200_g32``
-       and ``robust_long_100m_m200_g0`` (each in the first attempt at 798,466
-       symbols with no symbol error) have run. On the
+       only the eight 200 ppm runs on ``short_5m`` and
+       ``robust_short_5m_p0_g0`` (above), and
+       ``robust_long_100m_refl_p200_g64``, ``robust_long_100m_rmax_p200_g32``,
+       ``robust_long_100m_m200_g0`` and ``robust_long_100m_inv_m200_g32``
+       (each in the first attempt at 798,466 to 798,468 symbols with no symbol
+       error) have run. On the
        100 m cases the reset values start every pair from FFE_PRESET.FAR
        (3.15), the value that the earlier lines wrote, and differ from them
        where a pair retries, which now alternates with 2.25, and in the

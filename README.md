@@ -150,7 +150,7 @@ not fit beside this round's work.
 | Forced failures at +200 ppm: slave pair A, slave pair C once and in every retry, master pair B, each pair's ADC samples zeroed on the port | both ends restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave pair A with the loop cleared at every cleared attempt: link at 970,466 symbols, the integral term at 0 for pair A's first start of the second attempt (32,745 before the quiet state), 0 symbol errors, met; slave pair C and pair C in every retry: both ends in their second W1 242 clocks apart, link at 970,468 symbols, 0 symbol errors, met (before the held-frequency average); master pair B: the master restarts with ALP_RSN_ACQ at clock 217,115 and both ends enter their second W1 at 434,144 symbols, but a failed W2 start and the next attempt need about 1.18 of 2^20 symbols with the default timers, missed | `make test-long` (`top_robust_fail_slave_a_p200`, `_fail_slave_c_p200`, `_fail_slave_c_every_p200`, `_fail_master_b_p200`) | slave pair A and master pair B: this revision's sequencer, before the channel-following preset |
 | Robustness sweep of the RTL of a681ce1, command lines that wrote FFE_INIT 0x21933, slave free-running from 0, 32, 64 and 96 grid steps after its best phase, link-up counted across restarts | every run links within 2^20 symbols | `long_100m` 4 of 4 at +200 and 4 of 4 at -200 ppm (798,434 to 970,468 symbols, 0 symbol errors); `short_5m` 0 of 4 at +200 and 0 of 4 at -200 ppm; `long_100m_refl` 4 of 4 at +200 and 4 of 4 at -200 ppm; `long_100m_rmax` 2 of 2 at +200 and 1 of 1 at -200 ppm; missed on `short_5m` | `make test-long` (`robust_*` of that revision, counted by `gen_sweep.py --report`) | RTL of a681ce1 |
 | The same command lines (FFE_INIT 0x21933) at 0, 10 and 50 ppm of both signs on the RTL of the revision before the channel-following preset (ec810c0, and 4 runs on the same RTL with the MSE change), and at 200 ppm on `long_100m` and `long_100m_inv` | every run links within 2^20 symbols | 34 of 34 at 0, 10 and 50 ppm link in the first attempt of both ends at 798,434 to 798,436 symbols with 0 symbol errors: `long_100m` 4 of 4 at 0 ppm and 8 at 10 and 50 ppm, `long_100m_refl` 4 of 4 at 0 ppm and 5 at 10 and 50 ppm, `long_100m_rmax` 4 of 4 at 0 ppm and 4 at 10 and 50 ppm, `long_100m_inv` 1 at 0 ppm and 4 at 10 and 50 ppm; at 200 ppm `long_100m` and `long_100m_inv` 16 of 16 in the first attempt. 90 of the 140 runs were not made on that RTL | `make test-long` (the `robust_*` lines of that revision, six at a time at load 12 to 24, 765 to 845 s each) | RTL of ec810c0 |
-| The sweep from the register reset values with the channel-following preset (the present `robust_*` lines), `short_5m` at +200 and -200 ppm from the four start phases | every run links within 2^20 symbols | 7 of 8 link in the first attempt of both ends, 797,954 to 798,724 symbols, 0 symbol errors; in `robust_short_5m_p200_g0` the slave passes W1 in every attempt but the master's W2 start fails on all four pairs in two attempts, no link, missed. Master slicer SNR 24.0 to 42.0 dB in the runs that link. Of the other present lines `robust_long_100m_refl_p200_g64`, `robust_long_100m_rmax_p200_g32` and `robust_long_100m_m200_g0` ran on this revision and link in the first attempt at 798,466 symbols with 0 symbol errors (slicer SNR 26.6 to 27.5, 25.2 to 28.2 and 35.8 to 39.1 dB); the other 129 were not run | `make test-long` (`robust_short_5m_p200_*`, `_m200_*`, 440 to 590 s each) | this change |
+| The sweep from the register reset values with the channel-following preset (the present `robust_*` lines), `short_5m` at +200 and -200 ppm from the four start phases | every run links within 2^20 symbols | 7 of 8 link in the first attempt of both ends, 797,954 to 798,724 symbols, 0 symbol errors; in `robust_short_5m_p200_g0` the slave passes W1 in every attempt but the master's W2 start fails on all four pairs in two attempts, no link, missed. Master slicer SNR 24.0 to 42.0 dB in the runs that link. Of the other present lines `robust_long_100m_refl_p200_g64`, `robust_long_100m_rmax_p200_g32`, `robust_long_100m_m200_g0` and `robust_long_100m_inv_m200_g32` ran on this revision and link in the first attempt at 798,466 to 798,468 symbols with 0 symbol errors (slicer SNR 26.6 to 27.5, 25.2 to 28.2, 35.8 to 39.1 and 34.5 to 39.2 dB), and `robust_short_5m_p0_g0` links at 798,722 symbols but with 11 symbol errors from master to slave, because slave pair C passed its check on a retry with the far preset and reads 19.0 dB, missed; the other 127 were not run | `make test-long` (`robust_short_5m_p200_*`, `_m200_*`, 440 to 590 s each) | this change |
 | Back-to-back link-up from the register reset values (no FFE_INIT write) with the channel-following preset, +200 and -200 ppm, slave free-running from a seeded phase | at most 2^20 symbols, zero symbol errors | `long_100m` 798,466 and 798,468 symbols, master slicer SNR 36.9 to 39.2 and 37.9 to 39.3 dB, slave 36.6 to 37.9 and 36.3 to 38.7 dB; `short_5m` 798,722 and 797,954 symbols, master 39.9 to 41.1 and 33.0 to 36.7 dB, slave 32.1 to 40.1 and 34.9 to 39.6 dB; all in the first attempt with 0 symbol errors, met | `make test-long` (`top_b2b_reset_values_long_100m_p200`, `_m200`, `top_b2b_reset_values_short_5m_p200`, `_m200`) | this change |
 | Back-to-back link-up on `long_100m_refl` at 0 ppm with the slave at each pair's best phase (the earlier start without a per-pair check) | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed. The 200 ppm and 0 ppm sweep runs of this channel link (rows above) | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` | earlier, not rerun |
