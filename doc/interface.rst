@@ -253,7 +253,9 @@ clock.
 If an access phase arrives without a decided setup phase, which happens when
 the setup phase fell in a clock with ``apb_rst_n`` low, the access is decided
 in that clock and completes with one wait state. ``s_apb_pready`` is low
-while ``apb_rst_n`` is low, so no access completes during the APB reset. An
+from the first rising edge at which ``apb_rst_n`` is sampled low until the
+reset ends, so no access completes during the APB reset, and an access phase
+in the clock in which ``apb_rst_n`` is first driven low still completes. An
 access whose setup phase is in the first clock after the APB reset is decided
 normally.
 
@@ -465,7 +467,9 @@ FINE_INIT     11:0    FINE_INIT       RW     0x366      fine gain at the start o
 ============= ======= =============== ====== ========== ======================================
 
 *Startup sequencer* defines how each timer and threshold is used, including
-where the short retrain timers apply. T_QUIET must be at least 0x40. MSE_THRESH
+where the short retrain timers apply. T_QUIET must be at least 0x40, and
+T_READY at least 0x0020 while a cable diagnostic runs, so that every pass ends
+within it. ENERGY_THRESH.ED_LO must not exceed ED_HI. MSE_THRESH
 is a mean square error in 1/8 slicer unit squared, the unit of MSE_AB and
 MSE_CD, so the default of 0x2000 (1024 slicer units squared) is an SNR of
 15 dB. ENERGY_THRESH compares the windowed mean magnitude of the
@@ -748,8 +752,29 @@ ILLEGAL       15:0     COUNT         WC     0      illegal PCS symbols taken
 SAT_STATUS    5:0      SAT           W1C    0      saturation seen per class
 ============= ======== ============= ====== ====== ========================================
 
-The state codes, the restart reasons and the gear sequence are those of
-*Startup sequencer*, Status. The counters saturate at 0xFFFF. A clip counter adds the
+The state codes and the gear sequence are those of *Startup sequencer*,
+Status, and the restart reasons are those of *Startup sequencer*, Restarts,
+with these codes in STATUS.REASON:
+
+====  ===================================================
+Code  Reason
+====  ===================================================
+0     none since the reset
+1     energy lost
+2     W1 timeout
+3     W2 timeout
+6     ready timeout
+7     skew over the deskew range
+8     deskew marker timeout
+9     MSE over its threshold in link
+10    training frame received in link
+11    software (CTRL.RESTART, or a change of FORCE.FORCE_EN)
+12    marker stuck
+13    ADC clipping in link
+14    acquisition check failed
+====  ===================================================
+
+Codes 4, 5 and 15 are not used. The counters saturate at 0xFFFF. A clip counter adds the
 number of clipped samples of its pair in each clock (0 to 2), and ILLEGAL adds
 the number of illegal codes taken in each clock (0 to 8). The saturation
 classes are bit 0 echo canceller, 1 NEXT, 2 FFE, 3 DFE, 4 AFE control and
@@ -810,8 +835,8 @@ BANK_VALID   23:0    VALID      RO     0      bank valid bit per filter index
 
 COEF_DATA reads and writes the word at COEF_ADDR, and each access that
 completes without error then increments COEF_ADDR, from 95 back to 0. A
-write of a value above 95 to COEF_ADDR answers PSLVERR. The shadow buffer is
-not reset, so its contents are undefined until you write it or take a
+write whose ADDR field is above 95 answers PSLVERR. Bits 31:7 are ignored.
+The shadow buffer is not reset, so its contents are undefined until you write it or take a
 snapshot. COEF_DATA bits 31:16 read 0.
 
 Snapshot
@@ -835,8 +860,9 @@ You fill the shadow buffer through COEF_DATA and write COEF_CMD with FILTER,
 OP = 2 and START = 1. The words of the filter's taps replace its coefficients
 over four consecutive clocks, and the filter's own updates are suspended in
 those clocks only. The echo and NEXT canceller states are 16 bits
-and take each word as it is. The FFE and DFE saturate each word to their state
-range of 14 and 12 bits, as *Equalizers* gives. A completed preload sets the bank's valid bit. A status read whose setup
+and take each word as it is. The FFE saturates each word to 14 bits and the
+DFE to the used width of each tap (16 bits for taps 0 to 3, 12 bits for taps 4
+to 15), as *Equalizers* gives. A completed preload sets the bank's valid bit. A status read whose setup
 phase is in the sixth clock after the command's access phase, or later, finds
 DONE set.
 
@@ -856,7 +882,9 @@ A command that is accepted sets BUSY and clears DONE, ERROR and ABORTED. When
 the operation ends, BUSY falls in the same clock in which DONE is set, and
 ERROR and ABORTED are set with it where they apply. IRQ_STATUS.COEF_DONE is set
 at every end and IRQ_STATUS.COEF_ERROR at every end with an error. Poll BUSY
-or wait for the interrupt before you use the window again.
+or wait for the interrupt before you use the window again. A cable
+diagnostic's own snapshot and scan change DONE, ERROR and ABORTED only when a
+reset aborts them.
 
 The following accesses answer PSLVERR and have no effect:
 

@@ -530,10 +530,6 @@ Weaknesses
   112 clocks apart, before the slave restarts with ``ALP_RSN_ACQ``. It was
   not traced, so it is open whether the check or ``alp_seq`` has the clock
   of the retry wrong.
-* *Startup sequencer*, Restarts names the restart reasons, but neither the
-  specification nor the register header gives their numeric codes, so the
-  codes in these entries are read from the define header that the RTL and
-  the testbench share.
 * The slave's held frequency through W2 now starts from a running average
   of ``loop_freq`` over about 4,096 adapting clocks (*Timing recovery*, Held
   frequency), because the integral term wanders. In ``top_b2b_long_100m_p200``

@@ -300,7 +300,7 @@ R[j]    2048  1878  1722  1579  1448  1328  1218  1117
 The scale clocks form ``s = floor(g * R[j] / 1024)``, which is twice the
 scaled gain. For *k* below zero, *s* is doubled -k times, each time limited to
 256. For *k* above zero, *s* is halved (floor) *k* times. The new gain is
-``(s + 1) >> 1``. A doubling that reaches the limit pulses ``sat_event``,
+``(s + 1) >> 1``. A doubling that is clamped at the limit pulses ``sat_event``,
 because the FFE input then loses its scale. A step down of the PGA by one code
 thus multiplies the gain by 2^(1/8), and the output scale after a step differs
 from the scale before it by the PGA's own tolerance, the rounding of *R*
@@ -309,7 +309,8 @@ from the scale before it by the PGA's own tolerance, the rounding of *R*
 Holding and loading
 -------------------
 
-While ``gain_hold`` is high the PGA code and the fine gain do not move.
+While ``gain_hold`` is high the AGC's own PGA code and fine gain do not move.
+The manual code below still applies at the port.
 ``agc_set`` is ignored, a step that has not reached its apply clock is
 abandoned and goes to the settle time, and ``agc_clear`` clears the logs and
 the clip limit but keeps the fine gain. Measurements and clip counting go on.
@@ -385,8 +386,7 @@ the sum of all paths for 2^17 random PAM-5 symbols per pair. The result on
 Run it with ``python3 dv/tests/unit/afe/agc_clip_margin.py --target N``. The
 least headroom is on ``long_100m``, where the far-end signal has the largest
 peak-to-mean ratio. A target of 8192 or less must be used. The register
-default of 16384 was chosen for a mean-square target and clips PAM-5 data on
-``long_100m`` with the magnitude measurement.
+default is 8192 (0x2000).
 
 In 100BASE-TX mode the target is the square of a quarter of the peak, so a
 target of 8192 (0x2000) puts the measured peak at 362 LSB. MLT-3 data that

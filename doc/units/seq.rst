@@ -245,8 +245,9 @@ the echo measurement, so the slave's equalizers keep their scale across the
 move. The master starts at a fine gain of 1.0.
 
 ``gain_hold`` is high from the first clock of the first canceller training of an
-attempt until the next entry to the quiet state or to idle, so the PGA code and
-the fine gain never move under trained cancellers. ``dc_hold`` is high while the
+attempt until the next entry to the quiet state or to idle, so the AGC's own
+PGA code and fine gain never move under trained cancellers. A manual PGA code
+(AGC.PGA_MANUAL_EN) still applies at the port. ``dc_hold`` is high while the
 cancellers acquire (master W3, slave W2 after its PGA setting, and the cable
 diagnostic), because the DC loop would otherwise take part of the own echo out
 ahead of the subtraction. ``rx_far_silent`` is high on every pair for the whole
@@ -361,7 +362,8 @@ adaptation starts after its AGC steps. It starts at gear 0, except in W4, where
 it starts at gear 2 (``ALP_SEQ_W4_GEAR``), and in the slave's W3, where it also
 starts at gear 2 (``ALP_SEQ_W3_GEAR``), because the classes that adapt there
 have been trained before. It moves to the next gear when the current gear's
-timer expires and stays in gear 3. The ready state and the link set it to gear
+timer expires and stays in gear 3. In the master's W1, where no class adapts,
+it stays in gear 0. The ready state and the link set it to gear
 3. In W4 every class follows the same counter, so the cancellers and the
 equalizers step down together. With ``cfg_gear_manual`` set,
 the gear is ``cfg_gear_force``. The step outputs are fields of the ``cfg_gear``
@@ -569,7 +571,8 @@ Ready handshake
 An end enters the ready state when W4 ends. It pulses ``dsk_start`` and raises its
 own ready flag (``tx_ready_flag``) once its receiver is converged and deskewed,
 which means that ``dsk_done`` has been seen and the last MSE window of every
-used pair was at or below ``cfg_mse_thresh``.
+used pair was at or below ``cfg_mse_thresh``. Until the first MSE window after a
+core reset has ended, the MSE condition is not met.
 
 The far end's ready flag counts as seen after ``cfg_flag_filter`` consecutive
 valid frames (``far_flags_valid``) with ``far_ready`` set. A valid frame without

@@ -64,8 +64,11 @@ sent nor counted. An illegal code in the fixed pattern is sent as 0 and not
 counted.
 
 The fixed pattern steps through symbols 0 to 7 of ``cfg_fixed_pattern``, two
-per clock, and every pair sends the same symbols. It starts at symbol 0 in the
-first clock of rule 2 and restarts whenever rule 2 stops.
+per clock, and every pair sends the same symbols. Its index is shared by the
+pairs. It starts at symbol 0 in the first clock in which ``cfg_pattern_sel`` is
+1, advances in every clock in which ``cfg_pattern_sel`` stays 1, whatever the
+silence of the pairs, and restarts when ``cfg_pattern_sel`` leaves 1. A pair
+released from silence joins the running pattern.
 
 Training frame
 --------------
@@ -90,10 +93,13 @@ from its input in the clock in which it is sent, so ``tx_ready_flag`` is
 sampled in frame clock 3, ``tx_short_flag`` in frame clock 4 and
 ``tx_eot_flag`` in frame clock 5. Raw training (rule 3) sends every flag clear.
 
-The training clock count *t* is 0 in the first clock in which rule 3 or rule 5
-applies and advances by one in every following clock in which one of them
-applies. It returns to 0 in any clock in which neither applies, so every
-training burst starts with frame symbol 0 and the PRBS seed. The frame clock
+The training clock count *t* is shared by the pairs. It runs in every clock in
+which ``cfg_pattern_sel`` is 2, or ``cfg_pattern_sel`` is 0 or 3 and
+``tx_mode`` is training, whatever the silence of the pairs. It is 0 in the
+first clock of such a run, advances by one in every following clock of it and
+returns to 0 in any other clock, so every training burst starts with frame
+symbol 0 and the PRBS seed, and a pair released from silence joins the running
+frame. The frame clock
 is *t* modulo 128. A frame is sent whole only if training lasts through its
 frame clock 127. The sequencer must therefore change ``tx_mode`` from training
 to data in the clock after frame clock 127 of the frame that carries the
@@ -135,7 +141,9 @@ master   a[k] = a[k-20] xor a[k-17]                                  x^20 + x^3 
 slave    a[k] = a[k-20] xor a[k-19] xor a[k-16] xor a[k-14]          x^20 + x^6 + x^4 + x + 1
 =======  ==========================================================  ===================
 
-Both are primitive, so the period is 2^20 - 1 bits. Pair *p* reads the sequence
+Both are primitive, so the period is 2^20 - 1 bits. If ``cfg_role_master``
+changes during a training burst, the PRBS symbols of the rest of that burst are
+undefined. The header is not affected. Pair *p* reads the sequence
 at the phase *d_p = p * 2^18* bits (2^17 symbols), four bits per clock. In
 training clock *t* its even and odd PRBS symbols are
 
