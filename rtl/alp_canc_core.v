@@ -27,6 +27,7 @@ module alp_canc_core #(
     input  wire                                      clear,
     input  wire                                      preload,
     input  wire                                      bank_hold,
+    input  wire                                      lane_hold,
     input  wire [(TAPS/`ALP_GROUPS)*`ALP_COEF_W-1:0] pre_data,
     output wire [    (TAPS/`ALP_GROUPS)*STATE_W-1:0] write_data,
     output wire [                         SUM_W-1:0] sum_even,
@@ -227,7 +228,7 @@ module alp_canc_core #(
                 .grp_phase  (grp_phase),
                 .preload    (preload),
                 .clear      (clear),
-                .bank_hold  (bank_hold),
+                .lane_hold  (lane_hold),
                 .read_select(read_select[l*`ALP_GROUPS+:`ALP_GROUPS]),
                 .preload_on (preload_on[l])
             );

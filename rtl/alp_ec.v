@@ -105,7 +105,9 @@ module alp_ec (
 
     // Adapt only in slots without a preload or clear. In alp_next a preload or clear of one
     // canceller also holds the other two, so that the lanes need no gate of their own.
-    assign adapt_on  = adapt && !bank_hold && !(op_sel && op_preload) && !clear;
+    // The step and the lane select leave out the reset to keep the reset port off the update
+    // adders. In reset bank_hold blocks the bank write and the write registers are not captured.
+    assign adapt_on  = adapt && !canc_off && !(op_sel && op_preload) && !clear;
 
     // Step scaling and dither, shared by all lanes
     alp_canc_step #(
@@ -151,6 +153,7 @@ module alp_ec (
         .clear         (clear),
         .preload       (op_sel && op_preload),
         .bank_hold     (bank_hold),
+        .lane_hold     (canc_off),
         .pre_data      (pre_data[LANES*`ALP_COEF_W-1:0]),
         .write_data    (write_data),
         .sum_even      (total_even),

@@ -111,7 +111,9 @@ module alp_next (
 
     // Adapt only in slots without a preload or clear. In alp_next a preload or clear of one
     // canceller also holds the other two, so that the lanes need no gate of their own.
-    assign adapt_on  = adapt && !bank_hold && !((|op_sel) && op_preload) && !(|clear);
+    // The step and the lane select leave out the reset to keep the reset port off the update
+    // adders. In reset bank_hold blocks the bank write and the write registers are not captured.
+    assign adapt_on  = adapt && !canc_off && !((|op_sel) && op_preload) && !(|clear);
 
     // Step scaling and dither, shared by the three cancellers
     alp_canc_step #(
@@ -158,6 +160,7 @@ module alp_next (
                 .clear         (clear[k]),
                 .preload       (op_sel[k] && op_preload),
                 .bank_hold     (bank_hold),
+                .lane_hold     (canc_off),
                 .pre_data      (pre_data[LANES*`ALP_COEF_W-1:0]),
                 .write_data    (write_data[k*LANES*STATE_W+:LANES*STATE_W]),
                 .sum_even      (core_even[k*CORE_W+:CORE_W]),

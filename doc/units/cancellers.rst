@@ -158,7 +158,7 @@ these values.
    take the even half, odd groups the odd half.
 2. The scaled error *E = e · 2^mu*, formed once per unit with the ``mu`` of
    clock *n*. It is zero unless ``adapt`` is high and the slot holds no
-   preload, clear, reset or ``canc_off`` (in ``alp_next``, of any of the three
+   preload, clear or ``canc_off`` (in ``alp_next``, of any of the three
    cancellers).
 3. The aligned symbol *a*: *L_n[k + 15]* for an even group and *L_n[k + 14]*
    for an odd group. That symbol was at position *k + 1* (even) or *k* (odd)
@@ -220,11 +220,13 @@ highest priority first:
    and the bank keeps its values.
 
 The group gate of group *g* opens in the clock after the slot, and the bank is
-transparent in its high phase. When ``canc_off`` is high, or ``rst_n`` is low,
-in the slot clock, no group gate opens, so neither preload nor clear nor
-adaptation writes the bank, and the lanes load the value read. A lane loads the
-value read by adding a zero step. In ``alp_next``, ``clear[c]`` and
-``op_sel[c]`` act on canceller *c* alone, and ``adapt`` acts on all three. A
+transparent in its high phase. When ``canc_off`` is high in the slot clock, no
+group gate opens, so neither preload nor clear nor adaptation writes the bank,
+and the lanes load the value read. A lane loads the value read by adding a zero
+step. When ``rst_n`` is low in the slot clock, no group gate opens either, and
+the lanes load their write registers as listed above. In ``alp_next``,
+``clear[c]`` and ``op_sel[c]`` act on canceller *c* alone, and ``adapt`` acts
+on all three. A
 preload or clear slot of one NEXT canceller writes the value read back into
 the other two, because the unit zeroes its shared step for that slot.
 
