@@ -343,8 +343,9 @@ Targets
        tap select. Earlier the detector arithmetic of alp_timing had -0.710 ns
        with the anchor hold-off's enable ahead of its adders, and -1.810 ns
        with the tilt taken straight from the FFE taps, so the anchored sum is
-       selected after the adders and alp_ffe registers the tilt. Wire delay is
-       not included before placement, so these paths may fail after it. The
+       selected after the adders and alp_ffe registers the tilt. Both resets
+       are timed in one clock, and their worst path has +3.997 ns. Wire delay
+       is not included before placement, so these paths may fail after it. The
        levers are a register on the cursor sign into the baseline loop and on
        the anchor's shifted term, each one clock of delay.
    * - Echo cancellation of 45 dB after 2^18 symbols

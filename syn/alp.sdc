@@ -12,13 +12,8 @@ set code_step [expr {$clk_period / 256.0}]
 set_clock_uncertainty -setup [expr {0.3 + $code_step}] [get_clocks clk]
 set_clock_uncertainty -hold 0.3 [get_clocks clk]
 
-# Converter, PCS and APB ports
+# Converter, PCS, APB and reset ports
 set_input_delay  -max [expr {0.30 * $clk_period}] -clock clk [all_inputs -no_clocks]
 set_input_delay  -min [expr {0.05 * $clk_period}] -clock clk [all_inputs -no_clocks]
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min [expr {0.00 * $clk_period}] -clock clk [all_outputs]
-
-# The resets are synchronous but reach every control flop unbuffered before
-# placement, so they are timed as multicycle paths of two clocks.
-set_multicycle_path -setup 2 -from [get_ports {core_rst_n apb_rst_n}]
-set_multicycle_path -hold  1 -from [get_ports {core_rst_n apb_rst_n}]

@@ -95,7 +95,7 @@ environment is missing.
 | `make elab` | Yosys elaboration of both builds: no latch outside the coefficient banks, no loop, no undriven or multiply driven net |
 | `make test` | every registered unit and top-level test; this is the test command of CI |
 | `make test-long` | the back-to-back link runs and their replays, past the CI time aim |
-| `make synth` | Yosys synthesis of both builds with area per unit against the budget, then slow-corner timing of build G |
+| `make synth` | Yosys synthesis of both builds with area per unit against the budget, then slow-corner timing of build G with both resets timed in one clock |
 | `make synth-units` | synthesis of alp_ec, alp_next and alp_ffe alone |
 | `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO, the timing code step, coefficient snapshot consistency and bounded sequencer progress |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
@@ -128,8 +128,9 @@ not fit beside this round's work.
 | Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
 | Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.681 / 0.349 / 0.205 mm^2 (alp_afe_ctl 0.177 before the two presets and their scaling) | `make synth` | rerun |
 | Control and register units (budget 0.42) | | 0.602 mm^2, of which alp_timing 0.069 | `make synth` | rerun |
-| Build T standard-cell area | | 4.144 mm^2, on the revision before the FFE tilt was negated after its tap select (build G lost 0.004 mm^2 with that change) | `make synth` | rerun, one revision earlier |
-| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.771 ns, met. Worst per unit: alp_afe_ctl 0.771, alp_timing 0.944, alp_next 2.070, alp_ffe 2.079, alp_ec 2.109, alp_regs 2.714, alp_diag 3.569, alp_dfe 4.410, alp_seq 5.167, alp_tx 7.525, alp_deskew 9.196 ns. The worst path runs from the FFE_INIT.CURSOR register through the FFE's cursor-sign select into the baseline loop of alp_afe_ctl. With the tilt's tap indices swapped by the cursor sign the same path had -0.804 ns, so the tilt is now negated after the tap select | `make synth` (report in `build/synth/sta_top_g.log`) | rerun |
+| Build T standard-cell area | | 4.139 mm^2 | `make synth` | rerun |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.771 ns, met. Worst per unit: alp_afe_ctl 0.771, alp_timing 0.944, alp_ffe 2.079, alp_ec 2.139, alp_next 2.199, alp_regs 2.714, alp_diag 3.569, alp_dfe 4.410, alp_seq 5.167, alp_tx 7.240, alp_deskew 9.142 ns, reset paths included. The worst path runs from the FFE_INIT.CURSOR register through the FFE's cursor-sign select into the baseline loop of alp_afe_ctl. With the tilt's tap indices swapped by the cursor sign the same path had -0.804 ns, so the tilt is now negated after the tap select | `make synth` (report in `build/synth/sta_top_g.log`) | rerun |
+| Reset paths of build G in one clock, same conditions and 0.3 ns hold uncertainty, from `core_rst_n` and `apb_rst_n` to the flop data pins, the output ports and every endpoint | no negative setup or hold slack | met. The worst setup slack of `core_rst_n` is +3.997 ns to a flop and +5.213 ns to an output port (`m_pcs_rx_valid`), and that of `apb_rst_n` +4.316 ns to a flop. No path leads from `apb_rst_n` through logic alone to an output port. Both worst flop paths run through the access decision of alp_regs into its read data. The worst hold slack is +1.098 ns to a flop and +1.087 ns to an output port for `core_rst_n` and +0.627 ns for `apb_rst_n`. Latches and clock gates add no worse reset path. `core_rst_n` reaches 3,360 flop data pins and `apb_rst_n` 1,373. With the reset in the step and the lane select of the cancellers, `core_rst_n` had -0.509 ns into the saturation flag of alp_next, so both now take `canc_off` alone | `make synth` (report in `build/synth/sta_top_g.log`, read by `syn/slack_report.py`) | this change |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
@@ -277,6 +278,7 @@ move with the load, so compare CPU times where both are given.
 | `formal_seq_progress`, six runs of its script in copies of the repository at paths of 19 to 51 characters, one after another, load average 22 to 37 | every run proved by the engine without ABC's time budgets, with the invariant at frame 52, in 338 to 549 s and 105 to 119 s of processor time (the second engine, which SymbiYosys stops without waiting for it, not counted). The AIGER models of all six are identical | `bash dv/formal/seq/run.sh` | this revision |
 | the same proof through the runner, load average 21 to 26 | 299 s, 180 s of processor time with both engines | `make test` (`formal_seq_progress`) | this revision |
 | the planted faults of the sequencer proof | found at steps 14 and 12, in 29 and 19 s | `make test` (`formal_seq_fault_timer`, `formal_seq_fault_quiet`) | this revision |
+| `make synth`, both builds and the timing of build G, with a top-level testbench build beside it at load average 19 to 27 | 1,129 s (924 s on the revision before, at load average 1 to 15) | `make synth` | this change |
 | `formal_snapshot` at load average 36 to 40 | 291 s, 132.6 s of processor time | `bash dv/formal/snapshot/run.sh` | this revision |
 | `make test-long` | not timed as a whole yet | `make test-long` | not run |
 | the `top_robust` runs that link once, 450,415 clocks each (461,692 with an end held unready), two at a time | `top_robust_wrap_p200` 948 s (628 s of CPU time), `_wrap_m200` 945 s (627 s), `_master_last_p200` 1,037 s (621 s), `_slave_last_p200` 1,070 s (639 s), `_echo_rmax_p200` 1,269 s (705 s), `_any_phase_p200` 1,245 s (695 s), `_skew_3p5_p200` 1,385 s (725 s), at load 18 to 30 | their lines of `dv/tests/long.list` | this change |
