@@ -502,6 +502,14 @@ Not built yet
 Weaknesses
 ----------
 
+* Hold at registered output ports is not met before placement and is not
+  checked. A minimum-delay report on the build G netlist of ``make synth``
+  (slow corner, 16 ns) gives -0.07 ns of hold slack on registered outputs
+  such as ``irq`` and ``m_pcs_rx_soft``, because the output flop's clock to
+  output delay (0.23 ns) is below the 0.3 ns hold uncertainty with an output
+  minimum delay of 0. ``make synth`` reports hold on the reset paths only.
+  The clock tree and output buffering of ``make pnr``, which is not built,
+  would change this figure.
 * The link-up target leaves room for one failed slave attempt on
   ``long_100m`` and no more. In ``robust_long_100m_p200_g96`` the slave's
   pair A did not pass in its first W1, and the link came up in the second master
