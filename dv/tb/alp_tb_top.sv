@@ -368,6 +368,7 @@ module alp_tb_top;
   `include "tb_robust.svh"
   `include "tb_corner.svh"
   `include "tb_echo_snapshot.svh"
+  `include "tb_checker_cases.svh"
 
   // Select and run one test
   initial begin
@@ -449,6 +450,16 @@ module alp_tb_top;
       "tb_corner_snapshot": test_corner_snapshot();
       "tb_echo_snapshot": test_echo_snapshot();
       "top_corner_link_mse": test_corner_link_mse();
+      "tb_checker_core_reset_one": test_checker_core_reset_one();
+      "tb_checker_power_up_one": test_checker_power_up_one();
+      "tb_checker_reset_in_clear": test_checker_reset_in_clear();
+      "tb_checker_force_release": test_checker_force_release();
+      "tb_checker_restart_in_quiet": test_checker_restart_in_quiet();
+      "tb_checker_timer_lowered": test_checker_timer_lowered();
+      "tb_checker_diag_manual": test_checker_diag_manual();
+      "tb_checker_manual_in_w3": test_checker_manual_in_w3();
+      "top_checker_fx_leave": test_checker_fx_leave();
+      "top_checker_loopback_inv": test_checker_loopback_inv();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
