@@ -866,9 +866,6 @@ Weaknesses
   contents were not written.
 * The deskew checker checks alignment only after a deskew search has ended,
   so the loopback output is checked by the top-level loopback tests alone.
-  Setting CTRL.LOOPBACK after a search has ended sets the offsets to 0, which
-  the checker's rule that offsets hold while done would report. No test
-  covers that order.
 * The sequencer progress proof was first written without the line refill wait
   of the cable diagnostic and failed on the merged design. Its bound now
   includes the wait. With the full wait of 7 timer units the PDR run took

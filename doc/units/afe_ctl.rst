@@ -462,8 +462,9 @@ random initial state, on fixed seeds. The bound checker
 that the PGA code moves only when a step applies or held state loads, that the
 fine gain moves only then or on ``agc_clear``, that nothing but ``held_load``
 moves either while ``gain_hold`` is high, that the fine gain never exceeds 1.0,
-that only ``agc_set`` or ``held_load`` drops ``agc_settled``, that ``dc_acc``
-holds while ``dc_hold`` is high, and that ``sat_event`` is known after reset.
+that only ``agc_set``, ``held_load`` or a reset drops ``agc_settled``, that
+``dc_acc`` holds while ``dc_hold`` is high, and that ``sat_event`` is known
+after reset.
 
 =====================  ==========================================================================
 Test                   Pass criterion

@@ -226,10 +226,13 @@ expects the transmitted decisions and the negated soft values at the output. The
 alp_deskew through a delay per pair and checks the same bits against the clock
 in which the transmitter switches to data. The bound checker
 ``dv/checkers/alp_deskew_check.sv`` keeps its own copy of the inputs and
-asserts in every clock with ``done`` that each pair's output is its input at
-the delay in force, negated as its ``inverted`` bit says, and that the delays
-and the bits do not move while ``done`` is held. It asserts that ``start``,
-the core reset and ``cfg_loopback`` clear the bits. It
+asserts in every clock with ``done`` outside 100BASE-TX mode that each pair's
+output is its input at the delay in force, negated as its ``inverted`` bit
+says, except in the first clock after the mode is cleared, whose output was
+still loaded in 100BASE-TX mode. It asserts that the delays and the bits do
+not move while ``done`` is held outside loopback, that ``start``, the core
+reset and ``cfg_loopback`` clear the bits, and that the core reset and
+``cfg_loopback`` hold the delays at 0. It
 also asserts that ``far_eot`` comes only with ``far_flags_valid``, that the
 five-level bits clear after a reset or ``start``, fall at no other time, and
 that an even bit is never set without its odd bit.

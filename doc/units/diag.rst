@@ -542,5 +542,5 @@ Each run takes about 40 s.
 The bound checker ``dv/checkers/alp_diag_check.sv`` asserts one-clock
 ``mse_valid`` and ``scan_done`` pulses, ``clip_over`` only with ``mse_valid``,
 at most one change of ``energy_det`` per energy window, the end of every scan
-with ``scan_done``, and an address that only counts up and stays within the 96
-entries.
+that no reset cuts with ``scan_done``, and an address that only counts up and
+stays within the 96 entries.

@@ -1092,11 +1092,15 @@ clear, PCS data only in the link and only after a clock with ``tx_eot_flag``,
 state, ``dc_hold`` only with canceller adaptation and ``rx_far_silent``, no
 equalizer adaptation while ``rx_far_silent`` is high, ``gain_hold`` whenever
 ``dc_hold`` is high and falling only into the quiet or idle state, and a reason
-that changes only with ``ev_restart``. It also bounds every state except idle by
-its timer: a state may last at most 16 *n* + 2 clocks, where *n* is the window
-limit above (the quiet time plus one unit, the diagnostic 2 (``cfg_t_w3`` +
-``cfg_t_ready`` + ``ALP_SEQ_DIAG_FILL`` + 2)), and the link only until its training-frame check has
-armed. Force mode is exempt.
+that changes only with ``ev_restart`` or to ``ALP_RSN_NONE`` by a reset. It also
+bounds every state except idle by its timer: a state may last at most
+16 *n* + 2 clocks from its entry or from the last restart, where *n* is the
+window limit above in the present clock (the quiet time plus one unit, the
+diagnostic 2 (``cfg_t_w3`` + ``cfg_t_ready`` + ``ALP_SEQ_DIAG_FILL`` + 2)), and
+the link only until its training-frame check has armed. A write that changes
+the limit allows at least 16 + 2 clocks after it, because a timer lowered
+below the units already spent ends the window within one unit. Force mode is
+exempt, and the count starts again when FORCE releases the window.
 
 The bound checker ``dv/checkers/alp_seq_progress_check.sv`` states the progress
 rules over window entries: every waiting window ends within its timer bound, W1

@@ -97,11 +97,14 @@ module alp_deskew_check (
     assert property (@(posedge clk) disable iff (!rst_n) done && !mode_100tx |-> offsets_in_range && latest_at_zero)
     else $error("alp_deskew_check: offsets out of range while done");
 
-    assert property (@(posedge clk) disable iff (!rst_n) done && $past(done) |-> $stable(offset))
+    assert property (@(posedge clk) disable iff (!rst_n) done && $past(done && !cfg_loopback) |-> $stable(offset))
     else $error("alp_deskew_check: offsets moved while done");
 
+    assert property (@(posedge clk) !rst_n || cfg_loopback |=> offset == {(NP * 4) {1'b0}})
+    else $error("alp_deskew_check: offsets not held at 0 by reset or loopback");
+
     // Pair signs are cleared by a restart and in loopback, and hold while done
-    assert property (@(posedge clk) disable iff (!rst_n) done && $past(done) |-> $stable(inverted))
+    assert property (@(posedge clk) disable iff (!rst_n) done && $past(done && !cfg_loopback) |-> $stable(inverted))
     else $error("alp_deskew_check: pair signs moved while done");
 
     assert property (@(posedge clk) !rst_n || start || cfg_loopback |=> (inverted == {NP{1'b0}}))
@@ -117,7 +120,8 @@ module alp_deskew_check (
                               m_pcs_rx_soft[g*2*FW+:FW], m_pcs_rx_symbol[g*2*SW+:SW]};
             assign aligned = (leaving == expected_reg[g]);
 
-            assert property (@(posedge clk) disable iff (!rst_n) done && !mode_100tx |-> aligned)
+            // The output of a clock is loaded in the clock before, so a 100BASE-TX pass-through shows once more
+            assert property (@(posedge clk) disable iff (!rst_n) done && !mode_100tx && !$past(mode_100tx) |-> aligned)
             else $error("alp_deskew_check: pair %0d output is not its input at the set delay", g);
         end
     endgenerate

@@ -46,7 +46,7 @@ module alp_diag_check (
     // A scan reads each entry once, in order, and ends with done
     assert property (@(posedge clk) disable iff (!rst_n) scan_done |-> !scan_busy)
         else $error("alp_diag_check: scan_done while busy");
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(scan_busy) |-> scan_done)
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(scan_busy) && $past(rst_n) |-> scan_done)
         else $error("alp_diag_check: scan ended without done");
     assert property (@(posedge clk) disable iff (!rst_n)
                      scan_busy && $past(scan_busy) && scan_addr != $past(scan_addr) |->

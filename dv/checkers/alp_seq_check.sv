@@ -93,7 +93,7 @@ module alp_seq_check (
 
             // A quiet-state clear runs to its report, also when the link is disabled during it
             assert property (@(posedge clk) disable iff (!rst_n)
-                             $past(state == ST_QUIET) && $fell(coef_clear[i]) |-> bank_cleared[i])
+                             $past(state == ST_QUIET && rst_n) && $fell(coef_clear[i]) |-> bank_cleared[i])
                 else $error("alp_seq_check: quiet-state clear of bank %0d ended without its report", i);
         end
     endgenerate
@@ -162,19 +162,31 @@ module alp_seq_check (
 
     // Bound every window by its timer, in clocks from the entry
     reg [4:0] last_state_reg;
+    integer   last_limit_reg;
     integer   state_clks;
     integer   state_limit;
+    integer   write_bound_reg;
+    integer   write_bound;
     wire      master_path;
+    wire      limit_moved;
     wire      bounded;
 
     assign master_path = cfg_role_master && !cfg_mode_100tx;
 
+    // A timer lowered below the units already spent ends the window within one unit of the write
+    assign limit_moved = state == last_state_reg && state_limit != last_limit_reg;
+    assign write_bound = limit_moved ? state_clks + UNIT + 2 : write_bound_reg;
+
+    // Count again from a restart, which enters the quiet state anew, and while FORCE holds the window
     always @(posedge clk) begin
         last_state_reg <= state;
-        if (!rst_n || state != last_state_reg) begin
-            state_clks <= 0;
+        last_limit_reg <= state_limit;
+        if (!rst_n || state != last_state_reg || ev_restart || cfg_force_en) begin
+            state_clks      <= 0;
+            write_bound_reg <= 0;
         end else begin
-            state_clks <= state_clks + 1;
+            state_clks      <= state_clks + 1;
+            write_bound_reg <= write_bound;
         end
     end
 
@@ -195,11 +207,14 @@ module alp_seq_check (
     assign bounded = !cfg_force_en && state != ST_IDLE &&
                      !(state == ST_LINK && (armed || cfg_mode_100tx));
 
-    assert property (@(posedge clk) disable iff (!rst_n) bounded && state == last_state_reg |-> state_clks <= UNIT * state_limit + 2)
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bounded && state == last_state_reg |-> state_clks <= UNIT * state_limit + 2 ||
+                                                            state_clks <= write_bound)
         else $error("alp_seq_check: state %0d ran past its timer", state);
 
-    // Change the reason only with a restart
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(reason) |-> ev_restart)
+    // Change the reason only with a restart, or to none by a reset
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $changed(reason) |-> ev_restart || (!$past(rst_n) && reason == `ALP_RSN_NONE))
         else $error("alp_seq_check: reason changed without a restart");
 
 endmodule
