@@ -527,6 +527,51 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        reset edge. The master's own checker counts none.
      - architecture (Timing and the AFE clock), review finding 12
      - 1 s
+   * - ``tb_checker_core_reset_one``, ``tb_checker_power_up_one``,
+       ``tb_checker_reset_in_clear``
+     - Resets of one clock with every bound checker on: the core reset
+       100 clocks after power-up, both resets together from random initial
+       state, and the core reset five clocks after the setup phase of the
+       CTRL write that starts a master with T_QUIET 0x40, inside the quiet
+       state's bank clear. The sequencer must be idle after the first two and
+       reach W1 after the third.
+     - interface page (Clock and resets)
+     - 1 to 5 s
+   * - ``tb_checker_force_release``, ``tb_checker_restart_in_quiet``,
+       ``tb_checker_timer_lowered``
+     - The window bound of the sequencer checker, with T_QUIET 0x40. A master
+       held in a forced W1 (T_W1 0x40) for 3,000 clocks and released by
+       FORCE 0x10 must restart into the quiet state with reason 11 and then
+       end W1 on its timer. CTRL.RESTART 600 clocks into a slave's quiet state
+       must give reason 11 and a quiet state of 1,008 to 1,026 clocks from the
+       restart. T_W1 lowered from 0x200 to 0x40 3,000 clocks into a master's
+       W1 must end W1 within 16 clocks of the write.
+     - sequencer page (Force mode, Restarts, Control inputs)
+     - 6 to 20 s
+   * - ``tb_checker_diag_manual``, ``tb_checker_manual_in_w3``
+     - The manual PGA code with the gain-hold checker bound. With
+       AGC.PGA_MANUAL_EN and code 20, a cable diagnostic with DIAG_CTRL.PGA 26
+       (T_W3 0x40, GEAR_T0 to GEAR_T2 8) must show code 26 and then 20 on
+       every pair from the first idle clock on. In a forced master W3 with the
+       gain held, every pair must show code 20, 23, the held code and 20 again
+       from the clock after each AGC write that sets, changes, clears and sets
+       the manual code.
+     - interface page (Sequencer timers, Cable diagnostics)
+     - 8 to 11 s
+   * - ``top_checker_fx_leave``
+     - Build T as slave in a 100BASE-TX link with the standard transmitter
+       (T_QUIET 0x40, T_W1 0x400, TX_SHAPE 0x7F), left four times: by APB
+       resets of 1, 2 and 3 clocks and by a CTRL write of 0x40 that clears
+       LINK_EN and MODE_100TX together. Each must end in idle with receive
+       valid low, with the deskew checker bound.
+     - interface page (PCS receive)
+     - 50 to 55 s
+   * - ``top_checker_loopback_inv``
+     - Long list. The link of ``top_b2b_long_100m_inv``, then CTRL.LOOPBACK
+       set at the master. PAIR_STATUS must read no inverted pair and offsets
+       of 0 after 2,048 clocks, with the deskew checker bound.
+     - deskew page (Offset measurement, Loopback)
+     - 6 min of CPU time, 19 to 21 min on a loaded machine
    * - ``top_channel_hooks``
      - With the slave sending its training pattern, the master's mean ADC
        magnitude falls to the noise when the cable is cut and returns within
@@ -1080,7 +1125,9 @@ Test                         File                    Change                     
 
 The late-timer fault also stops the simulation checker: ``seq_link`` run on a
 copy with that fault fails as the slave's quiet state waits 2,049 clocks
-against its bound of 2,048. In the same way, ``regs_snapshot_preload`` run on a
+against its bound of 2,048, and with alp_seq_progress_check left out of the
+build, alp_seq_check stops the same run when the master's W1 passes its
+window bound. In the same way, ``regs_snapshot_preload`` run on a
 copy in which alp_ec registers its capture group one slot ahead
 (``grp_phase + 2'd1``) fails in alp_snapshot_check. The simulation that
 ``replay_b2b_long_100m`` replays (``top_b2b_long_100m``, seed 9, a snapshot of
@@ -1229,6 +1276,14 @@ Test                               Result     Figure or reason
 ``replay_100tx_m100``              pass       7,862,320 pair slice output values of the
                                               ``top_100tx_m100`` run match the model (not
                                               rerun on the present 100BASE-TX start)
+``tb_checker_*`` (eight tests)     pass       no checker report; the quiet state lasts 1,022
+                                              clocks after CTRL.RESTART, W1 ends in the clock
+                                              after T_W1 is lowered, and the released W1
+                                              runs 1,023 clocks
+``top_checker_fx_leave``           pass       four links at clock 17,414 of their attempt,
+                                              each left to idle without a checker report
+``top_checker_loopback_inv``       pass       INVERTED 0x4 at both ends in link, then
+                                              PAIR_STATUS 0x0000000f at the master in loopback
 =================================  =========  ==================================================
 
 The failures are described on the known-issues page.
