@@ -316,11 +316,12 @@ Where this table says that a run is not done, no test covers the case yet.
      - ``seq_acq`` (receive pair alone), ``timing_slave_100tx``,
        ``top_100tx_p100`` and ``top_100tx_m100`` (both pass).
    * - 26
-     - Each forward code step shortens one slave clock by 62.5 ps.
+     - Each backward step of code A shortens one slave clock by 62.5 ps.
      - low
-     - The SDC carries 0.3 ns of setup uncertainty, with that reason.
-     - ``make synth`` and ``make pnr`` with that SDC (not rerun for this
-       change)
+     - The SDC adds that step to the 0.3 ns of setup uncertainty, with that
+       reason.
+     - ``make synth``, whose slow-corner timing of build G carries 0.3625 ns
+       of setup uncertainty (README, Measured results)
 
 Phase from each pair's detector
 -------------------------------
