@@ -17,9 +17,11 @@ rising edge. There is no clock-domain crossing.
 
 The two resets are synchronous and active low. A reset takes effect at the
 first rising edge at which it is sampled low, and it ends at the first rising
-edge at which it is sampled high. A reset of one clock is enough. At power-up
-you must hold both resets low together for at least one clock, because
-nothing in the design relies on initial values.
+edge at which it is sampled high. A reset of either domain alone is enough
+in one clock. At power-up you must hold both resets low together, because
+nothing in the design relies on initial values. Whenever both are low
+together, hold them for at least three clocks, because that reset sets the
+phase codes to 0 at once (see `Analog front end`_).
 
 .. list-table::
    :header-rows: 1
@@ -31,14 +33,19 @@ nothing in the design relies on initial values.
      - The datapath, the sequencer, the adaptive state and the coefficient
        operation control return to idle. The register file keeps its values.
        ``s_pcs_tx_ready``, ``m_pcs_rx_valid`` and ``link_up`` are low, the DAC
-       codes are zero, the PGA codes are 16 and the phase codes are 0. Every
-       bank valid bit is cleared. APB accesses that need the core answer
-       PSLVERR and have no effect. Other registers work normally.
+       codes are zero and the PGA codes are 16. Each phase code walks forward
+       one step per clock to 0 from the first reset edge on, and the walk goes
+       on after the reset ends. Every bank valid bit is cleared. APB accesses
+       that need the core answer PSLVERR and have no effect. Other registers
+       work normally.
    * - ``apb_rst_n``
      - Every register returns to its reset value, ``irq`` is low and
        ``s_apb_pready`` is low. Link enable returns to 0, so a running link
        goes down and the core returns to idle through the sequencer's normal
        path. Every bank valid bit is cleared. The core is not reset.
+   * - Both together
+     - Both effects above, except that every phase code is 0 from the first
+       reset edge on.
 
 Either reset stops a running snapshot, preload or diagnostic scan, as
 described in `Resets during an operation`_.
@@ -186,8 +193,17 @@ Analog front end
 The AFE delivers two ADC samples per pair in every clock and takes two DAC
 codes per pair in every clock. There is no handshake. The PGA and phase codes
 are levels that the AFE applies as soon as they change, and they can change in
-any clock. While the slave timing loop runs, the pair A phase code moves by at
-most one step per clock and wraps between 127 and 0. The latency from
+any clock. Every phase code moves by at most one step per clock and wraps
+between 127 and 0. A core reset walks each code forward to 0, one step per
+clock from the first reset edge on, so a code reaches 0 within 127 clocks of
+that edge, also after a reset of one clock. In slave role a forward step of
+code A lengthens one clock by 1/256 of its period and a backward step
+shortens one, so a core reset shortens no clock. Only a reset with both resets
+low sets every code to 0 at once. Code A can then jump by up to 64 steps,
+which changes the clock that starts at the second edge of that reset by up to
+a quarter period (4 ns). A reset of three clocks or more holds every control
+register at its reset value to the end of that clock, so no clock in which
+the design runs changes by more than one step. The latency from
 ``afe_adc_sample`` to the subtraction point and the alignment of the canceller
 estimates are given in *Datapath timing and coefficient transfer*. The shaping
 FIR from symbols to DAC codes is given in *Transmitter*.
@@ -717,7 +733,8 @@ HELD_VALID    0       VALID        RW     0            the held registers hold a
 ============= ======= ============ ====== ============ ======================================
 
 The live registers read the core's values in the clock in which the read is
-decided. While ``core_rst_n`` is low they read the core's reset values.
+decided. While ``core_rst_n`` is low they read the core's reset values,
+except LIVE_PHASE, which reads the phase codes on their walk to 0.
 The fine gain is unsigned with 1.0 at 1024. The units of the loop frequency are
 those of *Timing recovery*.
 

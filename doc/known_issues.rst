@@ -1010,3 +1010,10 @@ Weaknesses
   page recommends for this mode, sends MLT-3 at about half the standard's
   amplitude with a post-cursor of one third, and a build T slave facing it
   does not acquire on ``tx100_100m``.
+* A reset of both domains sets the phase codes to 0 at once, so in slave role
+  it can change one clock by up to a quarter period. The interface therefore
+  asks for at least three clocks of such a reset, so that the changed clock
+  ends inside it, but nothing in the design or the testbench checks that
+  length. The replay takes every reset after the first as a core reset alone,
+  because the probe log does not record ``apb_rst_n``, so a run with a later
+  reset of both domains would show a phase code mismatch there.

@@ -249,7 +249,9 @@ The replay runs ``alp_timing`` of *Timing recovery* on its logged inputs
 (``dv/model/replay_timing.py``): the per-pair Mueller-Muller detectors with
 their anchors and anchor hold-offs, the common loop with its held turn, the
 running average that a hold starts from and its clear on a retry of the steered pair, the offset loops, the retry walks and
-the held load, from the first core reset of the end. The detectors take the model's
+the held load, from the first core reset of the end. A later reset is replayed
+as a core reset alone, whose codes walk forward to 0, because the probe log
+does not record ``apb_rst_n``. The detectors take the model's
 decisions and slicer errors from the first compared clock on, and the logged
 ones before. In every clock it compares ``phase_code``, ``code_walking``,
 ``loop_freq`` and ``sat_event`` with the design's, and the four codes with

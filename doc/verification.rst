@@ -53,10 +53,11 @@ nothing is defined before the first reset edge.
 
 ``alp_phase_step_check`` watches ``afe_phase_code`` of both ends in every
 top-level test. Every code of both ends may move by at most one step per
-clock, modulo 128, so a wrap is one step. The only exception is the clock in
-which ``core_rst_n`` is low or was low in the clock before, because the reset
-returns the codes to 0. A held load, a code search, a retry offset or a
-restart must therefore walk a code to its new value.
+clock, modulo 128, so a wrap is one step, and a core reset is no exception.
+The only exception is the clock in which both resets are low or were low in
+the clock before, because that reset returns the codes to 0 at once. A held
+load, a code search, a retry offset, a restart or a core reset must therefore
+walk a code to its new value.
 
 The top-level testbench takes these plusargs.
 
@@ -133,7 +134,9 @@ Master sampling         Pair *p* samples at the rising edge plus code_p/128 symb
 Slave steering          A pair A code sampled at a rising edge that differs from the previous
                         one by +1 (including 127 to 0) lengthens the clock that starts at that
                         edge by 1/256 of its period. A step of -1 (including 0 to 127) shortens
-                        it. Larger differences count as that many steps, taken modulo 128.
+                        it. Larger differences count as that many steps, taken modulo 128, so
+                        the largest change is 64 steps, a quarter period. The design makes a
+                        larger difference than one step only in a reset of both domains.
 Slave sampling          Pair A samples at the steered edge. Pairs B to D sample code_p/128
                         symbol after it.
 PGA                     The code sampled at a rising edge applies to that clock's samples. The
@@ -345,6 +348,14 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        preload.
      - review finding 9
      - 1 s
+   * - ``top_reset_slave_code``
+     - A held load walks the slave's codes to 64, 20, 100 and 90, code A half
+       a symbol from 0, and the sequencer is stopped. A core reset of one
+       clock, and later one of four clocks in the middle of a held-load walk:
+       every code reaches 0 within 127 clocks of the reset, LIVE_PHASE reads
+       0, and the slave's step checker counts no step over one.
+     - interface page (Clock and resets, Analog front end)
+     - 1 s
    * - ``tb_echo_target``
      - Master forced into W3 on ``long_100m`` with the far end absent, a
        single-tap shape (TX_SHAPE 0x40), PGA code 28 fixed, 2^18 symbols of
@@ -523,8 +534,9 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
    * - ``tb_phase_step_check``
      - A second phase step checker, driven by the test, counts no violation
        for single steps and wraps both ways, exactly one for each jump of two
-       codes or more, and none for the jump to the reset value across a core
-       reset edge. The master's own checker counts none.
+       codes or more, the jump to 0 across a core reset edge included, and
+       none for the jump to 0 across a reset edge of both domains. The
+       master's own checker counts none.
      - architecture (Timing and the AFE clock), review finding 12
      - 1 s
    * - ``top_channel_hooks``

@@ -5,6 +5,7 @@
 module alp_timing (
     input  wire                                clk,
     input  wire                                rst_n,
+    input  wire                                full_rst_n,
     input  wire                                cfg_role_master,
     input  wire                                cfg_mode_100tx,
     input  wire [                         1:0] cfg_rx_pair,
@@ -489,9 +490,13 @@ module alp_timing (
             assign start = start_reg[p*PHASE_W+:PHASE_W];
             assign walk_step[p] = walking_reg[p] & (code != start);
 
+            // Walk the code forward to 0 through a core reset, because in slave role a jump of code A would
+            // shorten a clock in which the register file runs. Only a reset of both domains sets it at once.
             always @(posedge clk) begin
-                if (!rst_n) begin
+                if (!full_rst_n) begin
                     phase_reg[p*PHASE_W+:PHASE_W] <= {PHASE_W{1'b0}};
+                end else if (!rst_n) begin
+                    phase_reg[p*PHASE_W+:PHASE_W] <= code + {{(PHASE_W - 1) {1'b0}}, code != {PHASE_W{1'b0}}};
                 end else if (walk_step[p] || step_up[p]) begin
                     phase_reg[p*PHASE_W+:PHASE_W] <= code + 1'b1;
                 end else if (step_down[p]) begin
@@ -504,7 +509,7 @@ module alp_timing (
             always @(posedge clk) begin
                 if (!rst_n) begin
                     start_reg[p*PHASE_W+:PHASE_W] <= {PHASE_W{1'b0}};
-                    walking_reg[p]                <= 1'b0;
+                    walking_reg[p]                <= 1'b1;
                 end else if (held_load) begin
                     start_reg[p*PHASE_W+:PHASE_W] <= held_phase[p*PHASE_W+:PHASE_W];
                     walking_reg[p]                <= 1'b1;

@@ -212,6 +212,7 @@ module alp_top #(
     wire [NP*`ALP_SAT_W-1:0]          pair_sat;
     wire [`ALP_SAT_W-1:0]             sat_event;
     wire                              tim_sat;
+    wire                              full_rst_n;
     wire [NP-1:0]                     tim_code_walking;
     wire [NP*`ALP_TILT_W-1:0]         ffe_tilt;
     wire [`ALP_FREQ_W-1:0]            loop_freq;
@@ -382,10 +383,13 @@ module alp_top #(
                        pair_sat[2*`ALP_SAT_W +: `ALP_SAT_W] | pair_sat[3*`ALP_SAT_W +: `ALP_SAT_W] |
                        {tim_sat, {(`ALP_SAT_W-1){1'b0}}};
 
-    // Timing recovery
+    // Timing recovery, whose codes only a reset of both domains sets at once
+    assign full_rst_n = core_rst_n | apb_rst_n;
+
     alp_timing u_timing (
         .clk              (clk),
         .rst_n            (core_rst_n),
+        .full_rst_n       (full_rst_n),
         .cfg_role_master  (cfg_role_master),
         .cfg_mode_100tx   (cfg_mode_100tx),
         .cfg_rx_pair      (cfg_rx_pair),

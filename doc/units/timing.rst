@@ -13,7 +13,8 @@ pair acquire, and the code is held otherwise.
 
 Code 0 is the reset value, and a higher code samples later by 1/128 symbol per
 step. A code moves by at most one step per clock, modulo 128, whatever its
-source (common loop, offset loop, retry walk or held load).
+source (common loop, offset loop, retry walk, held load or core reset). Only a
+reset of both domains sets it at once.
 
 In the formulas below, ``>>>`` is an arithmetic right shift (floor), and
 ``sat_n(v)`` clamps *v* to the range of an *n*-bit two's complement number.
@@ -24,6 +25,7 @@ Ports
 =======================  =====  ======  ==========================================================
 Port                     Dir    Bits    Meaning
 =======================  =====  ======  ==========================================================
+``full_rst_n``           in     1       low in a reset of both domains, which sets every code to 0
 ``cfg_role_master``      in     1       master role when high, slave role when low
 ``cfg_mode_100tx``       in     1       100BASE-TX mode: only the receive pair is used
 ``cfg_rx_pair``          in     2       receive pair in 100BASE-TX mode
@@ -312,9 +314,15 @@ Saturation and reset
 ``sat_event`` is registered and pulses one clock after *F* saturates while the
 loop adapts. The clamps of *D_p*, of the proportional term and of the offset
 increments are part of the loop's definition and raise no event. The core
-reset sets every code, start code, fraction, anchor reference, hold-off count,
-*F* and *M* to zero and stops every walk. The gain registers and the detector pipeline are not
-reset.
+reset sets every start code, fraction, anchor reference, hold-off count, *F*
+and *M* to zero and starts a walk of every code to its start code 0, one step
+forward per clock as a held load walks, in every clock of the reset and on
+after it until the code is 0. ``code_walking`` is high after the reset until
+then. In slave role a jump of code A to 0 would shorten the steered clock by
+up to a quarter period, and that clock can fall after the reset, while the
+register file and the rest of the core run. With ``full_rst_n`` low every
+code is 0 at once, which is how the power-up reset leaves the codes known. The
+gain registers and the detector pipeline are not reset.
 
 Area and timing
 ---------------
@@ -352,7 +360,8 @@ Verification
 The unit tests are in ``dv/tests/unit/timing`` and run with assertions on, from
 random initial state, on fixed seeds. The bound checker
 ``dv/checkers/alp_timing_check.sv`` asserts in every role and mode that every
-code moves at most one step per clock modulo 128 outside ``held_load``, that
+code moves at most one step per clock modulo 128, through a core reset as
+well, outside ``full_rst_n``, that
 *P* and every *O_p* stay within one code, and that no pair is in the common
 sum while its ``offset_run`` is high. Every test also counts code moves of
 more than one step, and fails on any, or on ``sat_event``.
@@ -409,10 +418,12 @@ timing_slave_energy             as timing_slave_p200, then the energy of pair C 
 timing_slave_energy_100tx       100BASE-TX slave at -200 ppm: the loss of the receive pair's energy
                                 holds ``loop_freq`` exactly, and the loss of pair A's energy does not
 timing_reset                    +200 ppm: a core reset of three clocks while pair A is locked, the
-                                offset loops of pairs B to D run and pair C walks a retry sets every
-                                code, every walk and ``loop_freq`` to zero; a start and retry of pair
-                                B from the first clock after the reset walk 32 steps, and pair A then
-                                locks again within 4 codes
+                                offset loops of pairs B to D run and pair C walks a retry sets
+                                ``loop_freq`` to zero, and every code walks forward one step per clock
+                                to 0 with ``code_walking`` high while it is not there, within 124
+                                clocks of the reset's end; a start and retry of pair B from the first
+                                clock after a one-clock reset walk 32 steps, and pair A then locks
+                                again within 4 codes
 timing_anchor_holdoff           master role, pair D with zero slicer errors so that its anchor alone
                                 drives its offset loop: a tilt step of +640 in its first 1,024
                                 clocks from ``pair_start`` leaves code D still, a step of -640 after
@@ -450,5 +461,6 @@ timing_ffe_tilt                 alp_ffe cleared at cursors 0, 5, 10 and 11 with 
                                 bank as zero, and ``cursor_sign`` is the sign of the cursor tap
 timing_formal_step              SymbiYosys proves by k-induction at depth 4 (unbounded) that every
                                 code moves at most one step per clock modulo 128 outside
-                                ``held_load``, for every input sequence in both roles and modes
+                                ``held_load`` and ``full_rst_n``, core resets included, for every
+                                input sequence in both roles and modes
 ==============================  ========================================================================

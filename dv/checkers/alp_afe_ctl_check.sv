@@ -57,8 +57,8 @@ module alp_afe_ctl_check #(
     assert property (@(posedge clk) disable iff (!rst_n) mult_reg <= MULT_ONE)
     else $error("afe check: fine gain %0d above 1.0", mult_reg);
 
-    // Only a step or a load clears agc_settled
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(agc_settled) |-> $past(agc_set || held_load))
+    // Only a step, a load or a core reset clears agc_settled
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(agc_settled) |-> $past(agc_set || held_load || !rst_n))
     else $error("afe check: agc_settled fell without agc_set or held_load");
 
     // The DC estimate holds while dc_hold is high

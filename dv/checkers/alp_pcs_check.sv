@@ -5,6 +5,7 @@
 module alp_pcs_check (
     input wire                               clk,
     input wire                               core_rst_n,
+    input wire                               apb_rst_n,
     input wire [`ALP_PAIRS*2*`ALP_SYM_W-1:0] s_pcs_tx_symbol,
     input wire                               s_pcs_tx_valid,
     input wire                               s_pcs_tx_ready,
@@ -35,10 +36,15 @@ module alp_pcs_check (
     @(posedge clk) !core_rst_n |-> !s_pcs_tx_ready;
   endproperty
 
-  // Outputs at their reset values after a reset edge
+  // Outputs at their reset values after a reset edge. The phase codes walk there through a core reset, and
+  // only a reset of both domains sets them at once.
   property outputs_reset;
     @(posedge clk) !core_rst_n |=> !m_pcs_rx_valid && !link_up && afe_dac_code == '0
-        && afe_pga_code == {`ALP_PAIRS{`ALP_PGA_RESET}} && afe_phase_code == '0;
+        && afe_pga_code == {`ALP_PAIRS{`ALP_PGA_RESET}};
+  endproperty
+
+  property codes_reset;
+    @(posedge clk) !core_rst_n && !apb_rst_n |=> afe_phase_code == '0;
   endproperty
 
   // Received symbols are legal
@@ -52,6 +58,8 @@ module alp_pcs_check (
   else $error("pcs_check: s_pcs_tx_ready high while core_rst_n is low");
   assert property (outputs_reset)
   else $error("pcs_check: an output is not at its reset value after a core reset edge");
+  assert property (codes_reset)
+  else $error("pcs_check: a phase code is not 0 after a reset edge of both domains");
   assert property (received_legal)
   else $error("pcs_check: illegal received symbol 0x%06x", m_pcs_rx_symbol);
 

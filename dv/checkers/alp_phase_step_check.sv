@@ -7,17 +7,19 @@ module alp_phase_step_check #(
 ) (
     input wire                                clk,
     input wire                                core_rst_n,
+    input wire                                apb_rst_n,
     input wire [`ALP_PAIRS*`ALP_PHASE_W-1:0] afe_phase_code
 );
 
   int violations = 0;
 
-  // At most one step per clock on every pair, a wrap included, except across a core reset edge,
-  // where the code returns to its reset value as the reset rules allow
-  logic rst_n_previous;
+  // At most one step per clock on every pair, a wrap and a core reset included. Only a reset of both
+  // domains at once, as at power-up, returns the codes to their reset value in one clock.
+  wire  full_reset = !core_rst_n && !apb_rst_n;
+  logic full_reset_previous;
 
   always @(posedge clk) begin
-    rst_n_previous <= core_rst_n;
+    full_reset_previous <= full_reset;
   end
 
   for (genvar p = 0; p < `ALP_PAIRS; p++) begin : g_pair
@@ -30,7 +32,7 @@ module alp_phase_step_check #(
       code_previous <= code;
     end
 
-    assert property (@(posedge clk) core_rst_n && rst_n_previous |-> one_step)
+    assert property (@(posedge clk) !full_reset && !full_reset_previous |-> one_step)
     else begin
       violations++;
       if (REPORT) begin
@@ -38,8 +40,8 @@ module alp_phase_step_check #(
       end
     end
 
-    cover property (@(posedge clk) core_rst_n && rst_n_previous && code_previous == 7'd127 && code == 7'd0);
-    cover property (@(posedge clk) core_rst_n && rst_n_previous && code_previous == 7'd0 && code == 7'd127);
+    cover property (@(posedge clk) core_rst_n && !full_reset_previous && code_previous == 7'd127 && code == 7'd0);
+    cover property (@(posedge clk) core_rst_n && !full_reset_previous && code_previous == 7'd0 && code == 7'd127);
   end
 
 endmodule

@@ -8,6 +8,7 @@ module alp_timing_check #(
 ) (
     input wire                        clk,
     input wire                        rst_n,
+    input wire                        full_rst_n,
     input wire                        held_load,
     input wire [   PAIRS*PHASE_W-1:0] codes,
     input wire [          FRAC_W-1:0] phase_frac,
@@ -19,10 +20,10 @@ module alp_timing_check #(
     logic [PAIRS*PHASE_W-1:0] codes_prev;
     logic                     step_checked;
 
-    // Keep the previous codes and whether a load replaced them
+    // Keep the previous codes and whether a reset of both domains replaced them
     always @(posedge clk) begin
         codes_prev   <= codes;
-        step_checked <= rst_n;
+        step_checked <= full_rst_n;
     end
 
     for (genvar p = 0; p < PAIRS; p++) begin : g_pair
@@ -34,8 +35,8 @@ module alp_timing_check #(
         assign code_prev = codes_prev[p*PHASE_W+:PHASE_W];
         assign step      = code - code_prev;
 
-        // Every code moves at most one step per clock, modulo 128, in every role and mode
-        assert property (@(posedge clk) disable iff (!rst_n)
+        // Every code moves at most one step per clock, modulo 128, in every role and mode and through a core reset
+        assert property (@(posedge clk) disable iff (!full_rst_n)
             step_checked |-> (step == '0 || step == PHASE_W'(1) || step == '1))
         else $error("timing check: code %0d moved from %0d to %0d in one clock", p, code_prev, code);
 
@@ -60,6 +61,7 @@ endmodule
 bind alp_timing alp_timing_check u_timing_check (
     .clk         (clk),
     .rst_n       (rst_n),
+    .full_rst_n  (full_rst_n),
     .held_load   (held_load),
     .codes       (phase_reg),
     .phase_frac  (frac_reg),

@@ -13,7 +13,7 @@ from alphard_model.afe import AfeRx  # noqa: E402
 from alphard_model.equalizer import DFE_SEED, FFE_SEED, dfe_preload  # noqa: E402
 from alphard_model.pairslice import Controls, PairSlice  # noqa: E402
 from replay_probe import ENDS, PAIRS, REC_TIMING, ProbeError, ProbeWriter  # noqa: E402
-from replay_timing import TIMING_FIELDS, SpecTiming, ffe_tilt  # noqa: E402
+from replay_timing import TIMING_FIELDS, SpecTiming, codes_of, ffe_tilt  # noqa: E402
 from replay_top import TAG_READBACK, WIDTHS, replay_log  # noqa: E402
 
 END_FIELDS = ["core_rst_n", "state", "gear", "reason", "link_up", "tx_mode", "rx_valid", "seen", "grp_phase"]
@@ -185,8 +185,8 @@ def check_timing_rules():
     results.append(("anchor with zero decisions leaves code D", code_of(out, 3) == before))
 
     # Keep the anchor at zero after a core reset until the first start
-    unit.clock(timing_port(**master))
-    unit.reset()
+    out = unit.clock(timing_port(**master))
+    unit.reset(codes_of(out["phase_code"]))
     run_timing(unit, 1200, **master)
     out = run_timing(unit, 300, tilt=[0, 0, 0, -640], **master)
     results.append(("anchor before the first start leaves code D", code_of(out, 3) == 0))
@@ -334,7 +334,7 @@ class EndWriter:
         values.update(dec=ports["dec_sym"], err=ports["eq_err"], tilt=self.tilt)
         out = self.timing.clock(values)
         if in_reset:
-            self.timing.reset()
+            self.timing.reset(codes_of(out["phase_code"]))
         values.update(out)
         if self.fault == ("timing", self.end, step):
             values["phase_code"] ^= 1 << 14

@@ -66,11 +66,16 @@ class SpecTiming:
         self.last_err = [0] * PAIRS
         self.detector = [0] * PAIRS
 
-    def reset(self):
-        """Core reset: codes, start codes, fractions, anchor references and hold-offs, integral term and walks."""
-        self.code = [0] * PAIRS
+    def reset(self, codes=None):
+        """Core reset: start codes, fractions, anchor references and hold-offs and integral term. With codes, the
+        codes of the clock of the reset, each code takes one step on toward 0 and walks there, as a core reset alone
+        does. Without, every code is 0, as a reset of both domains leaves it."""
+        if codes is None:
+            self.code = [0] * PAIRS
+        else:
+            self.code = [(code + 1) % CODES if code else 0 for code in codes]
         self.start_code = [0] * PAIRS
-        self.walking = [False] * PAIRS
+        self.walking = [True] * PAIRS
         self.offset = [0] * PAIRS
         self.phase = 0
         self.freq = 0
@@ -495,8 +500,8 @@ def model_timing_cases(log, end, first_clock=0):
         model_out = dict(phase_code=pack_codes(codes[0]), loop_freq=None)
         spec_out = spec.clock(port)
         if reset[index]:
-            spec.reset()
-            model.reset(np.array([True]))
+            spec.reset(codes_of(spec_out["phase_code"]))
+            model.reset(np.array([True]), codes)
         model_out["loop_freq"] = int(model.loop_freq()[0]) if index + 1 < len(clocks) else None
         for name, out in (("spec", spec_out), ("model", model_out)):
             if found[name] is not None or clocks[index] < first_clock:

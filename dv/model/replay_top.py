@@ -456,7 +456,7 @@ class EndReplay:
         port.update(dec=dec.tolist(), err=err.tolist(), tilt=self.tilt_lists[index])
         out = self.spec_timing.clock(port)
         if in_reset:
-            self.spec_timing.reset()
+            self.spec_timing.reset(codes_of(out["phase_code"]))
 
         # Compare the unit outputs and the AFE port every clock after the first core reset
         for name, value in out.items():

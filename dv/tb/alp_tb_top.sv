@@ -206,6 +206,7 @@ module alp_tb_top;
     alp_phase_step_check u_phase_step_check (
         .clk           (clk[e]),
         .core_rst_n    (core_rst_n[e]),
+        .apb_rst_n     (apb_rst_n[e]),
         .afe_phase_code(afe_phase_code[e])
     );
 
@@ -241,6 +242,7 @@ module alp_tb_top;
   bind alp_top alp_pcs_check u_pcs_check (
       .clk            (clk),
       .core_rst_n     (core_rst_n),
+      .apb_rst_n      (apb_rst_n),
       .s_pcs_tx_symbol(s_pcs_tx_symbol),
       .s_pcs_tx_valid (s_pcs_tx_valid),
       .s_pcs_tx_ready (s_pcs_tx_ready),
@@ -325,6 +327,7 @@ module alp_tb_top;
 
   // Phase step checker driven by its own self-test, counting instead of reporting
   logic phase_selftest_rst_n;
+  logic phase_selftest_apb_rst_n;
   logic [PHASE_BUS_W-1:0] phase_selftest_code;
 
   alp_phase_step_check #(
@@ -332,6 +335,7 @@ module alp_tb_top;
   ) u_phase_step_selftest (
       .clk           (clk[MASTER]),
       .core_rst_n    (phase_selftest_rst_n),
+      .apb_rst_n     (phase_selftest_apb_rst_n),
       .afe_phase_code(phase_selftest_code)
   );
 
@@ -381,6 +385,7 @@ module alp_tb_top;
     master_mode = 2'b01;
     end_run = 2'b11;
     phase_selftest_rst_n = 1'b0;
+    phase_selftest_apb_rst_n = 1'b0;
     phase_selftest_code = '0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_regs";
@@ -443,6 +448,7 @@ module alp_tb_top;
       "top_100tx_p100", "top_100tx_m100", "top_100tx_blw", "top_100tx_blw_link": test_fx_receive();
       "top_100tx_b2b": test_fx_b2b();
       "tb_phase_step_check": test_phase_step_check();
+      "top_reset_slave_code": test_reset_slave_code();
       "top_channel_hooks": test_channel_hooks();
       "top_robust": test_robust_link();
       "top_corner_agc_clip": test_corner_agc_clip();

@@ -5,6 +5,7 @@
 module alp_timing_formal (
     input wire                                 clk,
     input wire                                 rst_n,
+    input wire                                 full_rst_n,
     input wire                                 cfg_role_master,
     input wire                                 cfg_mode_100tx,
     input wire [                          1:0] cfg_rx_pair,
@@ -41,6 +42,7 @@ module alp_timing_formal (
     alp_timing u_dut (
         .clk            (clk),
         .rst_n          (rst_n),
+        .full_rst_n     (full_rst_n),
         .cfg_role_master(cfg_role_master),
         .cfg_mode_100tx (cfg_mode_100tx),
         .cfg_rx_pair    (cfg_rx_pair),
@@ -73,16 +75,17 @@ module alp_timing_formal (
     reg                   checked_reg = 1'b0;
     reg  [NP*PHASE_W-1:0] code_prev_reg;
 
-    // Start in reset
+    // Start in a reset of both domains, which implies the core reset
     always @(*) begin
-        if (!started_reg) assume (!rst_n);
+        if (!started_reg) assume (!full_rst_n);
+        if (!full_rst_n) assume (!rst_n);
     end
 
-    // Check each clock that follows a clock out of reset without a load
+    // Check each clock that follows a clock without a reset of both domains or a load, a core reset included
     always @(posedge clk) begin
         started_reg   <= 1'b1;
         code_prev_reg <= phase_code;
-        checked_reg   <= started_reg & rst_n & ~held_load;
+        checked_reg   <= started_reg & full_rst_n & ~held_load;
     end
 
     genvar p;
@@ -95,7 +98,7 @@ module alp_timing_formal (
             assign step = phase_code[p*PHASE_W+:PHASE_W] - code_prev_reg[p*PHASE_W+:PHASE_W];
 
             always @(*) begin
-                if (checked_reg && rst_n) begin
+                if (checked_reg) begin
                     assert (step == 7'd0 || step == 7'd1 || step == 7'd127);
                 end
             end

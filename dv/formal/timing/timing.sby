@@ -1,5 +1,5 @@
 # Timing recovery: every phase code moves at most one step per clock, modulo 128.
-# Unbounded proof by k-induction at depth 4 over every input sequence, in both roles and modes.
+# Unbounded proof by k-induction at depth 4 over every input sequence, in both roles and modes, through core resets.
 
 [options]
 mode prove

@@ -59,11 +59,19 @@ class TimingLoop:
     def loop_freq(self):
         return self.freq / 256 if self.exact else self.freq >> 8
 
-    def reset(self, rows):
-        """Core reset of the chosen ends."""
-        for name in ("freq", "average", "held", "phase", "offset", "code", "start_code", "walk_to", "walking",
-                     "tilt_ref", "anchor_on", "following", "age", "detector", "last_dec", "last_err"):
+    def reset(self, rows, codes=None):
+        """Core reset of the chosen ends. With codes, the codes of the clock of the reset, each code takes one step
+        on toward 0 and walks there, as a core reset alone does. Without, every code is 0, as a reset of both
+        domains leaves it."""
+        for name in ("freq", "average", "held", "phase", "offset", "start_code", "walk_to", "walking", "tilt_ref",
+                     "anchor_on", "following", "age", "detector", "last_dec", "last_err"):
             getattr(self, name)[rows] = 0
+        if codes is None:
+            self.code[rows] = 0
+        else:
+            codes = np.asarray(codes, dtype=np.int64)
+            self.code[rows] = np.where(codes != 0, (codes + 1) % CODES, 0)[rows]
+            self.walking[rows] = self.code[rows] != 0
 
     def _detectors(self, dec, err, tilt):
         """Mueller-Muller term plus the tilt anchor of every pair, from this clock's ports."""

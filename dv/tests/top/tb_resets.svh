@@ -211,3 +211,66 @@ task automatic test_reset_during_operation(input logic [1:0] op);
   reset_during_operation(op, 1'b0);
   $display("%s: both resets done", test_name);
 endtask
+
+// Wait until every phase code of one end is 0 and return the clocks taken, or -1 past a limit
+task automatic wait_codes_zero(input int e, input int limit, output int clocks);
+  clocks = 0;
+  while (afe_phase_code[e] != '0 && clocks <= limit) begin
+    @(posedge clk[e]);
+    clocks++;
+  end
+  if (afe_phase_code[e] != '0) begin
+    clocks = -1;
+  end
+endtask
+
+// Reset the core of a slave whose codes a held load has walked far from 0, after the walk and during it
+task automatic test_reset_slave_code();
+  logic [31:0] codes;
+  int clocks;
+
+  power_up();
+  codes = 32'h5A641440;
+  reg_write(SLAVE, REG_HELD_PHASE, codes);
+  reg_write(SLAVE, REG_HELD_VALID, 32'h1);
+  reg_write(SLAVE, REG_T_QUIET, 32'd64);
+  reg_write(SLAVE, REG_FORCE, 32'h01);
+  reg_write(SLAVE, REG_CTRL, 32'h49);
+  wait_clocks(SLAVE, 256);
+  reg_expect(SLAVE, REG_LIVE_PHASE, codes, 32'h7F7F7F7F, 1'b0);
+
+  // Stop the sequencer, so that only the reset moves the codes
+  reg_write(SLAVE, REG_CTRL, 32'h40);
+  wait_clocks(SLAVE, 64);
+  reg_expect(SLAVE, REG_LIVE_PHASE, codes, 32'h7F7F7F7F, 1'b0);
+  $display("%s: one-clock core reset of the slave at clock %0d with codes 0x%07x", test_name, cycles[SLAVE],
+           afe_phase_code[SLAVE]);
+  core_reset(SLAVE, 1);
+  wait_codes_zero(SLAVE, 160, clocks);
+  $display("%s: every code at 0 %0d clocks after the reset ended, %0d steps counted over one", test_name, clocks,
+           g_end[SLAVE].u_phase_step_check.violations);
+  check(clocks >= 0 && clocks <= 127, "the codes did not reach 0 within 127 clocks of the reset");
+  wait_clocks(SLAVE, 16);
+  reg_expect(SLAVE, REG_LIVE_PHASE, 32'h0, 32'h7F7F7F7F, 1'b0);
+
+  // Reset for four clocks while a held load walks the codes, and stop the sequencer meanwhile
+  reg_write(SLAVE, REG_CTRL, 32'h49);
+  clocks = 0;
+  while (afe_phase_code[SLAVE][`ALP_PHASE_W-1:0] < 7'd40 && clocks < 4096) begin
+    @(posedge clk[SLAVE]);
+    clocks++;
+  end
+  check(afe_phase_code[SLAVE][`ALP_PHASE_W-1:0] >= 7'd40, "the held load did not walk code A to 40");
+  $display("%s: four-clock core reset of the slave at clock %0d with codes 0x%07x in a held-load walk", test_name,
+           cycles[SLAVE], afe_phase_code[SLAVE]);
+  fork
+    core_reset(SLAVE, 4);
+    reg_write(SLAVE, REG_CTRL, 32'h40);
+  join
+  wait_codes_zero(SLAVE, 160, clocks);
+  $display("%s: every code at 0 %0d clocks after the reset ended, %0d steps counted over one", test_name, clocks,
+           g_end[SLAVE].u_phase_step_check.violations);
+  check(clocks >= 0 && clocks <= 127, "the codes did not reach 0 within 127 clocks of the reset");
+  check(g_end[SLAVE].u_phase_step_check.violations == 0,
+        $sformatf("%0d slave code steps over one per clock", g_end[SLAVE].u_phase_step_check.violations));
+endtask

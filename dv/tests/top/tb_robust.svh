@@ -485,7 +485,8 @@ endtask
 task automatic reset_in_link(input int reset_end);
   bit reached;
   longint clocks;
-  $display("%s: four-clock core reset of the %s in link", test_name, end_name(reset_end));
+  $display("%s: four-clock core reset of the %s in link, its phase codes 0x%07x", test_name, end_name(reset_end),
+           afe_phase_code[reset_end]);
   g_end[MASTER].u_pcs_checker.suspend = 1'b1;
   g_end[SLAVE].u_pcs_checker.suspend = 1'b1;
   mark_attempts();
@@ -709,6 +710,7 @@ task automatic test_phase_step_check();
   int expected;
   power_up();
   phase_selftest_rst_n <= 1'b1;
+  phase_selftest_apb_rst_n <= 1'b1;
   wait_clocks(MASTER, 2);
 
   // Single steps and wraps of pair A both ways, no count
@@ -731,13 +733,25 @@ task automatic test_phase_step_check();
   phase_drive(3, 126);
   expected = 3;
 
-  // A jump to the reset value across a core reset edge is allowed
+  // A jump to the reset value across a core reset edge counts, and one across a reset of both domains does not
   phase_selftest_rst_n <= 1'b0;
   phase_selftest_code <= '0;
   @(posedge clk[MASTER]);
   phase_selftest_rst_n <= 1'b1;
   wait_clocks(MASTER, 3);
-  phase_drive(0, 1);
+  expected += 3;
+  phase_drive(1, 64);
+  phase_drive(2, 100);
+  wait_clocks(MASTER, 2);
+  expected += 2;
+  phase_selftest_rst_n <= 1'b0;
+  phase_selftest_apb_rst_n <= 1'b0;
+  phase_selftest_code <= '0;
+  @(posedge clk[MASTER]);
+  phase_selftest_rst_n <= 1'b1;
+  phase_selftest_apb_rst_n <= 1'b1;
+  wait_clocks(MASTER, 3);
+  phase_drive(0, 127);
   wait_clocks(MASTER, 2);
   $display("%s: self-test checker counted %0d violations, expected %0d", test_name, u_phase_step_selftest.violations,
            expected);

@@ -18,6 +18,7 @@ module tb_timing;
 
     logic        clk = 1'b0;
     logic        rst_n = 1'b0;
+    logic        full_rst_n = 1'b0;
 
     logic        role_master;
     logic        mode_100tx;
@@ -52,6 +53,7 @@ module tb_timing;
     alp_timing dut (
         .clk            (clk),
         .rst_n          (rst_n),
+        .full_rst_n     (full_rst_n),
         .cfg_role_master(role_master),
         .cfg_mode_100tx (mode_100tx),
         .cfg_rx_pair    (rx_pair),
@@ -168,7 +170,7 @@ module tb_timing;
             end
             code_prev[p] = code_hist[p][0];
         end
-        load_clock = held_load | !rst_n;
+        load_clock = held_load | !full_rst_n;
         clock_phase -= 2.0 * ppm * 1.0e-6;
         phase_hist[0] = clock_phase;
 
@@ -691,6 +693,29 @@ module tb_timing;
         expect_true(loop_freq == 16'd1234, "a loop clear overrode the held load");
     endtask
 
+    // Follow every code forward to 0 after a core reset, one step per clock with code_walking high
+    task automatic check_reset_walk();
+        int previous[NP];
+        int clocks;
+        clocks = 0;
+        while (phase_code != '0 && clocks < 130) begin
+            for (int p = 0; p < NP; p++) previous[p] = code_of(p);
+            for (int p = 0; p < NP; p++) begin
+                expect_true(code_walking[p] == (previous[p] != 0), $sformatf("pair %0d code_walking %0b at code %0d",
+                                                                        p, code_walking[p], previous[p]));
+            end
+            tick();
+            clocks++;
+            for (int p = 0; p < NP; p++) begin
+                expect_true(code_of(p) == (previous[p] == 0 ? 0 : (previous[p] + 1) & 127),
+                            $sformatf("pair %0d walked from %0d to %0d after the reset", p, previous[p], code_of(p)));
+            end
+        end
+        $display("cycle %0d: every code walked to 0 in %0d clocks after the reset", cycle, clocks);
+        expect_true(phase_code == '0 && code_walking == '0, "the codes did not walk to 0 after the reset");
+        expect_true(clocks <= 124, "a walk after the three-clock reset took more than 124 clocks");
+    endtask
+
     task automatic scenario_reset();
         slave_lock(0);
 
@@ -708,13 +733,15 @@ module tb_timing;
                  code_of(2), code_of(3), $signed(loop_freq));
         rst_n = 1'b0;
         repeat (3) tick();
-        expect_true(phase_code == '0, "reset left a code");
-        expect_true(code_walking == '0, "reset left a walk");
         expect_true(loop_freq == '0, "reset left the loop frequency");
         rst_n      = 1'b1;
         offset_run = 4'b0000;
+        check_reset_walk();
 
-        // Start and retry pair B from the first clock after the reset, then lock again
+        // Start and retry pair B from the first clock after a one-clock reset, then lock again
+        rst_n = 1'b0;
+        tick();
+        rst_n = 1'b1;
         check_walk(1);
         common_mask = 4'b0001;
         slave_lock(0);
@@ -774,7 +801,8 @@ module tb_timing;
                  role_master, mode_100tx);
 
         repeat (4) tick();
-        rst_n = 1'b1;
+        rst_n      = 1'b1;
+        full_rst_n = 1'b1;
         repeat (4) tick();
 
         case (scenario)
