@@ -843,7 +843,9 @@ DONE set.
 A preload is only accepted while the sequencer is idle, that is with
 CTRL.LINK_EN clear and the sequencer back in its idle state. A sequencer that
 is clearing its banks when you clear LINK_EN finishes the clear first and
-reaches idle at most 9 clocks after it entered the quiet state. Otherwise the
+reaches idle at most 9 clocks after it entered the quiet state. A clear of the
+equalizer acquisition runs to its fourth clock first, so the sequencer reaches
+idle at most 4 clocks after such a clear began. Otherwise the
 command completes with an error and changes nothing. If the sequencer leaves
 idle while a preload runs, for example because you set CTRL.LINK_EN, the
 preload stops at once, ends with an error and clears the bank's valid bit.

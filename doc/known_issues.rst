@@ -956,11 +956,7 @@ Weaknesses
   clears shorter than four clocks, in a preloaded retrain on ``short_5m`` at
   0 ppm and in ``top_robust_retrain_preloaded_p200``, came from that order,
   and the latter now passes (``seq_link_off_in_clear`` covers the order in
-  ``make test``). The clears of the acquisition, which hold a pair's banks
-  for a whole check window, are still cut when LINK_EN is cleared in their
-  first three clocks, and the bank keeps its valid bit. A held attempt after
-  that would start that pair from a partly cleared bank, and only the pair's
-  acquisition check would catch it. No test clears LINK_EN there.
+  ``make test``).
 * ``.ci/run`` can take longer than its half-hour aim on a loaded machine. On
   a clean clone with nothing else running it took 1,711 s. The
   longest chain of ``make test`` is the probe build of build G followed by

@@ -179,6 +179,8 @@ module alp_seq #(
     wire                  acq_lead_live;
     wire [`ALP_PAIRS-1:0] acq_active;
     wire [`ALP_PAIRS-1:0] acq_passed;
+    wire [`ALP_PAIRS-1:0] acq_clear_fresh;
+    wire                  acq_clear_hold;
     wire [3:0]            acq_retries;
     wire [`ALP_PAIRS-1:0] out_ffe_adapt;
     wire [`ALP_PAIRS-1:0] out_dfe_adapt;
@@ -225,6 +227,7 @@ module alp_seq #(
         .acq_over         (acq_over),
         .acq_done         (acq_done),
         .acq_failed       (acq_failed),
+        .acq_clear_hold   (acq_clear_hold),
         .master_path      (master_path),
         .used_pairs       (used_pairs),
         .state            (state_reg),
@@ -326,6 +329,13 @@ module alp_seq #(
         .marker_lost     (marker_lost)
     );
 
+    // Leave the banks of an acquisition clear that a restart cut in its first three clocks to the quiet
+    // state's clear, also in a held attempt
+    wire [`ALP_FILTERS-1:0] out_bank_valid;
+    wire [`ALP_FILTERS-1:0] acq_cut_banks;
+
+    assign out_bank_valid = bank_valid & ~acq_cut_banks;
+
     // Window outputs
     alp_seq_out u_out (
         .cfg_role_master   (cfg_role_master),
@@ -338,7 +348,7 @@ module alp_seq #(
         .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_gear_manual   (cfg_gear_manual),
         .cfg_gear_force    (cfg_gear_force),
-        .bank_valid        (bank_valid),
+        .bank_valid        (out_bank_valid),
         .state             (state_reg),
         .step              (step),
         .gear_count        (gear_count),
@@ -380,9 +390,39 @@ module alp_seq #(
     );
 
     // Equalizer acquisition and check
+    reg                   acq_keep_reg;
+    reg  [`ALP_PAIRS-1:0] acq_cut_pairs_reg;
+    reg  [`ALP_PAIRS-1:0] acq_cut_canc_reg;
     wire [`ALP_PAIRS-1:0] lead_pair;
+    wire                  acq_running;
+    wire                  acq_fresh;
 
     assign lead_pair = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b0001;
+
+    // Run a clear in its first three clocks to its fourth while the window and step stay, also when a
+    // new role or mode moves the run step, and hold off idle until then
+    assign acq_fresh      = acq_clear_fresh != {`ALP_PAIRS{1'b0}};
+    assign acq_running    = acq_run || (acq_keep_reg && acq_fresh);
+    assign acq_clear_hold = acq_running && acq_fresh;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            acq_keep_reg <= 1'b0;
+        end else begin
+            acq_keep_reg <= acq_running && !window_enter && !step_enter;
+        end
+    end
+
+    // Note the banks of a clear that a restart cuts, and keep them through a restart of the quiet state
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            acq_cut_pairs_reg <= {`ALP_PAIRS{1'b0}};
+            acq_cut_canc_reg  <= {`ALP_PAIRS{1'b0}};
+        end else if (enter_quiet && state_reg != `ALP_SEQ_QUIET) begin
+            acq_cut_pairs_reg <= acq_clear & acq_clear_fresh;
+            acq_cut_canc_reg  <= acq_canc_clear & acq_clear_fresh;
+        end
+    end
 
     alp_seq_acq #(
         .BUILD_T(BUILD_T)
@@ -397,7 +437,7 @@ module alp_seq #(
         .zero_upper      (cfg_mode_100tx),
         .used_pairs      (used_pairs),
         .lead_pair       (lead_pair),
-        .run             (acq_run),
+        .run             (acq_running),
         .all_pairs       (cfg_role_master),
         .held            (held_attempt),
         .freeze          (acq_freeze),
@@ -416,6 +456,7 @@ module alp_seq #(
         .lead_live       (acq_lead_live),
         .active          (acq_active),
         .passed          (acq_passed),
+        .clear_fresh     (acq_clear_fresh),
         .preset_far      (preset_far),
         .done            (acq_done),
         .failed          (acq_failed),
@@ -436,15 +477,18 @@ module alp_seq #(
     // Hand the equalizers of each pair to the acquisition while it runs
     wire [`ALP_FILTERS-1:0] acq_clear_banks;
     wire [3*`ALP_PAIRS-1:0] acq_next_clear;
+    wire [3*`ALP_PAIRS-1:0] acq_cut_next;
 
     genvar p;
     generate
         for (p = 0; p < `ALP_PAIRS; p = p + 1) begin : g_next_clear
             assign acq_next_clear[3*p+:3] = {3{acq_canc_clear[p]}};
+            assign acq_cut_next[3*p+:3]   = {3{acq_cut_canc_reg[p]}};
         end
     endgenerate
 
     assign acq_clear_banks = {acq_clear, acq_clear, acq_next_clear, acq_canc_clear};
+    assign acq_cut_banks   = {acq_cut_pairs_reg, acq_cut_pairs_reg, acq_cut_next, acq_cut_canc_reg};
     assign ffe_adapt       = acq_run ? acq_adapt : out_ffe_adapt;
     assign dfe_adapt       = acq_run ? acq_adapt : out_dfe_adapt;
     assign coef_clear      = out_coef_clear | acq_clear_banks;

@@ -34,6 +34,7 @@ module alp_seq_acq #(
     output wire                                 lead_live,
     output wire [               `ALP_PAIRS-1:0] active,
     output wire [               `ALP_PAIRS-1:0] passed,
+    output wire [               `ALP_PAIRS-1:0] clear_fresh,
     output wire [               `ALP_PAIRS-1:0] preset_far,
     output wire                                 done,
     output wire                                 failed,
@@ -73,6 +74,8 @@ module alp_seq_acq #(
     reg  [                  1:0] phase_reg;
     reg  [                  3:0] retries_reg;
     reg                          failed_reg;
+    reg  [               NP-1:0] fresh_reg;
+    reg  [                  1:0] clear_age_reg;
 
     wire [     WIN_LOG2_MAX-1:0] window_mask;
     wire                         window_tick;
@@ -177,6 +180,7 @@ module alp_seq_acq #(
     reg [  NP-1:0] fail;
     reg [  NP-1:0] stop;
     reg            lead_fail;
+    reg [  NP-1:0] clear_begin;
     reg [     1:0] state_p;
     reg [     3:0] windows_p;
     reg [     3:0] dd_last;
@@ -305,6 +309,11 @@ module alp_seq_acq #(
             retries_next = 4'd0;
             failed_next  = 1'b0;
         end
+
+        // Note the pairs whose clear begins
+        for (i = 0; i < NP; i = i + 1) begin
+            clear_begin[i] = state_next[i*2+:2] == PS_CLEAR && pair_state_reg[i*2+:2] != PS_CLEAR;
+        end
     end
 
     always @(posedge clk) begin
@@ -331,18 +340,34 @@ module alp_seq_acq #(
         end
     end
 
-    // Pair controls
+    // Count the first clocks of the clears that began together. Every clear begins at a window end, so
+    // one count serves all pairs.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fresh_reg     <= {NP{1'b0}};
+            clear_age_reg <= 2'd3;
+        end else if (clear_begin != {NP{1'b0}}) begin
+            fresh_reg     <= clear_begin;
+            clear_age_reg <= 2'd0;
+        end else if (clear_age_reg != 2'd3) begin
+            clear_age_reg <= clear_age_reg + 2'd1;
+        end
+    end
+
+    // Gate the registered pair states with run, so that every control ends in the clock that run falls
     wire [NP-1:0] clearing;
     wire [NP-1:0] training;
+    wire [NP-1:0] clear_held;
 
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_control
             wire [1:0] pair_state;
 
-            assign pair_state  = pair_state_reg[p*2+:2];
-            assign clearing[p] = pair_state == PS_CLEAR;
-            assign training[p] = pair_state == PS_TRAIN;
-            assign passed[p]   = pair_state == PS_PASS;
+            assign pair_state    = pair_state_reg[p*2+:2];
+            assign clear_held[p] = pair_state == PS_CLEAR;
+            assign clearing[p]   = run && clear_held[p];
+            assign training[p]   = run && pair_state == PS_TRAIN;
+            assign passed[p]     = run && pair_state == PS_PASS;
         end
     endgenerate
 
@@ -352,8 +377,8 @@ module alp_seq_acq #(
     assign pair_clear  = clearing;
     assign canc_clear  = held ? clearing : {NP{1'b0}};
     assign cursor_hold = clearing | training;
-    assign pair_start  = start_reg;
-    assign pair_retry  = retry_reg;
+    assign pair_start  = run ? start_reg : {NP{1'b0}};
+    assign pair_retry  = run ? retry_reg : {NP{1'b0}};
     assign offset_run  = freeze ? {NP{1'b0}} : (training & cleared_reg & offset_pairs);
     // Close the common loop on the lead pair from the clock after its start, because the detector of the
     // start clock was formed before alp_timing took the pair's anchor reference
@@ -364,5 +389,9 @@ module alp_seq_acq #(
     assign failed      = failed_reg;
     assign preset_far  = far_reg;
     assign retries     = retries_reg;
+
+    // Report clears in their first three clocks from the registered states, so that the sequencer can
+    // keep run until every bank group has been written once
+    assign clear_fresh = (clear_age_reg == 2'd3) ? {NP{1'b0}} : (fresh_reg & clear_held);
 
 endmodule

@@ -39,6 +39,7 @@ module alp_seq_fsm (
     input  wire                   acq_over,
     input  wire                   acq_done,
     input  wire                   acq_failed,
+    input  wire                   acq_clear_hold,
     output wire                   master_path,
     output wire [`ALP_PAIRS-1:0]  used_pairs,
     output wire [4:0]             state,
@@ -538,9 +539,10 @@ module alp_seq_fsm (
         // Software controls override the window
         if (state_reg != ST_IDLE && state_reg != ST_DIAG) begin
             if (!cfg_link_en) begin
-                // Finish a quiet-state bank clear before idle. A cut clear would leave a bank partly
-                // cleared with its valid bit set, and a preload could start beside it.
-                if (state_reg != ST_QUIET || clear_done) begin
+                // Finish a quiet-state bank clear, and the first four clocks of an acquisition clear, before
+                // idle. A cut clear would leave a bank partly cleared with its valid bit set, and a preload
+                // could start beside it.
+                if ((state_reg != ST_QUIET || clear_done) && !acq_clear_hold) begin
                     state_next        = ST_IDLE;
                     step_next         = STEP_WAIT;
                     window_enter      = 1'b1;

@@ -400,6 +400,10 @@ every pair must pass an acquisition check before the window may end.
 setting, in every attempt. The window state machine reads its ``done`` and
 ``failed`` levels.
 
+Every pair control (clears, adaptation, ``ffe_hold``, starts, retries, offset
+loops, the common mask and ``passed``) is low from the first clock without the
+run step, apart from the end of a young clear (Coefficient clearing).
+
 Each pair goes through the states below. A pair changes state only at the end
 of a check window of 2^(``cfg_acq_log2``) clocks (4 to 15, smaller values act
 as 4), counted on a free-running counter shared by the pairs.
@@ -563,6 +567,16 @@ state does not clear the canceller banks, because their clocks are gated. The
 clears of the cable diagnostic take every bank whatever the mode, so setting
 ``cfg_mode_100tx`` during such a clear never cuts it short.
 
+An acquisition clear lasts at least one check window, and its first four
+clocks write every group of the pair's banks once. If ``cfg_link_en`` is
+cleared in its first three clocks, or a new ``cfg_role_master`` or
+``cfg_mode_100tx`` moves the run step to another window then, the sequencer
+keeps the run step and the clear until the fourth clock, and enters idle in
+the clock after it. A restart in those clocks enters the quiet state at once,
+and the quiet state clears the banks of that clear as well, also in a held
+attempt, so the clear goes on without a gap and ends with its
+``bank_cleared`` pulse. ``alp_seq_acq`` shows such clears on ``clear_fresh``.
+
 Ready handshake
 ---------------
 
@@ -684,8 +698,9 @@ The codes ``ALP_RSN_W3_TIMEOUT`` and ``ALP_RSN_W4_TIMEOUT`` are not used, becaus
 W3 and W4 have no wait of their own.
 
 Clearing ``cfg_link_en`` returns the sequencer to idle from any state, silent and
-without a reason. A link that was up pulses ``ev_link_down``. The one delay is
-a bank clear of the quiet state, which ends first (Coefficient clearing).
+without a reason. A link that was up pulses ``ev_link_down``. The delays are a
+bank clear of the quiet state and the first four clocks of an acquisition
+clear, which end first (Coefficient clearing).
 
 Retrain and held state
 ----------------------
@@ -963,6 +978,16 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        link enable and after a link lost on a cut line: the clear is held
        8 clocks and reported on every bank before idle, ``seq_idle`` follows,
        and the ends link again
+   * - ``seq_acq_link_off``
+     - ``cfg_link_en`` cleared in clock 1, 2, 3 or 6 of the master's
+       acquisition clear: the clear lasts 4 clocks, or 6 when it was older,
+       idle follows in the next clock with no clear, adaptation or active
+       pair, and there is no restart
+   * - ``seq_acq_restart_held``
+     - a restart into a loaded attempt in clock 2, 3 or 8 of the master's
+       acquisition clear: the held quiet state clears the FFE and DFE banks of
+       a clear in its first three clocks, continuing it, and reports them,
+       and clears no bank after a later restart
    * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
      - a failed held or loaded attempt is followed by a full attempt
    * - ``seq_case_marker_quiet``
@@ -1066,24 +1091,29 @@ offset loop steps the code now and then. The windows are 16 clocks.
    * - 100BASE-TX slave and master, receive pair B alone
      - the receive pair as the only pair, on the common loop in slave role
        and on its offset loop in master role
+   * - slave, run ends in pair A's clear, with ``held`` rising; master, run
+       ends in training
+     - every pair control low in the first clock without ``run``
 
 Every scenario also checks that no pair B to D runs before pair A passed in
 the slave, that no pair starts while its code walks, that no pair joins the
 common mask before it passes, that the lead pair of the slave is in the mask
-exactly from the clock after its start until its clear, and that the cursor
-is held from a pair's clear to its pass.
+exactly from the clock after its start until its clear, that the cursor
+is held from a pair's clear to its pass, and that ``clear_fresh`` is high in
+exactly the first three clocks of each clear.
 
 The bound checker ``dv/checkers/alp_seq_acq_check.sv`` asserts that no pair
 adapts while cleared, that a passed pair is never cleared and its cursor is
 free, that the cursor is held while its pair is cleared, that canceller banks
 are cleared only with their pair in a held attempt, that nothing is active
-outside the acquisition, after a failure or on an unused pair, one-clock
-starts and retries, no start while the pair's code walks or in its retry
-clock, no offset loop on the lead pair of an ordered start, on a passed pair
-or while frozen, a common mask that holds the lead pair from the clock after
-its start until its clear and other pairs only once passed, a master mask of
-exactly the passed pairs, ``done`` only with every used pair passed, and no
-other pair active before the lead pair passed.
+from the first clock without ``run``, after a failure or on an unused pair,
+one-clock starts and retries, no start while the pair's code walks or in its
+retry clock, no offset loop on the lead pair of an ordered start, on a passed
+pair or while frozen, a common mask that holds the lead pair from the clock
+after its start until its clear and other pairs only once passed, a master
+mask of exactly the passed pairs, ``done`` only with every used pair passed,
+and no other pair active before the lead pair passed. Both testbenches bind
+it.
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
 and event pulses, clears of at least four clocks, ``bank_cleared`` only after a

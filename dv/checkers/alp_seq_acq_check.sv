@@ -44,9 +44,10 @@ module alp_seq_acq_check #(
     assert property (@(posedge clk) disable iff (!rst_n) (passed & cursor_hold) == '0)
     else $error("acq check: cursor held after its pair passed");
 
-    // Nothing runs outside the acquisition or after it failed
+    // Nothing runs outside the acquisition, from the first clock without run, or after it failed
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(!run) |-> (pair_adapt | pair_clear | passed | offset_run | pair_start | pair_retry) == '0)
+        !run |-> (pair_adapt | pair_clear | canc_clear | cursor_hold | passed | offset_run | pair_start |
+                  pair_retry) == '0)
     else $error("acq check: pair active after the acquisition ended");
 
     assert property (@(posedge clk) disable iff (!rst_n) failed |-> (pair_adapt | pair_clear | passed | offset_run) == '0)

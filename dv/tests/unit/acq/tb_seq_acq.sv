@@ -48,6 +48,7 @@ module tb_seq_acq;
     wire lead_live;
     wire [NP-1:0] active;
     wire [NP-1:0] passed;
+    wire [NP-1:0] clear_fresh;
     wire [NP-1:0] preset_far;
     wire done;
     wire failed;
@@ -85,6 +86,7 @@ module tb_seq_acq;
         .lead_live       (lead_live),
         .active          (active),
         .passed          (passed),
+        .clear_fresh     (clear_fresh),
         .preset_far      (preset_far),
         .done            (done),
         .failed          (failed),
@@ -118,6 +120,8 @@ module tb_seq_acq;
     bit lead_loop_wrong;
     int lead_loop_clocks;
     bit hold_missing;
+    bit fresh_wrong;
+    int clear_clocks[NP];
     logic [NP-1:0] clear_prev;
 
     task automatic note(bit condition, string what);
@@ -163,6 +167,8 @@ module tb_seq_acq;
             end
             if (canc_clear[p] && !clear_prev[p]) canc_clears[p]++;
             if (passed[p]) was_passed[p] = 1'b1;
+            clear_clocks[p] = (pair_clear[p] && clear_prev[p]) ? clear_clocks[p] + 1 : 0;
+            if (run && clear_fresh[p] != (pair_clear[p] && clear_clocks[p] < 3)) fresh_wrong = 1'b1;
             if ((pair_clear[p] || (active[p] && !passed[p])) && !cursor_hold[p]) hold_missing = 1'b1;
         end
         if (!all_pairs && ((active | passed) & ~lead_pair) != '0 && (passed & lead_pair) == '0) begin
@@ -241,6 +247,7 @@ module tb_seq_acq;
         lead_loop_wrong = 1'b0;
         lead_loop_clocks = 0;
         hold_missing = 1'b0;
+        fresh_wrong = 1'b0;
         @(negedge clk);
         all_pairs = master;
         held = held_attempt;
@@ -277,6 +284,7 @@ module tb_seq_acq;
         note(!mask_early, "a pair joined the common loop before it passed");
         note(!lead_loop_wrong, "the common loop took the lead pair outside its start, or lead_live disagreed");
         note(!hold_missing, "the cursor was not held from a pair's clear to its pass");
+        note(!fresh_wrong, "clear_fresh was not high in exactly the first three clocks of each clear");
     endtask
 
     initial begin
@@ -437,6 +445,30 @@ module tb_seq_acq;
         wait_outcome(3000);
         note(done && offset_clocks[1] > 0 && offset_clocks[0] == 0 && offset_run == '0,
              "the master's receive pair did not find its code by its offset loop");
+        end_scenario();
+
+        // Every control falls with run, also when held changes in that clock for the next attempt
+        @(negedge clk);
+        used_pairs = 4'b1111;
+        lead_pair = 4'b0001;
+        start_scenario("slave, run ends in pair A's clear", 1'b0, 1'b0);
+        while (!pair_clear[0] && cycle < WATCHDOG) @(posedge clk);
+        repeat (2) @(negedge clk);
+        run  = 1'b0;
+        held = 1'b1;
+        #1;
+        note((pair_clear | canc_clear | pair_adapt | passed | active | cursor_hold | offset_run) == '0,
+             "a pair control outlived run in a clear");
+        held = 1'b0;
+        end_scenario();
+
+        start_scenario("master, run ends in training", 1'b1, 1'b0);
+        while (pair_adapt != 4'b1111 && cycle < WATCHDOG) @(posedge clk);
+        repeat (2) @(negedge clk);
+        run = 1'b0;
+        #1;
+        note((pair_clear | pair_adapt | passed | active | offset_run | common_mask) == '0,
+             "a pair control outlived run in training");
         end_scenario();
 
         if (errors == 0) begin

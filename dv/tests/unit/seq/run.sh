@@ -13,6 +13,7 @@ sources=(
     "$root/rtl/alp_seq_fsm.v"
     "$root/rtl/alp_seq_acq.v"
     "$root/rtl/alp_seq.v"
+    "$root/dv/checkers/alp_seq_acq_check.sv"
     "$root/dv/checkers/alp_seq_check.sv"
     "$root/dv/checkers/alp_seq_progress_check.sv"
     "$root/dv/tests/unit/seq/seq_end.sv"

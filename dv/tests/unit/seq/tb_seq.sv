@@ -761,6 +761,127 @@ module tb_seq;
         end
     endtask
 
+    // Wait at negative edges for the first clock of the master's equalizer clear in W2
+    task automatic wait_master_acq_clear;
+        integer count;
+        begin
+            count = 0;
+            @(negedge clk);
+            while (!(u_m.state == S_W2 && u_m.coef_clear[`ALP_FILT_FFE]) && count < 60000) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            if (!u_m.coef_clear[`ALP_FILT_FFE]) fail("no equalizer clear in the master's W2");
+        end
+    endtask
+
+    // Count the clocks of the master's pair A clear and check that idle brings no clear or adaptation
+    task automatic follow_master_clear(input string label, input integer seen, input integer limit,
+                                       output integer clear_clks, output integer idle_clks);
+        integer count;
+        begin
+            clear_clks = seen;
+            idle_clks  = -1;
+            count = 0;
+            while (count < limit) begin
+                @(negedge clk);
+                count = count + 1;
+                if (u_m.coef_clear[`ALP_FILT_FFE]) clear_clks = clear_clks + 1;
+                if (u_m.state == S_IDLE && idle_clks < 0) idle_clks = count;
+                if (u_m.seq_idle && (u_m.coef_clear != 0 || u_m.ffe_adapt != 0 || u_m.acq_status[7:0] != 0)) begin
+                    fail($sformatf("%s: clear 0x%06h, adapt %b, ACQ_STATUS 0x%04h while idle", label,
+                                   u_m.coef_clear, u_m.ffe_adapt, u_m.acq_status));
+                end
+            end
+        end
+    endtask
+
+    // LINK_EN cleared in the master's acquisition clear: the clear runs at least four clocks before idle, and
+    // idle follows at once after that
+    task automatic acq_off_in_clear(input integer at_clock);
+        string  label;
+        integer clear_clks;
+        integer idle_clks;
+        integer expected_idle;
+        begin
+            label = $sformatf("LINK_EN off in clear clock %0d", at_clock);
+            start_both();
+            wait_master_acq_clear();
+            repeat (at_clock - 1) @(negedge clk);
+            u_m.cfg_link_en = 1'b0;
+            follow_master_clear(label, at_clock, 40, clear_clks, idle_clks);
+            expected_idle = (at_clock < 4) ? 5 - at_clock : 1;
+            $display("[%0d] %s: clear of %0d clocks, idle %0d clocks later", u_m.cycle, label, clear_clks, idle_clks);
+            if (clear_clks < 4) fail($sformatf("%s: clear of %0d clocks", label, clear_clks));
+            if (at_clock >= 4 && clear_clks != at_clock) fail($sformatf("%s: clear went on after LINK_EN", label));
+            expect_equal({label, ": clocks to idle"}, idle_clks, expected_idle);
+            expect_equal({label, ": restarts"}, u_m.restarts, 0);
+        end
+    endtask
+
+    task automatic test_acq_link_off;
+        begin
+            acq_off_in_clear(1);
+            acq_off_in_clear(2);
+            acq_off_in_clear(3);
+            acq_off_in_clear(6);
+        end
+    endtask
+
+    // A restart in the master's acquisition clear into a loaded attempt: the held quiet state clears only the
+    // banks of a clear that had not yet run four clocks, continuing it, and no bank else
+    task automatic acq_restart_held(input integer at_clock);
+        string  label;
+        integer count;
+        integer reports;
+        integer clear_clks;
+        integer loads;
+        reg [`ALP_FILTERS-1:0] quiet_clear;
+        reg [`ALP_FILTERS-1:0] expected;
+        begin
+            label = $sformatf("held restart in clear clock %0d", at_clock);
+            u_m.cfg_held_valid = 1'b1;
+            u_m.cfg_use_loaded = 1'b0;
+            start_both();
+            wait_master_acq_clear();
+            loads = u_m.held_loads;
+            repeat (at_clock - 1) @(negedge clk);
+            u_m.cfg_use_loaded = 1'b1;
+            u_m.cfg_restart = 1'b1;
+            @(negedge clk);
+            u_m.cfg_restart = 1'b0;
+            clear_clks = at_clock;
+            if (u_m.state != S_QUIET) fail({label, ": no quiet state after the restart"});
+            reports = u_m.clear_banks;
+            quiet_clear = '0;
+            count = 0;
+            while (u_m.state == S_QUIET && count < 20) begin
+                quiet_clear = quiet_clear | u_m.coef_clear;
+                if (u_m.coef_clear[`ALP_FILT_FFE]) clear_clks = clear_clks + 1;
+                @(negedge clk);
+                count = count + 1;
+            end
+            expected = (at_clock < 4) ? {{(2 * `ALP_PAIRS) {1'b1}}, {(4 * `ALP_PAIRS) {1'b0}}} : '0;
+            $display("[%0d] %s: quiet clears 0x%06h, pair A clear of %0d clocks", u_m.cycle, label, quiet_clear,
+                     clear_clks);
+            if (quiet_clear != expected) fail($sformatf("%s: quiet clears 0x%06h, expected 0x%06h", label,
+                                                        quiet_clear, expected));
+            expect_equal({label, ": banks reported"}, u_m.clear_banks - reports, $countones(expected));
+            if (clear_clks < 4) fail($sformatf("%s: clear of %0d clocks", label, clear_clks));
+            expect_equal({label, ": held loads"}, u_m.held_loads - loads, 1);
+            u_m.cfg_use_loaded = 1'b0;
+            u_m.cfg_held_valid = 1'b0;
+        end
+    endtask
+
+    task automatic test_acq_restart_held;
+        begin
+            acq_restart_held(2);
+            acq_restart_held(3);
+            acq_restart_held(8);
+        end
+    endtask
+
     // Case 2: a failed held attempt invalidates held state
     task automatic test_case_held_fail;
         integer clears;
@@ -1268,6 +1389,8 @@ module tb_seq;
             "w3_energy":       test_w3_energy();
             "quiet":           test_quiet();
             "link_off_in_clear": test_link_off_in_clear();
+            "acq_link_off":    test_acq_link_off();
+            "acq_restart_held": test_acq_restart_held();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
             "case_slave_acq": test_case_slave_acq();
