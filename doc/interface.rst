@@ -404,6 +404,18 @@ pair passes its acquisition check, so
 link at the end of its own W1, the slave first. Your PCS should send idle
 whenever ``s_pcs_tx_ready`` is high, as a 100BASE-TX PCS does.
 
+You should change CTRL.ROLE_MASTER, CTRL.MODE_100TX and CTRL.RX_PAIR only
+while CTRL.LINK_EN is clear, so that a whole attempt uses the new values. A
+change while the link is enabled takes effect in the first clock that holds
+the new value, with one exception. The equalizer acquisition, which is the
+run step of the slave's W1 and of the master's W2, keeps the role, mode and
+receive pair with which that step began until the sequencer leaves it, so its
+lead pair, its pairs in use and the order of their starts never change within
+the step (*Startup sequencer*, Equalizer acquisition). A new role or mode that
+moves the
+acquisition to another window ends it at once, except that a pair's clear in
+its first three clocks still runs to its fourth clock.
+
 In 100BASE-TX mode you should write TX_SHAPE to 0x0000007F (*h* = 127, 0,
 0, 0), so that each MLT-3 level leaves as DAC code 63 or -64 with no tail,
 which is the 1 V of a standard transmitter. The reset value is the

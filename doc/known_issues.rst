@@ -957,6 +957,24 @@ Weaknesses
   0 ppm and in ``top_robust_retrain_preloaded_p200``, came from that order,
   and the latter now passes (``seq_link_off_in_clear`` covers the order in
   ``make test``).
+* A write that clears CTRL.ROLE_MASTER, or sets CTRL.MODE_100TX, while a
+  master is in its W2 makes the window state machine and the window outputs
+  treat W2 as the slave's from the clock that holds the new value, because
+  they follow the role in every clock, unlike the acquisition. The master
+  then transmits training: for one clock when LINK_EN falls with it (CTRL = 0
+  or an APB reset), for up to four when that clock falls in the first three
+  of an acquisition clear, and for the rest of W2 when LINK_EN stays set. In
+  the sequencer testbench a CTRL = 0 write in the master's W2 made the slave
+  see the master's signal while its ``rx_far_silent`` was high, so the unit
+  tests of the acquisition change no master's role. A 100BASE-TX master whose
+  LINK_EN falls in the first three clocks of its receive pair's clear sends
+  PCS data until the clear's fourth clock and then goes idle.
+* The sequencer keeps a young acquisition clear running after a new
+  CTRL.ROLE_MASTER or CTRL.MODE_100TX with LINK_EN set only while the window
+  state machine stays in its window and step. If the state machine, following
+  the new role, leaves the window in those three clocks on its timer, the
+  clear is cut and the bank keeps its valid bit. This was found by reasoning,
+  and no test covers it.
 * ``.ci/run`` can take longer than its half-hour aim on a loaded machine. On
   a clean clone with nothing else running it took 1,711 s. The
   longest chain of ``make test`` is the probe build of build G followed by

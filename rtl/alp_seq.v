@@ -391,13 +391,27 @@ module alp_seq #(
 
     // Equalizer acquisition and check
     reg                   acq_keep_reg;
+    reg                   acq_master_reg;
+    reg                   acq_mode_100tx_reg;
+    reg  [1:0]            acq_rx_pair_reg;
     reg  [`ALP_PAIRS-1:0] acq_cut_pairs_reg;
     reg  [`ALP_PAIRS-1:0] acq_cut_canc_reg;
+    wire                  acq_master;
+    wire                  acq_mode_100tx;
+    wire [1:0]            acq_rx_pair;
+    wire [`ALP_PAIRS-1:0] acq_rx_onehot;
+    wire [`ALP_PAIRS-1:0] acq_used_pairs;
     wire [`ALP_PAIRS-1:0] lead_pair;
     wire                  acq_running;
     wire                  acq_fresh;
 
-    assign lead_pair = cfg_mode_100tx ? (4'b0001 << cfg_rx_pair) : 4'b0001;
+    // Keep the role, mode and receive pair of the run's first clock while the run goes on
+    assign acq_master     = acq_keep_reg ? acq_master_reg : cfg_role_master;
+    assign acq_mode_100tx = acq_keep_reg ? acq_mode_100tx_reg : cfg_mode_100tx;
+    assign acq_rx_pair    = acq_keep_reg ? acq_rx_pair_reg : cfg_rx_pair;
+    assign acq_rx_onehot  = 4'b0001 << acq_rx_pair;
+    assign acq_used_pairs = acq_mode_100tx ? acq_rx_onehot : {`ALP_PAIRS{1'b1}};
+    assign lead_pair      = acq_mode_100tx ? acq_rx_onehot : 4'b0001;
 
     // Run a clear in its first three clocks to its fourth while the window and step stay, also when a
     // new role or mode moves the run step, and hold off idle until then
@@ -407,9 +421,15 @@ module alp_seq #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            acq_keep_reg <= 1'b0;
+            acq_keep_reg       <= 1'b0;
+            acq_master_reg     <= 1'b0;
+            acq_mode_100tx_reg <= 1'b0;
+            acq_rx_pair_reg    <= 2'd0;
         end else begin
-            acq_keep_reg <= acq_running && !window_enter && !step_enter;
+            acq_keep_reg       <= acq_running && !window_enter && !step_enter;
+            acq_master_reg     <= acq_master;
+            acq_mode_100tx_reg <= acq_mode_100tx;
+            acq_rx_pair_reg    <= acq_rx_pair;
         end
     end
 
@@ -434,11 +454,11 @@ module alp_seq #(
         .cfg_retries     (cfg_acq_retries),
         .cfg_dd_windows  (cfg_acq_dd_windows),
         .cfg_check_thresh(cfg_acq_check),
-        .zero_upper      (cfg_mode_100tx),
-        .used_pairs      (used_pairs),
+        .zero_upper      (acq_mode_100tx),
+        .used_pairs      (acq_used_pairs),
         .lead_pair       (lead_pair),
         .run             (acq_running),
-        .all_pairs       (cfg_role_master),
+        .all_pairs       (acq_master),
         .held            (held_attempt),
         .freeze          (acq_freeze),
         .code_walking    (tim_code_walking),
@@ -493,7 +513,7 @@ module alp_seq #(
     assign dfe_adapt       = acq_run ? acq_adapt : out_dfe_adapt;
     assign coef_clear      = out_coef_clear | acq_clear_banks;
     assign ffe_hold        = acq_run ? acq_cursor_hold : {`ALP_PAIRS{1'b0}};
-    assign preset_load     = cfg_mode_100tx ? {`ALP_PAIRS{1'b0}} : acq_clear;
+    assign preset_load     = acq_mode_100tx ? {`ALP_PAIRS{1'b0}} : acq_clear;
 
     // Sum every pair in the common loop outside the acquisition
     assign tim_common_mask = acq_run ? acq_common_mask : used_pairs;

@@ -400,9 +400,14 @@ every pair must pass an acquisition check before the window may end.
 setting, in every attempt. The window state machine reads its ``done`` and
 ``failed`` levels.
 
-Every pair control (clears, adaptation, ``ffe_hold``, starts, retries, offset
-loops, the common mask and ``passed``) is low from the first clock without the
-run step, apart from the end of a young clear (Coefficient clearing).
+The acquisition takes ``cfg_role_master``, ``cfg_mode_100tx`` and
+``cfg_rx_pair`` in the first clock of the run step and keeps them until the
+sequencer leaves the step, so the lead pair, the pairs in use and the order of
+the start stay as they began (*Interface*, CTRL). A new role or mode that
+moves the step to another window ends it. Every pair control (clears,
+adaptation, ``ffe_hold``, starts, retries, offset loops, the common mask and
+``passed``) is low from the first clock without the run step, apart from the
+end of a young clear (Coefficient clearing).
 
 Each pair goes through the states below. A pair changes state only at the end
 of a check window of 2^(``cfg_acq_log2``) clocks (4 to 15, smaller values act
@@ -988,6 +993,12 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        acquisition clear: the held quiet state clears the FFE and DFE banks of
        a clear in its first three clocks, continuing it, and reports them,
        and clears no bank after a later restart
+   * - ``seq_acq_role_change``
+     - ``cfg_link_en`` cleared in the master's acquisition after every pair
+       started: no pair control in idle; and ``cfg_mode_100tx`` cleared,
+       ``cfg_rx_pair`` changed or ``cfg_role_master`` set in the clear of a
+       100BASE-TX slave's receive pair B: pair B alone stays active and
+       cleared, and nothing is active in idle
    * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
      - a failed held or loaded attempt is followed by a full attempt
    * - ``seq_case_marker_quiet``

@@ -882,6 +882,81 @@ module tb_seq;
         end
     endtask
 
+    // LINK_EN cleared in the master's acquisition after every pair started, and ROLE_MASTER, MODE_100TX or
+    // RX_PAIR changed in the clear of a 100BASE-TX slave's receive pair: the pairs keep the values of their
+    // start and stop with the run
+    task automatic acq_master_write(input string label);
+        integer count;
+        integer idle_clks;
+        integer clear_clks;
+        begin
+            start_both();
+            count = 0;
+            @(negedge clk);
+            while (!(u_m.state == S_W2 && u_m.acq_status[7:4] == 4'hf && u_m.ffe_adapt != 0) && count < 60000) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            if (u_m.ffe_adapt == 0) fail({label, ": the master's pairs did not train"});
+            repeat (5) @(negedge clk);
+            u_m.cfg_link_en = 1'b0;
+            follow_master_clear(label, 0, 20, clear_clks, idle_clks);
+            expect_equal({label, ": clocks to idle"}, idle_clks, 1);
+            expect_equal({label, ": clear clocks"}, clear_clks, 0);
+        end
+    endtask
+
+    task automatic fx_slave_write(input string label, input reg mode, input [1:0] rx_pair, input reg role);
+        integer count;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.cfg_force_en = 1'b1;
+            u_m.cfg_force_window = 3'd5;
+            u_s.cfg_mode_100tx = 1'b1;
+            u_s.cfg_rx_pair = 2'd1;
+            u_s.cfg_role_master = 1'b0;
+            u_s.cfg_link_en = 1'b0;
+            u_m.rst_n = 1'b0;
+            u_s.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            u_s.rst_n = 1'b1;
+            u_m.cfg_link_en = 1'b1;
+            repeat (3000) @(posedge clk);
+            u_s.cfg_link_en = 1'b1;
+            count = 0;
+            @(negedge clk);
+            while (!(u_s.state == S_W1 && u_s.coef_clear[`ALP_FILT_FFE+1]) && count < 30000) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            if (!u_s.coef_clear[`ALP_FILT_FFE+1]) fail({label, ": no clear of the receive pair"});
+            repeat (5) @(negedge clk);
+            u_s.cfg_mode_100tx = mode;
+            u_s.cfg_rx_pair = rx_pair;
+            u_s.cfg_role_master = role;
+            repeat (6) @(negedge clk);
+            expect_equal({label, ": pairs active"}, u_s.acq_status[7:4], 4'b0010);
+            expect_equal({label, ": pair B clear"}, u_s.coef_clear[`ALP_FILT_FFE+:4], 4'b0010);
+            u_s.cfg_link_en = 1'b0;
+            repeat (2) @(negedge clk);
+            expect_equal({label, ": slave idle"}, u_s.seq_idle, 1);
+            expect_equal({label, ": pairs active in idle"}, u_s.acq_status[7:4], 4'b0000);
+            u_m.cfg_force_en = 1'b0;
+            u_s.cfg_mode_100tx = 1'b0;
+            u_s.cfg_rx_pair = 2'd1;
+        end
+    endtask
+
+    task automatic test_acq_role_change;
+        begin
+            acq_master_write("master CTRL = ROLE_MASTER in training");
+            fx_slave_write("100BASE-TX slave, MODE_100TX cleared", 1'b0, 2'd1, 1'b0);
+            fx_slave_write("100BASE-TX slave, RX_PAIR 2", 1'b1, 2'd2, 1'b0);
+            fx_slave_write("100BASE-TX slave, ROLE_MASTER set", 1'b1, 2'd1, 1'b1);
+        end
+    endtask
+
     // Case 2: a failed held attempt invalidates held state
     task automatic test_case_held_fail;
         integer clears;
@@ -1391,6 +1466,7 @@ module tb_seq;
             "link_off_in_clear": test_link_off_in_clear();
             "acq_link_off":    test_acq_link_off();
             "acq_restart_held": test_acq_restart_held();
+            "acq_role_change": test_acq_role_change();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
             "case_slave_acq": test_case_slave_acq();
