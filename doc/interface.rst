@@ -412,9 +412,8 @@ run step of the slave's W1 and of the master's W2, keeps the role, mode and
 receive pair with which that step began until the sequencer leaves it, so its
 lead pair, its pairs in use and the order of their starts never change within
 the step (*Startup sequencer*, Equalizer acquisition). A new role or mode that
-moves the
-acquisition to another window ends it at once, except that a pair's clear in
-its first three clocks still runs to its fourth clock.
+moves the acquisition to another window ends it at once, except that a pair's
+clear in its first three clocks still runs to its fourth clock.
 
 In 100BASE-TX mode you should write TX_SHAPE to 0x0000007F (*h* = 127, 0,
 0, 0), so that each MLT-3 level leaves as DAC code 63 or -64 with no tail,

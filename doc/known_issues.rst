@@ -957,10 +957,10 @@ Weaknesses
   0 ppm and in ``top_robust_retrain_preloaded_p200``, came from that order,
   and the latter now passes (``seq_link_off_in_clear`` covers the order in
   ``make test``).
-* A write that clears CTRL.ROLE_MASTER, or sets CTRL.MODE_100TX, while a
-  master is in its W2 makes the window state machine and the window outputs
-  treat W2 as the slave's from the clock that holds the new value, because
-  they follow the role in every clock, unlike the acquisition. The master
+* A write that clears CTRL.ROLE_MASTER while a master is in its W2 makes the
+  window state machine and the window outputs treat W2 as the slave's from
+  the clock that holds the new value, because they follow the role in every
+  clock, unlike the acquisition. The master
   then transmits training: for one clock when LINK_EN falls with it (CTRL = 0
   or an APB reset), for up to four when that clock falls in the first three
   of an acquisition clear, and for the rest of W2 when LINK_EN stays set. In

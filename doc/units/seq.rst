@@ -574,12 +574,13 @@ clears of the cable diagnostic take every bank whatever the mode, so setting
 
 An acquisition clear lasts at least one check window, and its first four
 clocks write every group of the pair's banks once. If ``cfg_link_en`` is
-cleared in its first three clocks, or a new ``cfg_role_master`` or
-``cfg_mode_100tx`` moves the run step to another window then, the sequencer
-keeps the run step and the clear until the fourth clock, and enters idle in
-the clock after it. A restart in those clocks enters the quiet state at once,
-and the quiet state clears the banks of that clear as well, also in a held
-attempt, so the clear goes on without a gap and ends with its
+cleared in its first three clocks, the sequencer keeps the run step and the
+clear until the fourth clock and enters idle in the clock after it. A new
+``cfg_role_master`` or ``cfg_mode_100tx`` that moves the run step to another
+window in those clocks also leaves the clear running to its fourth clock, as
+long as the window and step stay. A restart in those clocks enters the quiet
+state at once, and the quiet state clears the banks of that clear as well,
+also in a held attempt, so the clear goes on without a gap and ends with its
 ``bank_cleared`` pulse. ``alp_seq_acq`` shows such clears on ``clear_fresh``.
 
 Ready handshake
