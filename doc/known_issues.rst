@@ -687,8 +687,8 @@ Weaknesses
   check decides, so the acquisition's retries and its restart after the last
   retry are checked in simulation alone. The first PDR engine searches the
   same way at any load, but its processor time depends on the exact model
-  (about 180 s for both engines on this revision), so a change of the
-  sequencer can move it against the 20-minute limit.
+  (115 s and 247 s for both engines in two runs on this revision), so a
+  change of the sequencer can move it against the 20-minute limit.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a
@@ -724,7 +724,8 @@ Weaknesses
 * ``formal_seq_progress`` took 1,191.5 s of its 1,200 s limit at a load of
   16 to 24 with two other sequencer proofs running beside it, and 327.1 s at
   a load of 8 to 10, on the same proof model (*Verification*, Formal
-  proofs). On a loaded machine it can fail on time alone.
+  proofs). On this revision it took 394 s and 831 s at loads of 15 to 19. On
+  a loaded machine it can fail on time alone.
 * ``ffe_tilt`` is negated while the cursor tap is negative, so the anchor
   acts on a negative FFE as on an upright one, but the anchor reference is
   not taken again when the cursor changes sign. The cursor is held from the
