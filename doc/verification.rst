@@ -640,6 +640,68 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - requirements (retrain with stale coefficients), review findings 11
        and 29
      - 15 to 25 min
+   * - ``tb_acq_link_off_in_clear``
+     - The slave forced into W1 (FORCE = 0x11) with T_QUIET and T_W2SUB at
+       0x40 and the manual PGA code 7. At 100, 500 and 900 clocks after
+       ACQ_STATUS.ACTIVE first reads nonzero, which must be pair A alone, and
+       with ``coef_clear`` of ``alp_seq`` on exactly pair A's FFE and DFE
+       banks, CTRL is written to 0. The sequencer must enter idle from W1
+       within 8 clocks and stay there for 256 clocks, with STATUS and
+       ACQ_STATUS reading 0 and the reason unchanged. In every idle clock of
+       this test and of the three below, ``coef_clear``, every
+       adaptation enable, the pair starts, retries and offset loops,
+       ``preset_load`` and ``tim_loop_run`` must be low, ``tx_mode`` silent
+       and ``acq_status`` 0. These tests read the ports of ``alp_seq`` that
+       *Startup sequencer* gives, in every clock.
+     - startup sequencer page (Restarts, Equalizer acquisition)
+     - 8 s of CPU time
+   * - ``tb_acq_held_restart_in_clear``
+     - The master forced into W2 (FORCE = 0x21) with HELD_VALID set. At 100,
+       450 and 800 clocks after ACTIVE reads 0xF, with BANK_VALID 0xFFFFFF
+       and ``coef_clear`` on exactly the FFE and DFE banks, CTRL is written to
+       LINK_EN, ROLE_MASTER, USE_LOADED and RESTART. From the first clock of
+       the held attempt's quiet state to 512 clocks after its pairs start,
+       ``coef_clear`` must stay 0 and no offset loop may run,
+       ``tim_loop_clear`` must stay low in the quiet state, ``held_load``
+       must pulse once and every pair must start in one clock. BANK_VALID
+       must still read 0xFFFFFF. CTRL = ROLE_MASTER then ends the attempt in
+       idle.
+     - startup sequencer page (Coefficient clearing, Retrain and held
+       state)
+     - 12 s of CPU time
+   * - ``tb_acq_role_change``, ``tb_acq_role_change_t``
+     - The master forced into W2 in build G and in build T. At 0, 150, 300,
+       450, 600 and 600 clocks after ACTIVE reads 0xF, with every FFE and DFE
+       bank in its clear, ``apb_rst_n`` is held low for 2 clocks, or CTRL is
+       written to 0 or to LINK_EN, in turn. In the two clocks in which the
+       new value is taken, every pair must still be in the master's clear
+       with its cursor held, or the acquisition must have ended with no pair
+       control left. After the APB reset or CTRL = 0 the sequencer must reach
+       idle as in ``tb_acq_link_off_in_clear``. CTRL = LINK_EN moves the
+       acquisition to the slave's window, so no clear, adaptation,
+       ``ffe_hold``, start, retry or offset loop may appear in the 2,200
+       clocks of W2 that follow, which pass the next check window's end, and
+       CTRL = 0 then ends the attempt in idle.
+     - interface page (CTRL), startup sequencer page (Equalizer
+       acquisition), requirements (resets)
+     - 17 s of CPU time
+   * - ``top_acq_rx_pair_off_t``, ``top_acq_rx_pair_mode_t``,
+       ``top_acq_rx_pair_other_t``
+     - Build T. The far end runs as a gigabit master forced into W1, so
+       training arrives on every pair of ``long_100m``, and the end under
+       test starts in 100BASE-TX mode in slave role on receive pair B, C or
+       D. Its first pair start must be that pair alone in W1. 1,200, 2,700 or
+       4,200 clocks after it, while the pair trains, CTRL is written to 0, to
+       LINK_EN with the same RX_PAIR, or to LINK_EN and MODE_100TX with
+       RX_PAIR 1. From the start until W1 is left, up to 3,000 clocks after
+       the change and before the pair's check, no other pair may start,
+       retry, adapt, hold its cursor or be cleared, no offset loop or
+       canceller may run, no training pattern may be sent, and while the pair
+       adapts after its start, ``tim_loop_run`` must be high with the common
+       mask on that pair alone. CTRL = 0 then ends the attempt in idle.
+     - interface page (CTRL), startup sequencer page (100BASE-TX mode,
+       Equalizer acquisition)
+     - 5 to 8 s of CPU time each
 
 Long runs
 ---------

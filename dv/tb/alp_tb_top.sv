@@ -368,6 +368,7 @@ module alp_tb_top;
   `include "tb_robust.svh"
   `include "tb_corner.svh"
   `include "tb_echo_snapshot.svh"
+  `include "tb_acq_cases.svh"
 
   // Select and run one test
   initial begin
@@ -449,6 +450,10 @@ module alp_tb_top;
       "tb_corner_snapshot": test_corner_snapshot();
       "tb_echo_snapshot": test_echo_snapshot();
       "top_corner_link_mse": test_corner_link_mse();
+      "tb_acq_link_off_in_clear": test_acq_link_off_in_clear();
+      "tb_acq_held_restart_in_clear": test_acq_held_restart();
+      "tb_acq_role_change", "tb_acq_role_change_t": test_acq_role_change();
+      "top_acq_rx_pair_change_t": test_acq_rx_pair_change();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
