@@ -369,6 +369,7 @@ module alp_tb_top;
   `include "tb_corner.svh"
   `include "tb_echo_snapshot.svh"
   `include "tb_acq_cases.svh"
+  `include "tb_seq_cases.svh"
 
   // Select and run one test
   initial begin
@@ -454,6 +455,10 @@ module alp_tb_top;
       "tb_acq_held_restart_in_clear": test_acq_held_restart();
       "tb_acq_role_change", "tb_acq_role_change_t": test_acq_role_change();
       "top_acq_rx_pair_change_t": test_acq_rx_pair_change();
+      "tb_seq_diag_refused_100tx": test_seq_diag_refused_100tx();
+      "tb_seq_link_off_in_clear": test_seq_link_off_in_clear();
+      "tb_seq_diag_apb_reset": test_seq_diag_apb_reset();
+      "top_seq_held_apb_reset": test_seq_held_apb_reset();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
