@@ -170,29 +170,6 @@ Failing tests
        (16 of 16), and the other 200 ppm runs (``long_100m_refl`` and
        ``long_100m_rmax``) ran only on a681ce1, where 11 of 11 linked and five
        ``long_100m_rmax`` runs did not run.
-   * - ``tb_acq_link_off_in_clear``, ``tb_acq_held_restart_in_clear``
-     - The equalizer acquisition forms its pair controls from pair states that
-       it clears only at the end of the first clock without its run step.
-       With LINK_EN cleared in pair A's acquisition clear, the first idle
-       clock still clears pair A's FFE and DFE banks (``coef_clear``
-       0x110000) with ``preset_load`` high and ``acq_status`` 0x0010. After a
-       restart into a held attempt from the master's acquisition clear, the
-       first clock of the quiet state clears every bank (0xFFFFFF) although
-       every bank is valid, so each bank is cleared for one clock and then
-       used with its valid bit set. The sequencer checker reports activity
-       while idle and clears shorter than four clocks.
-   * - ``tb_acq_role_change``, ``tb_acq_role_change_t``,
-       ``top_acq_rx_pair_off_t``, ``top_acq_rx_pair_mode_t``,
-       ``top_acq_rx_pair_other_t``
-     - The equalizer acquisition takes CTRL.ROLE_MASTER, MODE_100TX and
-       RX_PAIR in every clock. An APB reset, CTRL = 0 or CTRL = LINK_EN in the
-       master's acquisition clear gives its pairs the slave's order in the
-       clock that holds the new value (``coef_clear`` 0xFF0000 with
-       ``ffe_hold`` low). A change of CTRL while a 100BASE-TX receive pair
-       trains turns that pair into a follower with its offset loop on and the
-       common loop stopped, or into an unused pair. The acquisition checker
-       reports another pair started before the lead pair passed, and an
-       unused pair active.
    * - ``tb_seq_diag_refused_100tx``
      - Build T. A cable diagnostic request in 100BASE-TX mode with LINK_EN
        clear is dropped by the sequencer without a completion, so IRQ_STATUS
