@@ -170,6 +170,20 @@ Failing tests
        (16 of 16), and the other 200 ppm runs (``long_100m_refl`` and
        ``long_100m_rmax``) ran only on a681ce1, where 11 of 11 linked and five
        ``long_100m_rmax`` runs did not run.
+   * - ``tb_seq_diag_refused_100tx``
+     - Build T. A cable diagnostic request in 100BASE-TX mode with LINK_EN
+       clear is dropped by the sequencer without a completion, so IRQ_STATUS
+       stays 0 and ``irq`` stays low, where the interface page refuses it at
+       once with DIAG_DONE.
+   * - ``tb_seq_link_off_in_clear``
+     - With LINK_EN cleared three clocks into the quiet state's bank clear,
+       the sequencer reaches idle at quiet entry + 10, one clock after the
+       bound of 9 that the interface page gives for a preload.
+   * - ``tb_seq_diag_apb_reset``
+     - An APB reset during a cable diagnostic's training does not end the
+       diagnostic. The sequencer stays in state 9 with DIAG_BUSY, pair A
+       keeps sending training, and DIAG_CTRL.START answers PSLVERR until the
+       diagnostic ends on its own.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -692,8 +706,8 @@ Weaknesses
   check decides, so the acquisition's retries and its restart after the last
   retry are checked in simulation alone. The first PDR engine searches the
   same way at any load, but its processor time depends on the exact model
-  (about 180 s for both engines on this revision), so a change of the
-  sequencer can move it against the 20-minute limit.
+  (115 s and 247 s for both engines in two runs on this revision), so a
+  change of the sequencer can move it against the 20-minute limit.
 * Energy detect reads the slicer input, so a link misses a silent far end
   when the residual echo, NEXT and noise alone have a mean magnitude of
   ``cfg_ed_lo`` or more (12 slicer units by default, an MSE of about 230 for a
@@ -729,7 +743,8 @@ Weaknesses
 * ``formal_seq_progress`` took 1,191.5 s of its 1,200 s limit at a load of
   16 to 24 with two other sequencer proofs running beside it, and 327.1 s at
   a load of 8 to 10, on the same proof model (*Verification*, Formal
-  proofs). On a loaded machine it can fail on time alone.
+  proofs). On this revision it took 394 s and 831 s at loads of 15 to 19. On
+  a loaded machine it can fail on time alone.
 * ``ffe_tilt`` is negated while the cursor tap is negative, so the anchor
   acts on a negative FFE as on an upright one, but the anchor reference is
   not taken again when the cursor changes sign. The cursor is held from the
@@ -958,11 +973,25 @@ Weaknesses
   clears shorter than four clocks, in a preloaded retrain on ``short_5m`` at
   0 ppm and in ``top_robust_retrain_preloaded_p200``, came from that order,
   and the latter now passes (``seq_link_off_in_clear`` covers the order in
-  ``make test``). The clears of the acquisition, which hold a pair's banks
-  for a whole check window, are still cut when LINK_EN is cleared in their
-  first three clocks, and the bank keeps its valid bit. A held attempt after
-  that would start that pair from a partly cleared bank, and only the pair's
-  acquisition check would catch it. No test clears LINK_EN there.
+  ``make test``).
+* A write that clears CTRL.ROLE_MASTER while a master is in its W2 makes the
+  window state machine and the window outputs treat W2 as the slave's from
+  the clock that holds the new value, because they follow the role in every
+  clock, unlike the acquisition. The master
+  then transmits training: for one clock when LINK_EN falls with it (CTRL = 0
+  or an APB reset), for up to four when that clock falls in the first three
+  of an acquisition clear, and for the rest of W2 when LINK_EN stays set. In
+  the sequencer testbench a CTRL = 0 write in the master's W2 made the slave
+  see the master's signal while its ``rx_far_silent`` was high, so the unit
+  tests of the acquisition change no master's role. A 100BASE-TX master whose
+  LINK_EN falls in the first three clocks of its receive pair's clear sends
+  PCS data until the clear's fourth clock and then goes idle.
+* The sequencer keeps a young acquisition clear running after a new
+  CTRL.ROLE_MASTER or CTRL.MODE_100TX with LINK_EN set only while the window
+  state machine stays in its window and step. If the state machine, following
+  the new role, leaves the window in those three clocks on its timer, the
+  clear is cut and the bank keeps its valid bit. This was found by reasoning,
+  and no test covers it.
 * ``.ci/run`` can take longer than its half-hour aim on a loaded machine. On
   a clean clone with nothing else running it took 1,711 s. The
   longest chain of ``make test`` is the probe build of build G followed by
