@@ -17,8 +17,8 @@ rising edge. There is no clock-domain crossing.
 
 The two resets are synchronous and active low. A reset takes effect at the
 first rising edge at which it is sampled low, and it ends at the first rising
-edge at which it is sampled high. A reset of either domain alone is enough
-in one clock. At power-up you must hold both resets low together, because
+edge at which it is sampled high. A reset of either domain alone needs only
+one clock. At power-up you must hold both resets low together, because
 nothing in the design relies on initial values. Whenever both are low
 together, hold them for at least three clocks, because that reset sets the
 phase codes to 0 at once (see `Analog front end`_).
