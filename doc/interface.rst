@@ -38,7 +38,8 @@ nothing in the design relies on initial values.
      - Every register returns to its reset value, ``irq`` is low and
        ``s_apb_pready`` is low. Link enable returns to 0, so a running link
        goes down and the core returns to idle through the sequencer's normal
-       path. Every bank valid bit is cleared. The core is not reset.
+       path. Every bank valid bit is cleared, so the next training is a full
+       one even with CTRL.RETRAIN_HELD set. The core is not reset.
 
 Either reset stops a running snapshot, preload or diagnostic scan, as
 described in `Resets during an operation`_.

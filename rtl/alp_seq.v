@@ -8,6 +8,7 @@ module alp_seq #(
 ) (
     input  wire                                          clk,
     input  wire                                          rst_n,
+    input  wire                                          apb_rst_n,
     input  wire                                          cfg_link_en,
     input  wire                                          cfg_role_master,
     input  wire                                          cfg_retrain_held,
@@ -192,6 +193,7 @@ module alp_seq #(
     alp_seq_fsm u_fsm (
         .clk              (clk),
         .rst_n            (rst_n),
+        .apb_rst_n        (apb_rst_n),
         .cfg_link_en      (cfg_link_en),
         .cfg_role_master  (cfg_role_master),
         .cfg_retrain_held (cfg_retrain_held),

@@ -6,6 +6,7 @@
 module alp_seq_fsm (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   apb_rst_n,
     input  wire                   cfg_link_en,
     input  wire                   cfg_role_master,
     input  wire                   cfg_retrain_held,
@@ -622,7 +623,10 @@ module alp_seq_fsm (
                 loaded_stale_reg <= 1'b0;
             end
 
-            if (enter_link) begin
+            // An APB reset clears every bank valid bit, so the held state ends with it
+            if (!apb_rst_n) begin
+                held_ok_reg <= 1'b0;
+            end else if (enter_link) begin
                 held_ok_reg <= 1'b1;
             end
 

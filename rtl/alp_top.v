@@ -481,6 +481,7 @@ module alp_top #(
     ) u_seq (
         .clk              (clk),
         .rst_n            (core_rst_n),
+        .apb_rst_n        (apb_rst_n),
         .cfg_link_en      (cfg_link_en),
         .cfg_role_master  (cfg_role_master),
         .cfg_retrain_held (cfg_retrain_held),

@@ -34,6 +34,9 @@ Ports
    * - ``cfg_*``
      - in
      - registers, described where they are used below
+   * - ``apb_rst_n``
+     - in
+     - the register file's reset, which ends the held state
    * - ``energy_det``, ``mse``, ``mse_valid``, ``clip_over``
      - in
      - energy detect, MSE windows and the clip-count overflow from alp_diag
@@ -692,7 +695,9 @@ Retrain and held state
 
 Held state is the trained coefficients together with the PGA codes, phase codes,
 fine gains and loop frequency that they were trained under. It is valid for a
-held retrain when the link was reached and no core reset has happened since.
+held retrain from the link entry until a core reset, an APB reset, a cable
+diagnostic or the quiet entry of an attempt that is not held, because each of
+them clears every bank or its valid bit.
 Software can supply it instead. With ``cfg_use_loaded`` and ``cfg_held_valid``
 set, the quiet state pulses ``held_load``, which loads the held PGA codes, fine
 gains, phase codes and loop frequency from the registers into alp_afe_ctl and
@@ -1006,6 +1011,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        end on its loss of energy within the quiet time
    * - ``seq_stale_retrain``
      - a held retrain after link loss clears only the invalid bank
+   * - ``seq_apb_reset_held``
+     - with ``cfg_retrain_held`` set at both ends, an APB reset of the master
+       in link: the master's next attempt is not held, clears every bank,
+       measures, runs its offset loops, sends no acknowledgement and keeps the
+       full W3
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
      - force mode (with the holds of a forced W3), the cable diagnostic (two
        passes, each with a clear, at least 80 clocks of silence before its

@@ -32,6 +32,7 @@ module seq_end #(
 
     // Controls set by the test
     reg                       rst_n = 1'b0;
+    reg                       apb_rst_n = 1'b1;
     reg                       cfg_link_en = 1'b0;
     reg                       cfg_role_master = 1'b0;
     reg                       cfg_retrain_held = 1'b0;
@@ -164,6 +165,7 @@ module seq_end #(
     alp_seq u_seq (
         .clk              (clk),
         .rst_n            (rst_n),
+        .apb_rst_n        (apb_rst_n),
         .cfg_link_en      (cfg_link_en),
         .cfg_role_master  (cfg_role_master),
         .cfg_retrain_held (cfg_retrain_held),
@@ -528,7 +530,7 @@ module seq_end #(
 
     // Bank valid bits as alp_coef_ctl keeps them
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n || !apb_rst_n) begin
             bank_valid <= {NF{1'b0}};
         end else begin
             bank_valid <= bank_valid | bank_cleared;

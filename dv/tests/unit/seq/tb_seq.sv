@@ -207,6 +207,21 @@ module tb_seq;
         end
     endtask
 
+    // Pulse the master's APB reset for two clocks, which returns its registers to their reset values
+    task automatic apb_reset_m;
+        begin
+            u_m.apb_rst_n = 1'b0;
+            @(posedge clk);
+            u_m.cfg_link_en      = 1'b0;
+            u_m.cfg_role_master  = 1'b0;
+            u_m.cfg_retrain_held = 1'b0;
+            u_m.cfg_use_loaded   = 1'b0;
+            u_m.cfg_held_valid   = 1'b0;
+            @(posedge clk);
+            u_m.apb_rst_n = 1'b1;
+        end
+    endtask
+
     task automatic software_restart_both;
         begin
             u_m.cfg_restart = 1'b1;
@@ -1008,6 +1023,42 @@ module tb_seq;
         end
     endtask
 
+    // An APB reset of the master in a held link ends its held state, so its next attempt runs in full
+    task automatic test_apb_reset_held;
+        integer clears;
+        integer meas;
+        integer offsets;
+        begin
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            clears  = u_m.clear_banks;
+            meas    = u_m.meas_clks;
+            offsets = u_m.acq_offset_clks;
+
+            apb_reset_m();
+            repeat (20) @(posedge clk);
+            expect_equal("master idle after its APB reset", u_m.state, S_IDLE);
+            expect_equal("master banks valid after its APB reset", u_m.bank_valid, 0);
+
+            // Software enables the master again with RETRAIN_HELD
+            u_m.cfg_role_master  = 1'b1;
+            u_m.cfg_retrain_held = 1'b1;
+            u_m.cfg_link_en      = 1'b1;
+            wait_state_m(S_W1, 5000);
+            expect_equal("attempt after the APB reset held", u_m.u_seq.held_attempt, 0);
+            expect_equal("attempt after the APB reset clears every bank", u_m.clear_banks, clears + `ALP_FILTERS);
+            wait_both_link(100000);
+            if (u_m.meas_clks <= meas) fail("attempt after the APB reset did not measure");
+            if (u_m.acq_offset_clks <= offsets) fail("attempt after the APB reset ran no offset loop");
+            expect_equal("master acknowledgement clocks", u_m.short_flag_clks, 0);
+            expect_equal("master W3 length", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
+            hold_link(8000);
+        end
+    endtask
+
     // Force mode holds a window
     task automatic test_force;
         begin
@@ -1280,6 +1331,7 @@ module tb_seq;
             "stale_retrain":   test_stale_retrain();
             "force":           test_force();
             "diag":            test_diag();
+            "apb_reset_held":  test_apb_reset_held();
             "mode100":         test_mode100();
             "mode100_b2b":     test_mode100_b2b();
             "eot_master_last": test_eot(1'b1);
