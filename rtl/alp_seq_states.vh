@@ -39,7 +39,7 @@
 // 56-clock line must hold the history of the pass
 `define ALP_SEQ_DIAG_FILL    16'd7
 
-// Clock in which the bank clear of 8 clocks has been reported
-`define ALP_SEQ_CLEAR_DONE   4'd9
+// Clock in which the bank clear of 8 clocks is reported
+`define ALP_SEQ_CLEAR_DONE   4'd8
 
 `endif

@@ -163,7 +163,7 @@ module alp_seq_timer (
     assign acq_over     = (win_count_reg >= {2'b00, cfg_t_acq});
     assign step_expired = (step_count_reg >= step_limit);
     assign w3_wait_over = (win_count_reg >= {2'b00, GUARD} * 2);
-    assign clear_done   = (clear_count_reg == CLEAR_DONE);
+    assign clear_done   = (clear_count_reg >= CLEAR_DONE);
 
     // Count windows, steps and gears in units
     always @(posedge clk) begin
@@ -194,11 +194,12 @@ module alp_seq_timer (
                 step_count_reg <= step_count_reg + 1'b1;
             end
 
-            // Clear the banks at the quiet and diagnostic entries
+            // Clear the banks at the quiet and diagnostic entries. The count stops one past the clock of the
+            // report, so that the report lasts one clock and clear_done stays high after it.
             if ((state_next != state || (state == ST_DIAG && step == STEP_SNAP && window_enter)) &&
                 (state_next == ST_QUIET || state_next == ST_DIAG)) begin
                 clear_count_reg <= 4'd0;
-            end else if (clear_count_reg != CLEAR_DONE) begin
+            end else if (clear_count_reg <= CLEAR_DONE) begin
                 clear_count_reg <= clear_count_reg + 1'b1;
             end
         end

@@ -966,8 +966,8 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_link_off_in_clear``
      - ``cfg_link_en`` cleared three clocks into the quiet state's clear, at
        link enable and after a link lost on a cut line: the clear is held
-       8 clocks and reported on every bank before idle, ``seq_idle`` follows,
-       and the ends link again
+       8 clocks and reported on every bank, idle follows 9 clocks after the
+       quiet entry, ``seq_idle`` follows, and the ends link again
    * - ``seq_case_held_fail``, ``seq_case_loaded_fail``
      - a failed held or loaded attempt is followed by a full attempt
    * - ``seq_case_marker_quiet``

@@ -748,6 +748,8 @@ module tb_seq;
             expect_equal({label, ": banks reported cleared"}, u_m.clear_banks, clears + `ALP_FILTERS);
             repeat (2) @(posedge clk);
             expect_equal({label, ": idle for a preload"}, u_m.seq_idle, 1);
+            expect_equal({label, ": clocks from the quiet entry to idle"},
+                         u_m.state_cycle[S_IDLE] - u_m.state_cycle[S_QUIET], 9);
         end
     endtask
 
