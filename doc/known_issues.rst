@@ -821,10 +821,6 @@ Weaknesses
   equalizer has converged, the difference drives the loop's integrator, and
   the gear 0 integral shift and ``ka`` must keep that below the pull-in of the
   Mueller-Muller term (see *Start on the 100 m cases* in the model guide).
-* *Startup sequencer* ignores a cable diagnostic start in 100BASE-TX mode,
-  while the interface page refuses the request at once with DIAG_DONE. The
-  two agree only for a mode switch after the start, which is the case that
-  ``top_irq_sources_t`` runs.
 * The top-level MSE checks cannot find the window's alignment from the
   registers in a link. In ``top_corner_link_mse`` the MSE is 4.75 to 9.38
   slicer units squared (38 to 75 steps of 1/8). The 48 clocks of the

@@ -161,14 +161,17 @@ module alp_seq_fsm (
     assign diag_start_edge = cfg_diag_start && !diag_start_d_reg;
     assign force_edge      = cfg_force_en != force_d_reg;
 
-    // Diagnostic pass that ends with its scan
+    // Diagnostic pass that ends with its scan, and a start refused in 100BASE-TX mode
     wire diag_enter;
     wire diag_next_pass;
+    wire diag_refused;
 
     assign diag_enter = window_enter && (state_reg == ST_IDLE) && (state_next == ST_DIAG);
 
     assign diag_next_pass = (state_reg == ST_DIAG) && (step_reg == STEP_SNAP) && diag_done && !diag_ext_reg &&
                             diag_scanned_reg;
+
+    assign diag_refused = diag_start_edge && cfg_mode_100tx;
 
     // Attempt type at the quiet entry
     wire use_loaded;
@@ -763,7 +766,7 @@ module alp_seq_fsm (
     assign dsk_start        = dsk_start_reg;
     assign diag_snap_req    = diag_snap_reg;
     assign diag_ext         = diag_ext_reg;
-    assign diag_result      = diag_done && !diag_next_pass;
+    assign diag_result      = (diag_done && !diag_next_pass) || diag_refused;
     assign diag_gain        = diag_gain_reg;
     assign diag_pga         = diag_pga_reg;
     assign reason           = reason_reg;

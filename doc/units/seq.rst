@@ -838,7 +838,7 @@ The start of the diagnostic pulses ``agc_clear``, so the fine gain starts at
      - ``cfg_diag_ext_en``, ``cfg_diag_ext_pair``
    * - ``diag_result``
      - ``diag_done`` of the second pass, until the return to idle
-     - ``diag_done``
+     - ``diag_done``, or a start refused in 100BASE-TX mode
 
 The PGA code stays at the diagnostic's code after the return to idle, because
 the gain must not move under a trained canceller until the next attempt
@@ -855,8 +855,12 @@ alp_tx as ``diag_copy``.
 pass raises no interrupt. A pass whose ``diag_done`` does not come within
 ``cfg_t_ready`` of its request returns the sequencer to idle. ``diag_busy`` is
 high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
-early. A start that arrives while the sequencer is not idle, or in 100BASE-TX
-mode, is ignored.
+early.
+
+In 100BASE-TX mode the echo cancellers are gated, so every start is refused.
+``diag_result`` pulses in the clock of the start, which sets DIAG_DONE, and
+nothing is cleared, trained or scanned. In gigabit mode a start that arrives
+while the sequencer is not idle is ignored.
 
 Status
 ------
@@ -1025,6 +1029,10 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        after the second pass, the extension back after it and the PGA code
        back at the next attempt, a completion without its scan that ends the
        diagnostic) and its timeout, 100BASE-TX mode
+   * - ``seq_diag_100tx``
+     - a diagnostic start in 100BASE-TX mode, in idle and while listening:
+       one ``diag_result`` in the clock of the start, no diagnostic state,
+       snapshot request or bank clear
    * - ``seq_mode100_b2b``
      - two ends in 100BASE-TX mode, the master sending PCS data in every
        clock of its listening state and W1 and none in its quiet state, the

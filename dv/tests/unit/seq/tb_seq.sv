@@ -1214,6 +1214,54 @@ module tb_seq;
         end
     endtask
 
+    // A diagnostic start in 100BASE-TX mode is refused with a completion in its own clock and no scan,
+    // in idle and in a running attempt
+    task automatic diag_refused(input string label);
+        integer results;
+        integer count;
+        begin
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b1;
+            results = 0;
+            count = 0;
+            #1;
+            if (u_m.diag_result) results = results + 1;
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            expect_equal({label, ": completion in the clock of the start"}, results, 1);
+            repeat (400) begin
+                if (u_m.diag_result) results = results + 1;
+                if (u_m.diag_busy || u_m.diag_snap_req || u_m.state == S_DIAG) count = count + 1;
+                @(negedge clk);
+            end
+            expect_equal({label, ": completions"}, results, 1);
+            expect_equal({label, ": clocks of diagnostic activity"}, count, 0);
+        end
+    endtask
+
+    task automatic test_diag_100tx;
+        integer clears;
+        begin
+            u_m.cfg_mode_100tx = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+
+            // Let the scan model's completion from before the reset pass
+            repeat (400) @(posedge clk);
+            clears = u_m.clear_banks;
+            diag_refused("idle");
+            expect_equal("idle: banks cleared", u_m.clear_banks, clears);
+            expect_equal("idle: state", u_m.state, S_IDLE);
+            expect_equal("idle: transmitter", u_m.tx_mode, `ALP_TXM_SILENT);
+
+            u_m.cfg_link_en = 1'b1;
+            wait_state_m(S_LISTEN, 5000);
+            diag_refused("listening");
+            expect_equal("listening: state", u_m.state, S_LISTEN);
+        end
+    endtask
+
     // 100BASE-TX mode on one pair
     task automatic test_mode100;
         begin
@@ -1334,6 +1382,7 @@ module tb_seq;
             "force":           test_force();
             "diag":            test_diag();
             "apb_reset_held":  test_apb_reset_held();
+            "diag_100tx":      test_diag_100tx();
             "mode100":         test_mode100();
             "mode100_b2b":     test_mode100_b2b();
             "eot_master_last": test_eot(1'b1);
