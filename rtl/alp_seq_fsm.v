@@ -102,6 +102,7 @@ module alp_seq_fsm (
     reg              diag_start_d_reg;
     reg              diag_ext_reg;
     reg              diag_scanned_reg;
+    reg              diag_stop_reg;
     reg              diag_gain_reg;
     reg  [`ALP_PGA_W-1:0] diag_pga_reg;
     reg              force_d_reg;
@@ -161,10 +162,12 @@ module alp_seq_fsm (
     assign diag_start_edge = cfg_diag_start && !diag_start_d_reg;
     assign force_edge      = cfg_force_en != force_d_reg;
 
-    // Diagnostic pass that ends with its scan, and a start refused in 100BASE-TX mode
+    // Diagnostic pass that ends with its scan, a start refused in 100BASE-TX mode, and the stop of an
+    // APB reset
     wire diag_enter;
     wire diag_next_pass;
     wire diag_refused;
+    wire diag_stop;
 
     assign diag_enter = window_enter && (state_reg == ST_IDLE) && (state_next == ST_DIAG);
 
@@ -172,6 +175,7 @@ module alp_seq_fsm (
                             diag_scanned_reg;
 
     assign diag_refused = diag_start_edge && cfg_mode_100tx;
+    assign diag_stop    = diag_stop_reg || !apb_rst_n;
 
     // Attempt type at the quiet entry
     wire use_loaded;
@@ -241,7 +245,7 @@ module alp_seq_fsm (
                     state_next   = ST_QUIET;
                     step_next    = STEP_WAIT;
                     window_enter = 1'b1;
-                end else if (diag_start_edge && !cfg_mode_100tx) begin
+                end else if (diag_start_edge && !cfg_mode_100tx && apb_rst_n) begin
                     state_next   = ST_DIAG;
                     step_next    = STEP_WAIT;
                     window_enter = 1'b1;
@@ -527,9 +531,16 @@ module alp_seq_fsm (
                         end
                     end
                 endcase
+
+                // Leave on link enable, or for idle after an APB reset once a clear that has begun is reported
                 if (cfg_link_en) begin
                     state_next   = ST_QUIET;
                     window_enter = 1'b1;
+                end else if (diag_stop && (step_reg != STEP_WAIT || clear_done)) begin
+                    state_next     = ST_IDLE;
+                    step_next      = STEP_WAIT;
+                    window_enter   = 1'b1;
+                    diag_snap_next = 1'b0;
                 end
             end
 
@@ -656,9 +667,13 @@ module alp_seq_fsm (
         if (!rst_n || state_reg != ST_DIAG) begin
             diag_ext_reg     <= 1'b0;
             diag_scanned_reg <= 1'b0;
+            diag_stop_reg    <= 1'b0;
         end else begin
             if (diag_next_pass) begin
                 diag_ext_reg <= 1'b1;
+            end
+            if (!apb_rst_n) begin
+                diag_stop_reg <= 1'b1;
             end
             diag_scanned_reg <= (diag_scanned_reg || scan_done) && !(window_enter || step_enter);
         end

@@ -36,7 +36,8 @@ Ports
      - registers, described where they are used below
    * - ``apb_rst_n``
      - in
-     - the register file's reset, which ends the held state
+     - the register file's reset, which ends the held state and the cable
+       diagnostic
    * - ``energy_det``, ``mse``, ``mse_valid``, ``clip_over``
      - in
      - energy detect, MSE windows and the clip-count overflow from alp_diag
@@ -855,12 +856,14 @@ alp_tx as ``diag_copy``.
 pass raises no interrupt. A pass whose ``diag_done`` does not come within
 ``cfg_t_ready`` of its request returns the sequencer to idle. ``diag_busy`` is
 high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
-early.
+early, and so does an APB reset (``apb_rst_n`` low). After the reset the
+sequencer returns to idle in the clock after the first reset clock, or, during
+a bank clear, in the clock after the clear's report.
 
 In 100BASE-TX mode the echo cancellers are gated, so every start is refused.
 ``diag_result`` pulses in the clock of the start, which sets DIAG_DONE, and
 nothing is cleared, trained or scanned. In gigabit mode a start that arrives
-while the sequencer is not idle is ignored.
+while the sequencer is not idle, or while ``apb_rst_n`` is low, is ignored.
 
 Status
 ------
@@ -1033,6 +1036,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
      - a diagnostic start in 100BASE-TX mode, in idle and while listening:
        one ``diag_result`` in the clock of the start, no diagnostic state,
        snapshot request or bank clear
+   * - ``seq_apb_reset_diag``
+     - an APB reset in the first pass's training returns the sequencer to
+       idle within 4 clocks, silent and with no snapshot request, and one in
+       the first clock of a pass's clear holds the clear 8 clocks, reports it
+       and reaches idle 9 clocks after the clear began
    * - ``seq_mode100_b2b``
      - two ends in 100BASE-TX mode, the master sending PCS data in every
        clock of its listening state and W1 and none in its quiet state, the

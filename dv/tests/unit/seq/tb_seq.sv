@@ -1262,6 +1262,79 @@ module tb_seq;
         end
     endtask
 
+    // An APB reset in a cable diagnostic returns the sequencer to idle, silent, once a clear that has begun
+    // has been reported
+    task automatic test_apb_reset_diag;
+        integer count;
+        integer clears;
+        integer clear_clks;
+        integer snaps;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            repeat (24) @(posedge clk);
+
+            // Reset while the first pass trains
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b1;
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            count = 0;
+            while (u_m.ec_adapt == 0 && count < 1000) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            if (u_m.ec_adapt == 0) fail("diagnostic did not train");
+            repeat (300) @(negedge clk);
+            apb_reset_m();
+            count = 2;
+            while (u_m.state != S_IDLE && count < 100) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            $display("[%0d] idle %0d clocks after the APB reset began, in training", u_m.cycle, count);
+            if (count > 4) fail($sformatf("idle %0d clocks after the APB reset in training", count));
+            snaps = 0;
+            repeat (3000) begin
+                if (u_m.diag_snap_req) snaps = snaps + 1;
+                if (u_m.state != S_IDLE || u_m.tx_mode != `ALP_TXM_SILENT || u_m.ec_adapt != 0) count = -1000000;
+                @(negedge clk);
+            end
+            if (count < 0) fail("sequencer left idle or transmitted after the APB reset");
+            expect_equal("snapshot requests after the APB reset", snaps, 0);
+            expect_equal("seq idle after the APB reset", u_m.seq_idle, 1);
+
+            // Reset in the first clock of a pass's bank clear
+            clears = u_m.clear_banks;
+            u_m.cfg_diag_start = 1'b1;
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            while (u_m.coef_clear == 0) @(negedge clk);
+            clear_clks = 0;
+            count = 0;
+            fork
+                apb_reset_m();
+            join_none
+            while (u_m.state != S_IDLE && count < 100) begin
+                if (u_m.coef_clear != 0) clear_clks = clear_clks + 1;
+                @(negedge clk);
+                count = count + 1;
+            end
+            $display("[%0d] idle %0d clocks after the clear began, clear held %0d clocks", u_m.cycle, count,
+                     clear_clks);
+            expect_equal("clear held through the APB reset", clear_clks, 8);
+            expect_equal("clocks from the clear to idle", count, 9);
+            expect_equal("banks reported cleared", u_m.clear_banks, clears + `ALP_FILTERS);
+            repeat (3000) begin
+                if (u_m.state != S_IDLE || u_m.tx_mode != `ALP_TXM_SILENT) count = -1000000;
+                @(negedge clk);
+            end
+            if (count < 0) fail("sequencer left idle or transmitted after the APB reset in the clear");
+        end
+    endtask
+
     // 100BASE-TX mode on one pair
     task automatic test_mode100;
         begin
@@ -1383,6 +1456,7 @@ module tb_seq;
             "diag":            test_diag();
             "apb_reset_held":  test_apb_reset_held();
             "diag_100tx":      test_diag_100tx();
+            "apb_reset_diag":  test_apb_reset_diag();
             "mode100":         test_mode100();
             "mode100_b2b":     test_mode100_b2b();
             "eot_master_last": test_eot(1'b1);
