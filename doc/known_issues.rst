@@ -193,20 +193,6 @@ Failing tests
        common loop stopped, or into an unused pair. The acquisition checker
        reports another pair started before the lead pair passed, and an
        unused pair active.
-   * - ``tb_seq_diag_refused_100tx``
-     - Build T. A cable diagnostic request in 100BASE-TX mode with LINK_EN
-       clear is dropped by the sequencer without a completion, so IRQ_STATUS
-       stays 0 and ``irq`` stays low, where the interface page refuses it at
-       once with DIAG_DONE.
-   * - ``tb_seq_link_off_in_clear``
-     - With LINK_EN cleared three clocks into the quiet state's bank clear,
-       the sequencer reaches idle at quiet entry + 10, one clock after the
-       bound of 9 that the interface page gives for a preload.
-   * - ``tb_seq_diag_apb_reset``
-     - An APB reset during a cable diagnostic's training does not end the
-       diagnostic. The sequencer stays in state 9 with DIAG_BUSY, pair A
-       keeps sending training, and DIAG_CTRL.START answers PSLVERR until the
-       diagnostic ends on its own.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
