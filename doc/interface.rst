@@ -42,7 +42,8 @@ phase codes to 0 at once (see `Analog front end`_).
      - Every register returns to its reset value, ``irq`` is low and
        ``s_apb_pready`` is low. Link enable returns to 0, so a running link
        goes down and the core returns to idle through the sequencer's normal
-       path. Every bank valid bit is cleared. The core is not reset.
+       path. Every bank valid bit is cleared, so the next training is a full
+       one even with CTRL.RETRAIN_HELD set. The core is not reset.
    * - Both together
      - Both effects above, except that every phase code is 0 from the first
        reset edge on.

@@ -170,20 +170,6 @@ Failing tests
        (16 of 16), and the other 200 ppm runs (``long_100m_refl`` and
        ``long_100m_rmax``) ran only on a681ce1, where 11 of 11 linked and five
        ``long_100m_rmax`` runs did not run.
-   * - ``tb_seq_diag_refused_100tx``
-     - Build T. A cable diagnostic request in 100BASE-TX mode with LINK_EN
-       clear is dropped by the sequencer without a completion, so IRQ_STATUS
-       stays 0 and ``irq`` stays low, where the interface page refuses it at
-       once with DIAG_DONE.
-   * - ``tb_seq_link_off_in_clear``
-     - With LINK_EN cleared three clocks into the quiet state's bank clear,
-       the sequencer reaches idle at quiet entry + 10, one clock after the
-       bound of 9 that the interface page gives for a preload.
-   * - ``tb_seq_diag_apb_reset``
-     - An APB reset during a cable diagnostic's training does not end the
-       diagnostic. The sequencer stays in state 9 with DIAG_BUSY, pair A
-       keeps sending training, and DIAG_CTRL.START answers PSLVERR until the
-       diagnostic ends on its own.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
@@ -841,10 +827,6 @@ Weaknesses
   equalizer has converged, the difference drives the loop's integrator, and
   the gear 0 integral shift and ``ka`` must keep that below the pull-in of the
   Mueller-Muller term (see *Start on the 100 m cases* in the model guide).
-* *Startup sequencer* ignores a cable diagnostic start in 100BASE-TX mode,
-  while the interface page refuses the request at once with DIAG_DONE. The
-  two agree only for a mode switch after the start, which is the case that
-  ``top_irq_sources_t`` runs.
 * The top-level MSE checks cannot find the window's alignment from the
   registers in a link. In ``top_corner_link_mse`` the MSE is 4.75 to 9.38
   slicer units squared (38 to 75 steps of 1/8). The 48 clocks of the

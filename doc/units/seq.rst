@@ -34,6 +34,10 @@ Ports
    * - ``cfg_*``
      - in
      - registers, described where they are used below
+   * - ``apb_rst_n``
+     - in
+     - the register file's reset, which ends the held state and the cable
+       diagnostic
    * - ``energy_det``, ``mse``, ``mse_valid``, ``clip_over``
      - in
      - energy detect, MSE windows and the clip-count overflow from alp_diag
@@ -716,7 +720,9 @@ Retrain and held state
 
 Held state is the trained coefficients together with the PGA codes, phase codes,
 fine gains and loop frequency that they were trained under. It is valid for a
-held retrain when the link was reached and no core reset has happened since.
+held retrain from the link entry until a core reset, an APB reset, a cable
+diagnostic or the quiet entry of an attempt that is not held, because each of
+them clears every bank or its valid bit.
 Software can supply it instead. With ``cfg_use_loaded`` and ``cfg_held_valid``
 set, the quiet state pulses ``held_load``, which loads the held PGA codes, fine
 gains, phase codes and loop frequency from the registers into alp_afe_ctl and
@@ -857,7 +863,7 @@ The start of the diagnostic pulses ``agc_clear``, so the fine gain starts at
      - ``cfg_diag_ext_en``, ``cfg_diag_ext_pair``
    * - ``diag_result``
      - ``diag_done`` of the second pass, until the return to idle
-     - ``diag_done``
+     - ``diag_done``, or a start refused in 100BASE-TX mode
 
 The PGA code stays at the diagnostic's code after the return to idle, because
 the gain must not move under a trained canceller until the next attempt
@@ -874,8 +880,14 @@ alp_tx as ``diag_copy``.
 pass raises no interrupt. A pass whose ``diag_done`` does not come within
 ``cfg_t_ready`` of its request returns the sequencer to idle. ``diag_busy`` is
 high from the start to the return. Setting ``cfg_link_en`` ends the diagnostic
-early. A start that arrives while the sequencer is not idle, or in 100BASE-TX
-mode, is ignored.
+early, and so does an APB reset (``apb_rst_n`` low). After the reset the
+sequencer returns to idle in the clock after the first reset clock, or, during
+a bank clear, in the clock after the clear's report.
+
+In 100BASE-TX mode the echo cancellers are gated, so every start is refused.
+``diag_result`` pulses in the clock of the start, which sets DIAG_DONE, and
+nothing is cleared, trained or scanned. In gigabit mode a start that arrives
+while the sequencer is not idle, or while ``apb_rst_n`` is low, is ignored.
 
 Status
 ------
@@ -985,8 +997,8 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
    * - ``seq_link_off_in_clear``
      - ``cfg_link_en`` cleared three clocks into the quiet state's clear, at
        link enable and after a link lost on a cut line: the clear is held
-       8 clocks and reported on every bank before idle, ``seq_idle`` follows,
-       and the ends link again
+       8 clocks and reported on every bank, idle follows 9 clocks after the
+       quiet entry, ``seq_idle`` follows, and the ends link again
    * - ``seq_acq_link_off``
      - ``cfg_link_en`` cleared in clock 1, 2, 3 or 6 of the master's
        acquisition clear: the clear lasts 4 clocks, or 6 when it was older,
@@ -1046,6 +1058,11 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        end on its loss of energy within the quiet time
    * - ``seq_stale_retrain``
      - a held retrain after link loss clears only the invalid bank
+   * - ``seq_apb_reset_held``
+     - with ``cfg_retrain_held`` set at both ends, an APB reset of the master
+       in link: the master's next attempt is not held, clears every bank,
+       measures, runs its offset loops, sends no acknowledgement and keeps the
+       full W3
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
      - force mode (with the holds of a forced W3), the cable diagnostic (two
        passes, each with a clear, at least 80 clocks of silence before its
@@ -1055,6 +1072,15 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        after the second pass, the extension back after it and the PGA code
        back at the next attempt, a completion without its scan that ends the
        diagnostic) and its timeout, 100BASE-TX mode
+   * - ``seq_diag_100tx``
+     - a diagnostic start in 100BASE-TX mode, in idle and while listening:
+       one ``diag_result`` in the clock of the start, no diagnostic state,
+       snapshot request or bank clear
+   * - ``seq_apb_reset_diag``
+     - an APB reset in the first pass's training returns the sequencer to
+       idle within 4 clocks, silent and with no snapshot request, and one in
+       the first clock of a pass's clear holds the clear 8 clocks, reports it
+       and reaches idle 9 clocks after the clear began
    * - ``seq_mode100_b2b``
      - two ends in 100BASE-TX mode, the master sending PCS data in every
        clock of its listening state and W1 and none in its quiet state, the

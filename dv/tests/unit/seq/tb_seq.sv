@@ -207,6 +207,21 @@ module tb_seq;
         end
     endtask
 
+    // Pulse the master's APB reset for two clocks, which returns its registers to their reset values
+    task automatic apb_reset_m;
+        begin
+            u_m.apb_rst_n = 1'b0;
+            @(posedge clk);
+            u_m.cfg_link_en      = 1'b0;
+            u_m.cfg_role_master  = 1'b0;
+            u_m.cfg_retrain_held = 1'b0;
+            u_m.cfg_use_loaded   = 1'b0;
+            u_m.cfg_held_valid   = 1'b0;
+            @(posedge clk);
+            u_m.apb_rst_n = 1'b1;
+        end
+    endtask
+
     task automatic software_restart_both;
         begin
             u_m.cfg_restart = 1'b1;
@@ -733,6 +748,8 @@ module tb_seq;
             expect_equal({label, ": banks reported cleared"}, u_m.clear_banks, clears + `ALP_FILTERS);
             repeat (2) @(posedge clk);
             expect_equal({label, ": idle for a preload"}, u_m.seq_idle, 1);
+            expect_equal({label, ": clocks from the quiet entry to idle"},
+                         u_m.state_cycle[S_IDLE] - u_m.state_cycle[S_QUIET], 9);
         end
     endtask
 
@@ -1204,6 +1221,42 @@ module tb_seq;
         end
     endtask
 
+    // An APB reset of the master in a held link ends its held state, so its next attempt runs in full
+    task automatic test_apb_reset_held;
+        integer clears;
+        integer meas;
+        integer offsets;
+        begin
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            clears  = u_m.clear_banks;
+            meas    = u_m.meas_clks;
+            offsets = u_m.acq_offset_clks;
+
+            apb_reset_m();
+            repeat (20) @(posedge clk);
+            expect_equal("master idle after its APB reset", u_m.state, S_IDLE);
+            expect_equal("master banks valid after its APB reset", u_m.bank_valid, 0);
+
+            // Software enables the master again with RETRAIN_HELD
+            u_m.cfg_role_master  = 1'b1;
+            u_m.cfg_retrain_held = 1'b1;
+            u_m.cfg_link_en      = 1'b1;
+            wait_state_m(S_W1, 5000);
+            expect_equal("attempt after the APB reset held", u_m.u_seq.held_attempt, 0);
+            expect_equal("attempt after the APB reset clears every bank", u_m.clear_banks, clears + `ALP_FILTERS);
+            wait_both_link(100000);
+            if (u_m.meas_clks <= meas) fail("attempt after the APB reset did not measure");
+            if (u_m.acq_offset_clks <= offsets) fail("attempt after the APB reset ran no offset loop");
+            expect_equal("master acknowledgement clocks", u_m.short_flag_clks, 0);
+            expect_equal("master W3 length", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
+            hold_link(8000);
+        end
+    endtask
+
     // Force mode holds a window
     task automatic test_force;
         begin
@@ -1357,6 +1410,127 @@ module tb_seq;
         end
     endtask
 
+    // A diagnostic start in 100BASE-TX mode is refused with a completion in its own clock and no scan,
+    // in idle and in a running attempt
+    task automatic diag_refused(input string label);
+        integer results;
+        integer count;
+        begin
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b1;
+            results = 0;
+            count = 0;
+            #1;
+            if (u_m.diag_result) results = results + 1;
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            expect_equal({label, ": completion in the clock of the start"}, results, 1);
+            repeat (400) begin
+                if (u_m.diag_result) results = results + 1;
+                if (u_m.diag_busy || u_m.diag_snap_req || u_m.state == S_DIAG) count = count + 1;
+                @(negedge clk);
+            end
+            expect_equal({label, ": completions"}, results, 1);
+            expect_equal({label, ": clocks of diagnostic activity"}, count, 0);
+        end
+    endtask
+
+    task automatic test_diag_100tx;
+        integer clears;
+        begin
+            u_m.cfg_mode_100tx = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+
+            // Let the scan model's completion from before the reset pass
+            repeat (400) @(posedge clk);
+            clears = u_m.clear_banks;
+            diag_refused("idle");
+            expect_equal("idle: banks cleared", u_m.clear_banks, clears);
+            expect_equal("idle: state", u_m.state, S_IDLE);
+            expect_equal("idle: transmitter", u_m.tx_mode, `ALP_TXM_SILENT);
+
+            u_m.cfg_link_en = 1'b1;
+            wait_state_m(S_LISTEN, 5000);
+            diag_refused("listening");
+            expect_equal("listening: state", u_m.state, S_LISTEN);
+        end
+    endtask
+
+    // An APB reset in a cable diagnostic returns the sequencer to idle, silent, once a clear that has begun
+    // has been reported
+    task automatic test_apb_reset_diag;
+        integer count;
+        integer clears;
+        integer clear_clks;
+        integer snaps;
+        begin
+            u_m.cfg_role_master = 1'b1;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            repeat (24) @(posedge clk);
+
+            // Reset while the first pass trains
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b1;
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            count = 0;
+            while (u_m.ec_adapt == 0 && count < 1000) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            if (u_m.ec_adapt == 0) fail("diagnostic did not train");
+            repeat (300) @(negedge clk);
+            apb_reset_m();
+            count = 2;
+            while (u_m.state != S_IDLE && count < 100) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            $display("[%0d] idle %0d clocks after the APB reset began, in training", u_m.cycle, count);
+            if (count > 4) fail($sformatf("idle %0d clocks after the APB reset in training", count));
+            snaps = 0;
+            repeat (3000) begin
+                if (u_m.diag_snap_req) snaps = snaps + 1;
+                if (u_m.state != S_IDLE || u_m.tx_mode != `ALP_TXM_SILENT || u_m.ec_adapt != 0) count = -1000000;
+                @(negedge clk);
+            end
+            if (count < 0) fail("sequencer left idle or transmitted after the APB reset");
+            expect_equal("snapshot requests after the APB reset", snaps, 0);
+            expect_equal("seq idle after the APB reset", u_m.seq_idle, 1);
+
+            // Reset in the first clock of a pass's bank clear
+            clears = u_m.clear_banks;
+            u_m.cfg_diag_start = 1'b1;
+            @(negedge clk);
+            u_m.cfg_diag_start = 1'b0;
+            while (u_m.coef_clear == 0) @(negedge clk);
+            clear_clks = 0;
+            count = 0;
+            fork
+                apb_reset_m();
+            join_none
+            while (u_m.state != S_IDLE && count < 100) begin
+                if (u_m.coef_clear != 0) clear_clks = clear_clks + 1;
+                @(negedge clk);
+                count = count + 1;
+            end
+            $display("[%0d] idle %0d clocks after the clear began, clear held %0d clocks", u_m.cycle, count,
+                     clear_clks);
+            expect_equal("clear held through the APB reset", clear_clks, 8);
+            expect_equal("clocks from the clear to idle", count, 9);
+            expect_equal("banks reported cleared", u_m.clear_banks, clears + `ALP_FILTERS);
+            repeat (3000) begin
+                if (u_m.state != S_IDLE || u_m.tx_mode != `ALP_TXM_SILENT) count = -1000000;
+                @(negedge clk);
+            end
+            if (count < 0) fail("sequencer left idle or transmitted after the APB reset in the clear");
+        end
+    endtask
+
     // 100BASE-TX mode on one pair
     task automatic test_mode100;
         begin
@@ -1479,6 +1653,9 @@ module tb_seq;
             "stale_retrain":   test_stale_retrain();
             "force":           test_force();
             "diag":            test_diag();
+            "apb_reset_held":  test_apb_reset_held();
+            "diag_100tx":      test_diag_100tx();
+            "apb_reset_diag":  test_apb_reset_diag();
             "mode100":         test_mode100();
             "mode100_b2b":     test_mode100_b2b();
             "eot_master_last": test_eot(1'b1);
