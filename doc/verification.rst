@@ -702,6 +702,43 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - interface page (CTRL), startup sequencer page (100BASE-TX mode,
        Equalizer acquisition)
      - 5 to 8 s of CPU time each
+   * - ``tb_seq_diag_refused_100tx``
+     - Build T, the master end alone. With CTRL = 0x60 (100BASE-TX mode,
+       LINK_EN clear) and IRQ_ENABLE = DIAG_DONE, DIAG_CTRL = 0x801 is
+       written with its setup phase in clock S, and IRQ_STATUS is read in
+       S + 3, the first clock in which the APB model can start an access.
+       That read must show DIAG_DONE, and ``irq`` must rise in S + 2 to S + 4
+       and stay high until the bit is cleared, then fall in the clock after
+       the write of 1. Up to S + 61 the sequencer stays idle and the DAC codes
+       zero, and afterwards STATUS and COEF_STATUS read 0 and DIAG_RESULT is
+       unchanged. The request is made twice. This test and the two below read
+       the state port of ``alp_seq`` through its probe in every clock and
+       place their APB accesses in given clocks.
+     - interface page (Cable diagnostics, Interrupts)
+     - 1 s
+   * - ``tb_seq_link_off_in_clear``
+     - T_QUIET 0x40, CTRL = LINK_EN | ROLE_MASTER with its setup phase in
+       clock S and CTRL = ROLE_MASTER in S + 4, three clocks into the bank
+       clear. The quiet state must be entered in S + 2 and last exactly
+       9 clocks, with idle from then to S + 40 and the DAC codes zero.
+       STATUS read in S + 11 must give idle, and BANK_VALID 0xFFFFFF. The
+       same writes are repeated with a preload of FFE A in S + 11, whose
+       COEF_STATUS, read in the sixth clock after its access phase, must give
+       DONE without ERROR, and a snapshot must read the preloaded words back.
+     - interface page (Preload), startup sequencer page (Coefficient
+       clearing)
+     - 1 s
+   * - ``tb_seq_diag_apb_reset``
+     - T_W3 0x40 and DIAG_CTRL = 0x801, then ``apb_rst_n`` low for 2 clocks
+       300 to 900 clocks later (seeded), once STATUS shows the diagnostic,
+       COEF_STATUS.BUSY is low and pair A sends training. The sequencer must
+       be idle within 8 clocks of the reset's first clock and stay idle with
+       the DAC codes zero for the next 2,000 clocks. STATUS, COEF_STATUS and
+       BANK_VALID must then read 0 and CTRL its reset value, and a new
+       diagnostic (T_W3 0x20) must be accepted and end with DIAG_DONE.
+     - requirements (resets), interface page (Clock and resets, Cable
+       diagnostics)
+     - 1 s
 
 Long runs
 ---------
