@@ -70,6 +70,20 @@ CASES = {
     "tx100_100m": dict(length_m=100.0, connectors=(), noise_lsb=0.10, seed=15, crossover=True),
 }
 
+# A noise-free cable of four symbol-spaced taps behind a raised-cosine pulse, with a fractional delay of
+# its own on every pair, an echo of the same pulse and equal NEXT from every other pair
+RAISED_COSINE_CASES = {
+    "rc_frac_delay": dict(
+        rolloff=0.5,
+        taps=(1.0, 0.35, 0.12, 0.04),
+        delays=(40.626, 40.974, 40.098, 40.090),
+        echo=0.3,
+        next=0.03,
+        near_delay=6.0,
+        span=16,
+    ),
+}
+
 
 def frequency_axis():
     return np.fft.rfftfreq(FFT_LEN, STEP)
@@ -265,6 +279,63 @@ def build_case(name, case, fault=None):
     return meta, paths
 
 
+def raised_cosine(t, rolloff):
+    """Raised-cosine pulse of peak 1 at t = 0, t in symbols."""
+    edge = np.isclose(np.abs(2 * rolloff * t), 1.0)
+    safe = np.where(edge, 0.0, t)
+    pulse = np.sinc(safe) * np.cos(np.pi * rolloff * safe) / (1.0 - (2 * rolloff * safe) ** 2)
+    return np.where(edge, np.pi / 4 * np.sinc(1.0 / (2 * rolloff)), pulse)
+
+
+def symbol_spaced(taps, delay, case):
+    """Return (start, integer samples) of the taps at one-symbol spacing behind the pulse, delayed in symbols."""
+    steps = np.arange(int(np.floor((delay - case["span"]) * OSR)),
+                      int(np.ceil((delay + len(taps) + case["span"]) * OSR)))
+    t = steps / OSR - delay
+    response = sum(tap * raised_cosine(t - k, case["rolloff"]) for k, tap in enumerate(taps))
+    scaled = np.rint(response * (1 << SCALE_LOG2)).astype(np.int64)
+    above = np.flatnonzero(np.abs(scaled) >= FLOOR_Q16)
+    return int(steps[above[0]]), scaled[above[0]:above[-1] + 1]
+
+
+def build_raised_cosine_case(name, case):
+    """Return (meta lines, {path: samples}) for a raised-cosine case."""
+    paths = {}
+    for pair in range(PAIRS):
+        paths[f"through_{pair}"] = symbol_spaced(case["taps"], case["delays"][pair], case)
+    for pair in range(PAIRS):
+        paths[f"echo_{pair}"] = symbol_spaced((case["echo"],), case["near_delay"], case)
+    for victim in range(PAIRS):
+        for aggressor in range(PAIRS):
+            if victim != aggressor:
+                paths[f"next_{victim}_{aggressor}"] = symbol_spaced((case["next"],), case["near_delay"], case)
+
+    # Write the parameters, with the delays rounded to the grid
+    delays = [int(round(delay * OSR)) for delay in case["delays"]]
+    meta = [
+        ("generated_by", "dv/channel/gen_channels.py"),
+        ("case", name),
+        ("format", "1"),
+        ("osr", str(OSR)),
+        ("scale_log2", str(SCALE_LOG2)),
+        ("floor_q16", str(FLOOR_Q16)),
+        ("length_cm", "0"),
+        ("reflections", "0"),
+        ("fault", "none"),
+        ("fault_cm", "0"),
+        ("noise_rms_q16", "0"),
+        ("rolloff_percent", str(int(round(case["rolloff"] * 100)))),
+    ]
+    for pair in range(PAIRS):
+        meta.append((f"delay_{pair}", str(delays[pair])))
+    for pair in range(PAIRS):
+        meta.append((f"skew_{pair}", str(delays[pair] - min(delays))))
+    for path, (start, samples) in paths.items():
+        meta.append((f"{path}_start", str(start)))
+        meta.append((f"{path}_len", str(samples.size)))
+    return meta, paths
+
+
 def fault_cases():
     base = dict(connectors=(), noise_lsb=0.10)
     cases = {}
@@ -279,6 +350,7 @@ def fault_cases():
 def all_cases():
     cases = {name: (case, None) for name, case in CASES.items()}
     cases.update(fault_cases())
+    cases.update({name: (case, "raised_cosine") for name, case in RAISED_COSINE_CASES.items()})
     return cases
 
 
@@ -304,7 +376,10 @@ def main():
         if name not in cases:
             sys.exit(f"unknown case {name}")
         case, fault = cases[name]
-        meta, paths = build_case(name, case, fault)
+        if fault == "raised_cosine":
+            meta, paths = build_raised_cosine_case(name, case)
+        else:
+            meta, paths = build_case(name, case, fault)
         write_case(os.path.join(args.out, name), meta, paths)
         lines = sum(samples.size for _, samples in paths.values())
         print(f"gen_channels: {name}: {len(paths)} paths, {lines} samples", flush=True)

@@ -7,6 +7,7 @@ localparam logic [11:0] REG_T_ACQ = 12'h0B0;
 localparam logic [11:0] REG_ACQ_STATUS = 12'h118;
 localparam logic [11:0] REG_LIVE_FAR_AB = 12'h0D4;
 localparam logic [11:0] REG_LIVE_FAR_CD = 12'h0D8;
+localparam logic [11:0] REG_FFE_PRESET = 12'h0B8;
 
 localparam longint LINK_BUDGET_CLOCKS = (longint'(1) << 19) + 32768;
 localparam longint LINK_TARGET_SYMBOLS = longint'(1) << 20;
@@ -42,6 +43,7 @@ endtask
 task automatic start_link();
   logic [31:0] energy_thresh;
   logic [31:0] ffe_init;
+  logic [31:0] ffe_preset;
   if ($value$plusargs("energy_thresh=%h", energy_thresh)) begin
     $display("%s: ENERGY_THRESH 0x%08x at both ends", test_name, energy_thresh);
     reg_write(MASTER, REG_ENERGY_THRESH, energy_thresh);
@@ -53,6 +55,11 @@ task automatic start_link();
     $display("%s: FFE_INIT 0x%08x at both ends", test_name, ffe_init);
     reg_write(MASTER, REG_FFE_INIT, ffe_init);
     reg_write(SLAVE, REG_FFE_INIT, ffe_init);
+  end
+  if ($value$plusargs("ffe_preset=%h", ffe_preset)) begin
+    $display("%s: FFE_PRESET 0x%08x at both ends", test_name, ffe_preset);
+    reg_write(MASTER, REG_FFE_PRESET, ffe_preset);
+    reg_write(SLAVE, REG_FFE_PRESET, ffe_preset);
   end
   alp_probe_pkg::clear_stats(MASTER);
   alp_probe_pkg::clear_stats(SLAVE);

@@ -72,6 +72,92 @@ for (genvar me = 0; me < ENDS; me++) begin : g_robust_monitor
   end
 end
 
+// Unwrapped walk of every code: the net steps since power-up, and the largest walk of one offset-loop start
+longint code_unwrapped[ENDS][`ALP_PAIRS];
+longint code_start[ENDS][`ALP_PAIRS];
+longint walk_largest[ENDS][`ALP_PAIRS];
+longint walk_largest_clock[ENDS][`ALP_PAIRS];
+int start_count[ENDS][`ALP_PAIRS];
+int held_moves[ENDS][`ALP_PAIRS];
+
+for (genvar me = 0; me < ENDS; me++) begin : g_walk_monitor
+  int code_previous[`ALP_PAIRS];
+  int moving_previous = 0;
+  int running_previous = 0;
+  bit seen = 1'b0;
+
+  always @(negedge clk[me]) begin
+    int codes;
+    int starts;
+    int running;
+    int walking;
+    int code;
+    int step;
+    longint walk;
+
+    // Count each code's steps without the wrap, from the timing probe of the clock just ended
+    if ((alp_probe_pkg::timing_value[me][alp_probe_pkg::T_SEEN] & alp_probe_pkg::SEEN_TIMING) != 0 && core_rst_n[me])
+    begin
+      codes = alp_probe_pkg::timing_value[me][alp_probe_pkg::T_PHASE_CODE];
+      starts = alp_probe_pkg::timing_value[me][alp_probe_pkg::T_PAIR_START];
+      running = alp_probe_pkg::timing_value[me][alp_probe_pkg::T_OFFSET_RUN];
+      walking = alp_probe_pkg::timing_value[me][alp_probe_pkg::T_CODE_WALKING];
+      for (int p = 0; p < `ALP_PAIRS; p++) begin
+        code = (codes >> (p * `ALP_PHASE_W)) & 127;
+        step = seen ? ((code - code_previous[p] + 64 + 128) % 128) - 64 : 0;
+        code_previous[p] = code;
+        code_unwrapped[me][p] += step;
+
+        // Measure the walk of a start from the code of its start clock
+        if (starts[p]) begin
+          code_start[me][p] = code_unwrapped[me][p];
+          start_count[me][p]++;
+        end
+        walk = code_unwrapped[me][p] - code_start[me][p];
+        walk = walk < 0 ? -walk : walk;
+        if (start_count[me][p] > 0 && running_previous[p] && walk > walk_largest[me][p]) begin
+          walk_largest[me][p] = walk;
+          walk_largest_clock[me][p] = cycles[me];
+        end
+
+        // An offset code moves only in its loop or a walk, whose controls lead the code by one clock
+        if (step != 0 && !moving_previous[p] && !(me == SLAVE && p == 0)) begin
+          held_moves[me][p]++;
+        end
+      end
+      moving_previous = running | walking;
+      running_previous = running;
+      seen = 1'b1;
+    end else begin
+      seen = 1'b0;
+    end
+  end
+end
+
+// Report every code's walk and check the offset codes against +walk_bound= codes
+task automatic check_walks();
+  int bound;
+  for (int e = 0; e < ENDS; e++) begin
+    for (int p = 0; p < `ALP_PAIRS; p++) begin
+      $display("%s: %s code %c net %0d steps unwrapped, %0d starts, largest walk of a start in its loop %0d steps at clock %0d, %0d steps outside its loop",
+               test_name, end_name(e), 8'(65 + p), code_unwrapped[e][p], start_count[e][p],
+               walk_largest[e][p], walk_largest_clock[e][p], held_moves[e][p]);
+    end
+  end
+  if (!$value$plusargs("walk_bound=%d", bound)) begin
+    return;
+  end
+  for (int e = 0; e < ENDS; e++) begin
+    for (int p = (e == SLAVE) ? 1 : 0; p < `ALP_PAIRS; p++) begin
+      check(start_count[e][p] > 0, $sformatf("%s code %c never started", end_name(e), 8'(65 + p)));
+      check(walk_largest[e][p] <= bound, $sformatf("%s code %c walked %0d steps in a start, above %0d",
+                                                   end_name(e), 8'(65 + p), walk_largest[e][p], bound));
+      check(held_moves[e][p] == 0, $sformatf("%s code %c moved %0d steps outside its loop and walks", end_name(e),
+                                             8'(65 + p), held_moves[e][p]));
+    end
+  end
+endtask
+
 // Start counting attempts from here
 function automatic void mark_attempts();
   for (int e = 0; e < ENDS; e++) begin
@@ -563,6 +649,12 @@ task automatic test_robust_link();
            wrap_backward[SLAVE]);
   check(reached, $sformatf("no link within %0d clocks, %0d master and %0d slave W1 entries", LINK_BUDGET_CLOCKS,
                            attempt_count[MASTER], attempt_count[SLAVE]));
+  check_walks();
+  if ($test$plusargs("first_attempt")) begin
+    check(attempt_count[MASTER] == 1 && attempt_count[SLAVE] == 1,
+          $sformatf("linked after %0d master and %0d slave W1 entries, not in the first attempt",
+                    attempt_count[MASTER], attempt_count[SLAVE]));
+  end
   if (!reached) begin
     check_phase_steps();
     return;
