@@ -248,7 +248,7 @@ Timing, acquisition and gears
 The replay runs ``alp_timing`` of *Timing recovery* on its logged inputs
 (``dv/model/replay_timing.py``): the per-pair Mueller-Muller detectors with
 their anchors and anchor hold-offs, the common loop with its held turn, the
-running average that a hold starts from and its clear on a retry of the steered pair, the offset loops, the retry walks and
+running average that a hold starts from and its clear on a retry of the steered pair, the offset loops with their bound, the retry walks and
 the held load, from the first core reset of the end. The detectors take the model's
 decisions and slicer errors from the first compared clock on, and the logged
 ones before. In every clock it compares ``phase_code``, ``code_walking``,
@@ -504,8 +504,9 @@ Test                        What it runs
                             held loop with ``loop_run`` low, the hold's start at
                             the running average of ``loop_freq``, the loop clear
                             on a retry of pair A, the anchor hold-off, the anchor
-                            drop with two zero decisions and the anchor's rest
-                            after a core reset, then a model log of both ends, with a reset of one end in
+                            drop with two zero decisions, the anchor's rest
+                            after a core reset and the bound of an offset loop
+                            with the reference it takes, then a model log of both ends, with a reset of one end in
                             mid-run, baseline wander running, preloads, and
                             snapshots taken while the banks adapt and each read
                             back, replays clean

@@ -68,6 +68,8 @@ module alp_timing (
     localparam [OFFSET_STEP_W-1:0] OFFSET_ONE = 14'd4096;
     localparam [OFFSET_STEP_W-1:0] OFFSET_MINUS = 14'h3000;
     localparam [PHASE_W-1:0] RETRY_CODES = 7'd32;
+    localparam [PHASE_W-1:0] BOUND_UPPER = 7'd63;
+    localparam [PHASE_W-1:0] BOUND_LOWER = 7'd64;
     localparam [HOLDOFF_W-1:0] HOLDOFF_END = 11'd1024;
 
     // Pair detectors and offset loops
@@ -80,6 +82,10 @@ module alp_timing (
     wire [           NP-1:0] offset_active;
     wire [           NP-1:1] offset_up;
     wire [           NP-1:1] offset_down;
+    wire [           NP-1:0] at_upper;
+    wire [           NP-1:0] at_lower;
+    wire [           NP-1:0] bound_drop;
+    reg  [           NP-1:0] bound_reg;
     wire [           NP-1:0] step_up;
     wire [           NP-1:0] step_down;
     reg  [         MU_W-1:0] ko_reg;
@@ -191,7 +197,7 @@ module alp_timing (
             // Follow the tilt through a whole 100BASE-TX start as well. On long runs of one MLT-3
             // level the start's FFE moves its tilt far from the preset's, and an anchor on that
             // reference runs the common loop to its limit.
-            assign following    = (offset_active[p] & (holdoff_next < HOLDOFF_END)) |
+            assign following    = (offset_active[p] & (holdoff_next < HOLDOFF_END)) | bound_reg[p] |
                                   (cfg_mode_100tx & pair_used[p] & cursor_hold[p]);
 
             always @(posedge clk) begin
@@ -442,6 +448,8 @@ module alp_timing (
             wire [OFFSET_STEP_W-1:0] offset_sum;
             wire [     OFFSET_W-1:0] offset_next;
             wire                     unused_offset_sign;
+            wire                     crossed_up;
+            wire                     crossed_down;
 
             assign offset_active[p] = offset_run[p] & pair_used[p];
 
@@ -458,10 +466,16 @@ module alp_timing (
             );
 
             assign offset_sum = {offset_reg[OFFSET_W-1], offset_reg} + {increment[OFFSET_W-1], increment};
-            assign offset_up[p] = ($signed(offset_sum) >= $signed(OFFSET_ONE));
-            assign offset_down[p] = ($signed(offset_sum) <= $signed(OFFSET_MINUS));
-            assign {unused_offset_sign, offset_next} = offset_up[p] ? offset_sum - OFFSET_ONE :
-                                                       offset_down[p] ? offset_sum + OFFSET_ONE : offset_sum;
+            assign crossed_up = ($signed(offset_sum) >= $signed(OFFSET_ONE));
+            assign crossed_down = ($signed(offset_sum) <= $signed(OFFSET_MINUS));
+            assign {unused_offset_sign, offset_next} = crossed_up ? offset_sum - OFFSET_ONE :
+                                                       crossed_down ? offset_sum + OFFSET_ONE : offset_sum;
+
+            // Drop a step past half a symbol from the start code, and let the fraction still lose it
+            assign offset_up[p] = crossed_up & ~at_upper[p];
+            assign offset_down[p] = crossed_down & ~at_lower[p];
+            assign bound_drop[p] = offset_active[p] & ((crossed_up & at_upper[p]) |
+                                                       (crossed_down & at_lower[p]));
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -475,19 +489,40 @@ module alp_timing (
         end
     endgenerate
 
+    // Bound code A's offset loop in master role as the others
+    assign bound_drop[0] = offset_active[0] & ((common_up & at_upper[0]) | (common_down & at_lower[0]));
+
+    // Take the anchor reference again in the clock after a step dropped at the bound. A reference that the
+    // trained FFE never reaches at any code would otherwise hold the anchor against the bound.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bound_reg <= {NP{1'b0}};
+        end else begin
+            bound_reg <= bound_drop;
+        end
+    end
+
     // Pick the loop that steps each code
-    assign step_up   = {offset_active[NP-1:1] & offset_up[NP-1:1], phase_run & common_up};
-    assign step_down = {offset_active[NP-1:1] & offset_down[NP-1:1], phase_run & common_down};
+    assign step_up   = {offset_active[NP-1:1] & offset_up[NP-1:1],
+                        phase_run & common_up & ~(offset_active[0] & at_upper[0])};
+    assign step_down = {offset_active[NP-1:1] & offset_down[NP-1:1],
+                        phase_run & common_down & ~(offset_active[0] & at_lower[0])};
 
     // Step, walk or load each code
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_code
             wire [PHASE_W-1:0] code;
             wire [PHASE_W-1:0] start;
+            wire [PHASE_W-1:0] distance;
 
             assign code = phase_reg[p*PHASE_W+:PHASE_W];
             assign start = start_reg[p*PHASE_W+:PHASE_W];
             assign walk_step[p] = walking_reg[p] & (code != start);
+
+            // Find the bound of an offset loop, half a symbol either side of the start code
+            assign distance = code - start;
+            assign at_upper[p] = distance == BOUND_UPPER;
+            assign at_lower[p] = distance == BOUND_LOWER;
 
             always @(posedge clk) begin
                 if (!rst_n) begin

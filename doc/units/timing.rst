@@ -110,8 +110,10 @@ steers in gigabit mode (pair A in slave role) has
 no offset loop, so its anchor acts from the clock after its ``pair_start``
 with the tilt of the cursor preset as *R_p*. An offset pair that starts with
 its loop running follows the tilt for 1,024 clocks, the clock of the pulse
-included, and then holds *R_p* at the tilt of the last of them. After a core
-reset *A_p* is zero until the pair's first ``pair_start``.
+included, and then holds *R_p* at the tilt of the last of them. *R_p* also
+takes ``ffe_tilt``, with *A_p* zero, in the clock after the pair's offset loop
+has dropped a step at its bound (see Offset loops). After a core reset *A_p*
+is zero until the pair's first ``pair_start``.
 
 In 100BASE-TX mode the receive pair's *R_p* also takes ``ffe_tilt`` in every
 clock in which its ``cursor_hold`` bit is high, with *A_p* zero there, in
@@ -246,13 +248,28 @@ proportional term at ``kp`` = ``ko``. The increment is exact for ``ko`` up to
 12. At 13 to 15 it is floored, which biases the loop downward by up to half
 an LSB of *O_p* per clock, so do not use those values.
 
+Every offset loop keeps its code *c* within half a symbol of the pair's start
+code *S_p* (see Start and retry). A loop step up is dropped in a clock in
+which (*c* - *S_p*) modulo 128 is 63, and a step down in a clock in which it
+is 64, and the fraction loses the dropped step as it loses any other. Every
+sampling phase lies within half a symbol of the start code, so the loop can
+still reach its lock, and a start never moves the pair's decisions by a whole
+symbol against the other pairs. In the clock after a dropped step the pair's
+anchor reference takes ``ffe_tilt`` again (see Detector). The reference that
+the hold-off leaves is taken while the FFE still converges, and it can be a
+tilt that the trained FFE shows at no code. The tilt repeats with every
+symbol of phase, so the anchor would otherwise drive the loop at up to one
+step per clock against the bound and hand its error on to the common loop
+when the pair joins it.
+
 Code A's offset loop in master role reuses the common loop, which has nothing
 else to do there, to save a fraction register and a scaler. It runs in *P*
 with ``D_A`` as the only term of the sum and ``ko`` in place of ``kp``:
 
 ``P1 = P + sat_16(D_A * 2^(16 - ko))``
 
-and code A steps from *P* as in the common loop. ``loop_freq``,
+and code A steps from *P* as in the common loop, within the same bound as the
+other offset codes. ``loop_freq``,
 ``loop_hold`` and ``energy_det`` do not enter it. The gain is the same as for
 codes B to D, but the increment saturates at half a code instead of one code,
 so with large detector values code A moves at most one step every two clocks.
@@ -313,7 +330,7 @@ Saturation and reset
 loop adapts. The clamps of *D_p*, of the proportional term and of the offset
 increments are part of the loop's definition and raise no event. The core
 reset sets every code, start code, fraction, anchor reference, hold-off count,
-*F* and *M* to zero and stops every walk. The gain registers and the detector pipeline are not
+*F* and *M* to zero, clears the record of a dropped step and stops every walk. The gain registers and the detector pipeline are not
 reset.
 
 Area and timing
@@ -344,7 +361,10 @@ typical library) from 170,312 to 171,381 um^2. At the slow corner (OpenSTA
 on that netlist with the clock and input delay of ``syn/sta_unit.tcl``) the
 worst path into the tilt register, from ``cfg_cursor``, arrives at 8.97 ns
 instead of 6.40 ns, with 6.83 ns of slack, and the unit's worst path, in the
-summed subfilter, keeps its 2.05 ns.
+summed subfilter, keeps its 2.05 ns. Neither command was run with the bound of
+the offset loops, which adds a flip-flop and two 7-bit compares per code and
+a path from the detector register through an offset increment into the
+anchor's enable.
 
 Verification
 ------------
@@ -421,6 +441,12 @@ timing_anchor_holdoff           master role, pair D with zero slicer errors so t
                                 offset loop running and no ``pair_start``, a tilt step after 1,200
                                 clocks leaves code D still for 300 clocks, and so does the next
                                 200 clocks from a ``pair_start``
+timing_offset_bound             master role, pair D with zero slicer errors so that its anchor alone
+                                drives its offset loop: a tilt step of -3000 after the hold-off
+                                moves code D exactly 64 codes below its start code in 600 clocks,
+                                it then holds for 300 clocks, and a step of +640 from there moves
+                                it up 20 to 40 codes in 200 clocks. After a new start a step of
+                                +3360 moves it exactly 63 codes above that start in 600 clocks
 timing_anchor_follow_100tx      100BASE-TX master with receive pair B and zero slicer errors, so that
                                 its anchor alone drives its offset loop: a tilt step of +640 after
                                 the 1,024-clock hold-off, with ``cursor_hold`` of pair B still high,

@@ -76,6 +76,7 @@ class SpecTiming:
         self.freq = 0
         self.tilt_ref = [0] * PAIRS
         self.holdoff = [0] * PAIRS
+        self.bound = [False] * PAIRS
         self.started = [False] * PAIRS
         self.sat_event = 0
         self.average = 0
@@ -160,6 +161,15 @@ class SpecTiming:
                 moved = self.offset[p] + scalar_sat(scalar_shift(detector[p], 12 - self.ko), OFFSET_BITS)
                 self.offset[p], step[p] = self.step_fraction(moved, OFFSET_ONE)
 
+        # Drop an offset loop's step past half a symbol from the start code, whose fraction still loses it
+        dropped = [False] * PAIRS
+        for p in range(PAIRS):
+            if run_bits[p] and (p > 0 or not slave):
+                distance = (self.code[p] - self.start_code[p]) % CODES
+                if (step[p] > 0 and distance == CODES // 2 - 1) or (step[p] < 0 and distance == CODES // 2):
+                    step[p] = 0
+                    dropped[p] = True
+
         # Walk steps before loop steps; a loop step in a walk clock is dropped
         for p in range(PAIRS):
             if walking[p]:
@@ -177,7 +187,8 @@ class SpecTiming:
         for p in range(PAIRS):
             self.holdoff[p] = 0 if starts[p] else min(self.holdoff[p] + 1, HOLDOFF_CLOCKS)
             has_offset_loop = not (slave and p == steered)
-            following[p] = bool(run_bits[p] and has_offset_loop and self.holdoff[p] < HOLDOFF_CLOCKS)
+            following[p] = bool(run_bits[p] and has_offset_loop and self.holdoff[p] < HOLDOFF_CLOCKS) or self.bound[p]
+        self.bound = dropped
 
         # Register the detectors of this clock, against the anchor references from before its starts
         ka = int(port["ka"])

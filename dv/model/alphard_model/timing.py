@@ -15,6 +15,9 @@ RETRY_CODES = 32
 ANCHOR_DELAY = 1024
 # Shift of the running average of loop_freq that a hold starts from
 AVERAGE_SHIFT = 12
+# Steps of an offset code from its start code, either side, that its loop may take
+BOUND_UP = CODES // 2 - 1
+BOUND_DOWN = CODES // 2
 
 
 def floor_shift(value, shift):
@@ -55,6 +58,7 @@ class TimingLoop:
         self.ko = np.full(batch, 15, dtype=np.int64)
         self.ka = np.full(batch, 15, dtype=np.int64)
         self.steps = np.zeros(batch, dtype=np.int64)
+        self.bound = np.zeros((batch, PAIRS), dtype=bool)
 
     def loop_freq(self):
         return self.freq / 256 if self.exact else self.freq >> 8
@@ -62,7 +66,7 @@ class TimingLoop:
     def reset(self, rows):
         """Core reset of the chosen ends."""
         for name in ("freq", "average", "held", "phase", "offset", "code", "start_code", "walk_to", "walking",
-                     "tilt_ref", "anchor_on", "following", "age", "detector", "last_dec", "last_err"):
+                     "tilt_ref", "anchor_on", "following", "age", "bound", "detector", "last_dec", "last_err"):
             getattr(self, name)[rows] = 0
 
     def _detectors(self, dec, err, tilt):
@@ -162,10 +166,14 @@ class TimingLoop:
         step = np.zeros((self.batch, PAIRS), dtype=np.int64)
         step[:, 0] = np.where(common, step_a, 0)
 
-        # Offset loops of the other codes
+        # Offset loops of the other codes, each dropping a step past half a symbol from its start code
         offset_run &= ~steered
         moved, step_o = self._step(self.offset, self._offset_step(detector, slave))
         self.offset = np.where(offset_run, moved, self.offset)
+        distance = (self.code - self.start_code) % CODES
+        dropped = ((step_o > 0) & (distance == BOUND_UP)) | ((step_o < 0) & (distance == CODES - BOUND_DOWN))
+        step_o = np.where(dropped, 0, step_o)
+        bound = offset_run & dropped
         step = np.where(offset_run, step_o, step)
 
         # Retry walks, one step per clock to the start code plus a quarter symbol
@@ -194,10 +202,11 @@ class TimingLoop:
         tilt = np.asarray(tilt, dtype=self.tilt_ref.dtype)
 
         # Take the anchor reference at the start, and let an offset loop's reference follow the tilt for
-        # ANCHOR_DELAY clocks from the start with the anchor off
+        # ANCHOR_DELAY clocks from the start and in the clock after a step dropped at the bound, with the anchor off
         self.age = np.where(start, 0, np.minimum(self.age + 1, ANCHOR_DELAY))
         self.anchor_on |= start
-        self.following = self.anchor_on & offset_run & (self.age < ANCHOR_DELAY)
+        self.following = (self.anchor_on & offset_run & (self.age < ANCHOR_DELAY)) | self.bound
+        self.bound = bound
         self.tilt_ref = np.where(start | self.following, tilt, self.tilt_ref)
         for name, value in (("kp", kp), ("ki", ki), ("ko", ko), ("ka", ka)):
             setattr(self, name, np.broadcast_to(np.asarray(value, dtype=np.int64), (self.batch,)).copy())

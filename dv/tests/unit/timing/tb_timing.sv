@@ -598,6 +598,37 @@ module tb_timing;
         expect_true(move == 0, "the anchor acted in the hold-off after a start");
     endtask
 
+    task automatic scenario_bound();
+        int move;
+
+        // Drive the offset loop of pair D by its anchor alone, against a reference that no code reaches
+        quiet_err[3] = 1'b1;
+        offset_run   = 4'b1000;
+        pair_start   = 4'b1000;
+        repeat (1100) tick();
+        tilt_offset[3] = -3000;
+        run_move(3, 600, move);
+        $display("code D moved %0d codes in 600 clocks after a tilt step of -3000, expected -64", move);
+        expect_true(move == -64, "the offset loop went other than half a symbol below its start code");
+
+        // Hold the code with the reference taken again at the bound, then act on a tilt step from it
+        run_move(3, 300, move);
+        $display("code D moved %0d codes in the next 300 clocks, expected 0", move);
+        expect_true(move == 0, "the anchor still pushed at the bound");
+        tilt_offset[3] = -2360;
+        run_move(3, 200, move);
+        $display("code D moved %0d codes in 200 clocks after a tilt step of +640, expected 20 to 40", move);
+        expect_true(move >= 20 && move <= 40, "the anchor did not act from the reference taken at the bound");
+
+        // Stop 63 codes above a new start
+        pair_start = 4'b1000;
+        repeat (1100) tick();
+        tilt_offset[3] = 1000;
+        run_move(3, 600, move);
+        $display("code D moved %0d codes in 600 clocks after a tilt step of +3360, expected 63", move);
+        expect_true(move == 63, "the offset loop went other than 63 codes above its start code");
+    endtask
+
     task automatic scenario_follow_100tx();
         int move;
 
@@ -786,6 +817,7 @@ module tb_timing;
             "anchor":       scenario_anchor();
             "reset":        scenario_reset();
             "holdoff":      scenario_holdoff();
+            "bound":        scenario_bound();
             "follow_100tx": scenario_follow_100tx();
             "clear":        scenario_clear();
             "hold_average": scenario_hold_average();
