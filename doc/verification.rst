@@ -106,7 +106,18 @@ Plusarg                  Meaning                                          Defaul
 ``+twin_snr_file=``      the twin's SNR case file to compare with         none
 ``+default_acq``         leave the acquisition registers and gears at     off
                          their defaults
+``+walk_bound=``         largest walk of an offset code in one start,     none (walks reported only)
+                         in codes
+``+first_attempt``       require the link in the first W1 of both ends    off
 =======================  ===============================================  ==============================
+
+Every run prints, for each code of both ends, its steps counted without the
+wrap, its starts, the largest walk of one start (the distance of the code from
+its start code while the pair's offset loop runs) and its steps outside an
+offset loop or a walk. With ``+walk_bound`` each offset code (B to D of the
+slave, A to D of the master) must have started, must never walk further than
+the bound in a start, and must take no step outside its loop and its walks.
+The link start takes ``+ffe_preset=`` for FFE_PRESET as it takes ``+ffe_init=``.
 
 The environment variable ``TB_BUILD_DIR`` moves the build folder, so that a
 second binary can be built while runs of the first continue.
@@ -705,6 +716,12 @@ Runs                                            What they force and check
 ``top_robust_retrain_held_fixed_phase``         the held retrain of ``top_retrain_held_p200`` at 0 ppm with
                                                 the fixed best slave phase and default registers, the
                                                 geometry in which the fixed-phase link tests run
+``top_robust_frac_delay_p200``                  ``rc_frac_delay``, whose pairs are 40.626, 40.974, 40.098
+                                                and 40.090 symbols long, default registers with both cursor
+                                                presets at 3950: no offset code walks more than half a symbol
+                                                (64 codes) in a start, and both ends link in their first
+                                                attempt
+``top_robust_frac_delay_p0``                    the same at 0 ppm
 ==============================================  ==========================================================
 
 Robustness sweep
