@@ -55,6 +55,27 @@ Failing tests
        offset loops of the starts find (master codes 61, 24, 61 and 10, slave
        codes B to D 127, 6 and 77 after one retry of pair D) and by the
        formats (*Slicer SNR* below).
+   * - ``top_robust_frac_delay_p0`` (long list)
+     - On ``rc_frac_delay`` at 0 ppm the offset loops keep within their
+       bound (the largest walk of a start is 64 codes on master codes A and
+       B and slave code C, and at most 59 codes elsewhere), but the ends do
+       not link within 557,056 clocks. In the first attempt the slave's
+       pair A fails its checks and the slave restarts with ``ALP_RSN_ACQ``
+       (ACQ_STATUS 0x0210 at clock 33,290), and the master's W2 wait ends
+       with ``ALP_RSN_W2_TIMEOUT``. In the second and the third attempt the
+       slave passes (0x110f and 0x120f), and the master's W2 start runs out
+       of its retries on pairs A and B (0x2300, 6 and 5 starts over the two
+       attempts, against 2 on pairs C and D), so both ends restart with
+       ``ALP_RSN_ACQ``. The same channel at +200 ppm links in its first
+       attempt (``top_robust_frac_delay_p200``). Before the bound of the
+       offset loops the master's W2 start on this channel at 0 ppm also
+       failed, so the bound does not cause it. Its cause was not traced. In
+       the fixed-point model's W1 on this case at 0 ppm (ka 6, presets
+       3950) the slave's pair A failed its three starts from three of four
+       phases, with the loop frequency 62 to 792 ppm off, with and without
+       the bound. The anchor of pair A takes the preset's tilt as its
+       reference, which this channel's trained FFE may not reach, as the
+       offset loops' references did not, but this was not checked.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
@@ -500,6 +521,15 @@ Not built yet
 
 Weaknesses
 ----------
+
+* A retry walk steps its code up only, to 32 codes beyond the pair's last
+  start code. An offset loop that ended its start more than 32 codes above
+  that start code therefore reaches the next start code one symbol further
+  on, which moves the pair's decisions by one symbol against the other
+  pairs. Each retry can add one symbol in this way, within the 8 symbols
+  that deskew covers. In ``top_robust_frac_delay_p200`` slave codes B and C
+  end 156 and 169 steps (counted without the wrap) from where they began,
+  after one retry each.
 
 * The link-up target leaves room for one failed slave attempt on
   ``long_100m`` and no more. In ``robust_long_100m_p200_g96`` the slave's
