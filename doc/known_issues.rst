@@ -17,7 +17,12 @@ Failing tests
    * - Test
      - Reason
    * - ``top_snr_long_100m_p200``
-     - With the master's preset scaled by its AGC ratio the clean-clone
+     - With the bound of the offset loops the test's command alone gives
+       37.4, 26.6, 37.0 and 39.6 dB at the master and 37.8, 36.2, 37.7 and
+       38.0 dB at the slave. The bound holds master code B 64 codes below
+       its start code (*Weaknesses*), which puts master pair B 12.9 dB below
+       the twin. The rest of this entry gives the revisions before the bound.
+       With the master's preset scaled by its AGC ratio the clean-clone
        ``.ci/run`` of this revision gives 38.1, 38.1, 36.6 and 39.8 dB at the
        master and 37.8, 36.2, 37.7 and 38.0 dB at the slave, so master pairs B
        and C and slave pairs B and D are 1.4 to 3.4 dB below the twin's file,
@@ -73,9 +78,14 @@ Failing tests
        the fixed-point model's W1 on this case at 0 ppm (ka 6, presets
        3950) the slave's pair A failed its three starts from three of four
        phases, with the loop frequency 62 to 792 ppm off, with and without
-       the bound. The anchor of pair A takes the preset's tilt as its
-       reference, which this channel's trained FFE may not reach, as the
-       offset loops' references did not, but this was not checked.
+       the bound. In the RTL run the slave's code A ends 3,344 steps (about
+       26 symbols) from where it began, counted without the wrap, where a
+       loop locked to a master at 0 ppm would end within a symbol, so the
+       slave's clock walks against the master. Pair A's anchor takes the
+       preset's tilt as its reference, which this channel's trained FFE may
+       not reach, as the offset loops' references did not. A master start
+       whose far end drifts needs its offset loops to follow, and two of
+       them ran into their bound. Neither was checked further.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
@@ -522,6 +532,20 @@ Not built yet
 Weaknesses
 ----------
 
+* The bound of the offset loops can hold a loop away from its lock. In
+  ``top_b2b_long_100m_p200`` and ``top_snr_long_100m_p200`` (seed 18,
+  +200 ppm) master codes A, B and C reach their bounds (64, 64 and 63
+  codes) in their one start and are held there. Master code B ends at
+  code 64, where an earlier revision without the bound ended it at code 24
+  (the ``top_snr_long_100m_p200`` entry above), 104 codes below its start
+  code, and its slicer SNR in link falls from 38.2 to 26.6 dB, with no
+  symbol error. The likely path, not traced in a probe log, is that the
+  anchor carried the code past the detector's null half a symbol from the
+  lock, from where the detector pulls it on toward the lock a symbol
+  further, beyond the bound. A bound wider than half a symbol, which
+  needs a walk count per pair rather than the code's distance from its start
+  code, or an anchor reference that the trained FFE reaches, would let such a
+  loop reach its lock. Neither was built.
 * A retry walk steps its code up only, to 32 codes beyond the pair's last
   start code. An offset loop that ended its start more than 32 codes above
   that start code therefore reaches the next start code one symbol further
