@@ -532,20 +532,18 @@ Not built yet
 Weaknesses
 ----------
 
-* The bound of the offset loops can hold a loop away from its lock. In
-  ``top_b2b_long_100m_p200`` and ``top_snr_long_100m_p200`` (seed 18,
-  +200 ppm) master codes A, B and C reach their bounds (64, 64 and 63
-  codes) in their one start and are held there. Master code B ends at
-  code 64, where an earlier revision without the bound ended it at code 24
-  (the ``top_snr_long_100m_p200`` entry above), 104 codes below its start
-  code, and its slicer SNR in link falls from 38.2 to 26.6 dB, with no
-  symbol error. The likely path, not traced in a probe log, is that the
-  anchor carried the code past the detector's null half a symbol from the
-  lock, from where the detector pulls it on toward the lock a symbol
-  further, beyond the bound. A bound wider than half a symbol, which
-  needs a walk count per pair rather than the code's distance from its start
-  code, or an anchor reference that the trained FFE reaches, would let such a
-  loop reach its lock. Neither was built.
+* An offset loop that reaches its bound of 112 steps is held there while its
+  detector pulls on, short of a lock that lies further away. In
+  ``top_robust_frac_delay_p200`` master codes B and C and slave codes B, C
+  and D reach their bounds in a start (the anchor, against a reference taken
+  while the FFE still converged, drives them there at up to one step per
+  clock), and slave code D ends its one start at its bound, 112 codes below
+  its start code. A bound of half a symbol, measured as the code's distance
+  from its start code, held master code B of ``top_b2b_long_100m_p200`` 64
+  codes below its start code, where an earlier revision without a bound had
+  taken it on to 104 codes below, and its slicer SNR in link fell from 38.2
+  to 26.6 dB. An anchor reference that the trained FFE reaches would remove
+  the drive toward the bound, and it was not built.
 * A retry walk steps its code up only, to 32 codes beyond the pair's last
   start code. An offset loop that ended its start more than 32 codes above
   that start code therefore reaches the next start code one symbol further

@@ -718,10 +718,11 @@ Runs                                            What they force and check
                                                 geometry in which the fixed-phase link tests run
 ``top_robust_frac_delay_p200``                  ``rc_frac_delay``, whose pairs are 40.626, 40.974, 40.098
                                                 and 40.090 symbols long, default registers with both cursor
-                                                presets at 3950: no offset code walks more than half a symbol
-                                                (64 codes) in a start, and both ends link in their first
-                                                attempt
+                                                presets at 3950: no offset code walks more than 112 codes
+                                                (seven eighths of a symbol) in a start, and both ends link
+                                                in their first attempt
 ``top_robust_frac_delay_p0``                    the same at 0 ppm
+``top_robust_frac_delay_m200``                  the same at -200 ppm
 ==============================================  ==========================================================
 
 Robustness sweep

@@ -68,8 +68,9 @@ module alp_timing (
     localparam [OFFSET_STEP_W-1:0] OFFSET_ONE = 14'd4096;
     localparam [OFFSET_STEP_W-1:0] OFFSET_MINUS = 14'h3000;
     localparam [PHASE_W-1:0] RETRY_CODES = 7'd32;
-    localparam [PHASE_W-1:0] BOUND_UPPER = 7'd63;
-    localparam [PHASE_W-1:0] BOUND_LOWER = 7'd64;
+    localparam integer WALK_W = PHASE_W + 1;
+    localparam [WALK_W-1:0] WALK_UPPER = 8'd112;
+    localparam [WALK_W-1:0] WALK_LOWER = 8'd144;
     localparam [HOLDOFF_W-1:0] HOLDOFF_END = 11'd1024;
 
     // Pair detectors and offset loops
@@ -86,6 +87,7 @@ module alp_timing (
     wire [           NP-1:0] at_lower;
     wire [           NP-1:0] bound_drop;
     reg  [           NP-1:0] bound_reg;
+    reg  [    NP*WALK_W-1:0] walk_reg;
     wire [           NP-1:0] step_up;
     wire [           NP-1:0] step_down;
     reg  [         MU_W-1:0] ko_reg;
@@ -471,7 +473,7 @@ module alp_timing (
             assign {unused_offset_sign, offset_next} = crossed_up ? offset_sum - OFFSET_ONE :
                                                        crossed_down ? offset_sum + OFFSET_ONE : offset_sum;
 
-            // Drop a step past half a symbol from the start code, and let the fraction still lose it
+            // Drop a step past the bound of the walk, and let the fraction still lose it
             assign offset_up[p] = crossed_up & ~at_upper[p];
             assign offset_down[p] = crossed_down & ~at_lower[p];
             assign bound_drop[p] = offset_active[p] & ((crossed_up & at_upper[p]) |
@@ -513,16 +515,28 @@ module alp_timing (
         for (p = 0; p < NP; p = p + 1) begin : g_code
             wire [PHASE_W-1:0] code;
             wire [PHASE_W-1:0] start;
-            wire [PHASE_W-1:0] distance;
+            wire [ WALK_W-1:0] walk;
 
             assign code = phase_reg[p*PHASE_W+:PHASE_W];
             assign start = start_reg[p*PHASE_W+:PHASE_W];
             assign walk_step[p] = walking_reg[p] & (code != start);
 
-            // Find the bound of an offset loop, half a symbol either side of the start code
-            assign distance = code - start;
-            assign at_upper[p] = distance == BOUND_UPPER;
-            assign at_lower[p] = distance == BOUND_LOWER;
+            // Count the offset loop's steps since the pair's start, up to 112 either way
+            assign walk = walk_reg[p*WALK_W+:WALK_W];
+            assign at_upper[p] = walk == WALK_UPPER;
+            assign at_lower[p] = walk == WALK_LOWER;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    walk_reg[p*WALK_W+:WALK_W] <= {WALK_W{1'b0}};
+                end else if (pair_start[p]) begin
+                    walk_reg[p*WALK_W+:WALK_W] <= {WALK_W{1'b0}};
+                end else if (offset_active[p] && !walk_step[p] && step_up[p]) begin
+                    walk_reg[p*WALK_W+:WALK_W] <= walk + 1'b1;
+                end else if (offset_active[p] && !walk_step[p] && step_down[p]) begin
+                    walk_reg[p*WALK_W+:WALK_W] <= walk - 1'b1;
+                end
+            end
 
             always @(posedge clk) begin
                 if (!rst_n) begin

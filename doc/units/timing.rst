@@ -248,14 +248,19 @@ proportional term at ``kp`` = ``ko``. The increment is exact for ``ko`` up to
 12. At 13 to 15 it is floored, which biases the loop downward by up to half
 an LSB of *O_p* per clock, so do not use those values.
 
-Every offset loop keeps its code *c* within half a symbol of the pair's start
-code *S_p* (see Start and retry). A loop step up is dropped in a clock in
-which (*c* - *S_p*) modulo 128 is 63, and a step down in a clock in which it
-is 64, and the fraction loses the dropped step as it loses any other. Every
-sampling phase lies within half a symbol of the start code, so the loop can
-still reach its lock, and a start never moves the pair's decisions by a whole
-symbol against the other pairs. In the clock after a dropped step the pair's
-anchor reference takes ``ffe_tilt`` again (see Detector). The reference that
+Every offset loop counts its own steps since the pair's last ``pair_start``
+in a walk count *W_p* (8-bit signed, reset 0), up by one for each step up and
+down by one for each step down that the loop takes, and not for walk steps.
+A loop step up is dropped in a clock in which *W_p* is 112, and a step down in
+a clock in which it is -112, and the fraction loses the dropped step as it
+loses any other. A start therefore never moves its code by a whole symbol,
+which would move the pair's decisions by a symbol against the other pairs,
+and it can still reach a lock that lies up to 112 codes from where it began.
+The detector has a null half a symbol from each lock, and a loop that has
+been carried past it goes on toward the lock a symbol further, so a bound of
+half a symbol held such loops short of their lock. In the clock after a
+dropped step the pair's anchor reference takes ``ffe_tilt`` again (see
+Detector). The reference that
 the hold-off leaves is taken while the FFE still converges, and it can be a
 tilt that the trained FFE shows at no code. The tilt repeats with every
 symbol of phase, so the anchor would otherwise drive the loop at up to one
@@ -329,8 +334,9 @@ Saturation and reset
 ``sat_event`` is registered and pulses one clock after *F* saturates while the
 loop adapts. The clamps of *D_p*, of the proportional term and of the offset
 increments are part of the loop's definition and raise no event. The core
-reset sets every code, start code, fraction, anchor reference, hold-off count,
-*F* and *M* to zero, clears the record of a dropped step and stops every walk. The gain registers and the detector pipeline are not
+reset sets every code, start code, fraction, walk count, anchor reference,
+hold-off count, *F* and *M* to zero, clears the record of a dropped step and
+stops every walk. The gain registers and the detector pipeline are not
 reset.
 
 Area and timing
@@ -362,7 +368,8 @@ on that netlist with the clock and input delay of ``syn/sta_unit.tcl``) the
 worst path into the tilt register, from ``cfg_cursor``, arrives at 8.97 ns
 instead of 6.40 ns, with 6.83 ns of slack, and the unit's worst path, in the
 summed subfilter, keeps its 2.05 ns. Neither command was run with the bound of
-the offset loops, which adds a flip-flop and two 7-bit compares per code and
+the offset loops, which adds an 8-bit walk count, a flip-flop and two compares
+per code and
 a path from the detector register through an offset increment into the
 anchor's enable.
 
@@ -443,10 +450,10 @@ timing_anchor_holdoff           master role, pair D with zero slicer errors so t
                                 200 clocks from a ``pair_start``
 timing_offset_bound             master role, pair D with zero slicer errors so that its anchor alone
                                 drives its offset loop: a tilt step of -3000 after the hold-off
-                                moves code D exactly 64 codes below its start code in 600 clocks,
+                                moves code D exactly 112 codes below its start code in 600 clocks,
                                 it then holds for 300 clocks, and a step of +640 from there moves
                                 it up 20 to 40 codes in 200 clocks. After a new start a step of
-                                +3360 moves it exactly 63 codes above that start in 600 clocks
+                                +3360 moves it exactly 112 codes above that start in 600 clocks
 timing_anchor_follow_100tx      100BASE-TX master with receive pair B and zero slicer errors, so that
                                 its anchor alone drives its offset loop: a tilt step of +640 after
                                 the 1,024-clock hold-off, with ``cursor_hold`` of pair B still high,

@@ -191,16 +191,16 @@ def check_timing_rules():
     out = run_timing(unit, 300, tilt=[0, 0, 0, -640], **master)
     results.append(("anchor before the first start leaves code D", code_of(out, 3) == 0))
 
-    # Stop an offset loop half a symbol from its start code, and take the anchor reference again there
+    # Stop an offset loop 112 steps from its start, and take the anchor reference again there
     unit = SpecTiming()
     unit.clock(timing_port(pair_start=0x8, **master))
     run_timing(unit, 1100, **master)
     out = run_timing(unit, 600, tilt=[0, 0, 0, -3000], **master)
-    results.append((f"anchor against an unreached tilt stops code D at {code_of(out, 3)}", code_of(out, 3) == 64))
+    results.append((f"anchor against an unreached tilt stops code D at {code_of(out, 3)}", code_of(out, 3) == 16))
     out = run_timing(unit, 300, tilt=[0, 0, 0, -3000], **master)
-    results.append(("reference taken at the bound holds code D", code_of(out, 3) == 64))
+    results.append(("reference taken at the bound holds code D", code_of(out, 3) == 16))
     out = run_timing(unit, 200, tilt=[0, 0, 0, -2360], **master)
-    up = code_of(out, 3) - 64
+    up = code_of(out, 3) - 16
     results.append((f"tilt step from the bound's reference moves code D up by {up}", 20 <= up <= 40))
     return results
 

@@ -11,6 +11,8 @@ F_BITS = 24
 D_BITS = 12
 TILT_REF_BITS = 16
 HOLDOFF_CLOCKS = 1024
+# Steps that an offset loop may take either way from its pair's start
+WALK_LIMIT = 112
 AVERAGE_SHIFT = 12
 PHASE_W = 7
 # Timing record fields that the replay reads, by name
@@ -77,6 +79,7 @@ class SpecTiming:
         self.tilt_ref = [0] * PAIRS
         self.holdoff = [0] * PAIRS
         self.bound = [False] * PAIRS
+        self.walk = [0] * PAIRS
         self.started = [False] * PAIRS
         self.sat_event = 0
         self.average = 0
@@ -161,20 +164,22 @@ class SpecTiming:
                 moved = self.offset[p] + scalar_sat(scalar_shift(detector[p], 12 - self.ko), OFFSET_BITS)
                 self.offset[p], step[p] = self.step_fraction(moved, OFFSET_ONE)
 
-        # Drop an offset loop's step past half a symbol from the start code, whose fraction still loses it
+        # Drop an offset loop's step past 112 steps from the pair's start, whose fraction still loses it
         dropped = [False] * PAIRS
+        loop_step = [0] * PAIRS
         for p in range(PAIRS):
             if run_bits[p] and (p > 0 or not slave):
-                distance = (self.code[p] - self.start_code[p]) % CODES
-                if (step[p] > 0 and distance == CODES // 2 - 1) or (step[p] < 0 and distance == CODES // 2):
+                if (step[p] > 0 and self.walk[p] == WALK_LIMIT) or (step[p] < 0 and self.walk[p] == -WALK_LIMIT):
                     step[p] = 0
                     dropped[p] = True
+                loop_step[p] = step[p]
 
         # Walk steps before loop steps; a loop step in a walk clock is dropped
         for p in range(PAIRS):
             if walking[p]:
                 step[p] = 1
-            elif self.walking[p]:
+            else:
+                self.walk[p] += loop_step[p]
                 self.walking[p] = False
             self.code[p] = (self.code[p] + step[p]) % CODES
         self.sat_event = int(freq_saturated)
@@ -214,6 +219,7 @@ class SpecTiming:
                     self.offset[p] = 0
                 self.tilt_ref[p] = int(port["tilt"][p])
                 self.started[p] = True
+                self.walk[p] = 0
                 self.walking[p] = False
             elif retries[p]:
                 self.start_code[p] = (self.start_code[p] + RETRY_CODES) % CODES

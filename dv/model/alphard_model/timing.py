@@ -15,9 +15,8 @@ RETRY_CODES = 32
 ANCHOR_DELAY = 1024
 # Shift of the running average of loop_freq that a hold starts from
 AVERAGE_SHIFT = 12
-# Steps of an offset code from its start code, either side, that its loop may take
-BOUND_UP = CODES // 2 - 1
-BOUND_DOWN = CODES // 2
+# Steps that an offset loop may take either way from its pair's start
+WALK_LIMIT = 112
 
 
 def floor_shift(value, shift):
@@ -59,6 +58,7 @@ class TimingLoop:
         self.ka = np.full(batch, 15, dtype=np.int64)
         self.steps = np.zeros(batch, dtype=np.int64)
         self.bound = np.zeros((batch, PAIRS), dtype=bool)
+        self.walk = np.zeros((batch, PAIRS), dtype=np.int64)
 
     def loop_freq(self):
         return self.freq / 256 if self.exact else self.freq >> 8
@@ -66,7 +66,7 @@ class TimingLoop:
     def reset(self, rows):
         """Core reset of the chosen ends."""
         for name in ("freq", "average", "held", "phase", "offset", "code", "start_code", "walk_to", "walking",
-                     "tilt_ref", "anchor_on", "following", "age", "bound", "detector", "last_dec", "last_err"):
+                     "tilt_ref", "anchor_on", "following", "age", "bound", "walk", "detector", "last_dec", "last_err"):
             getattr(self, name)[rows] = 0
 
     def _detectors(self, dec, err, tilt):
@@ -166,15 +166,15 @@ class TimingLoop:
         step = np.zeros((self.batch, PAIRS), dtype=np.int64)
         step[:, 0] = np.where(common, step_a, 0)
 
-        # Offset loops of the other codes, each dropping a step past half a symbol from its start code
+        # Offset loops of the other codes, each dropping a step past WALK_LIMIT steps from its pair's start
         offset_run &= ~steered
         moved, step_o = self._step(self.offset, self._offset_step(detector, slave))
         self.offset = np.where(offset_run, moved, self.offset)
-        distance = (self.code - self.start_code) % CODES
-        dropped = ((step_o > 0) & (distance == BOUND_UP)) | ((step_o < 0) & (distance == CODES - BOUND_DOWN))
+        dropped = ((step_o > 0) & (self.walk == WALK_LIMIT)) | ((step_o < 0) & (self.walk == -WALK_LIMIT))
         step_o = np.where(dropped, 0, step_o)
         bound = offset_run & dropped
         step = np.where(offset_run, step_o, step)
+        self.walk = np.where(offset_run, self.walk + step_o, self.walk)
 
         # Retry walks, one step per clock to the start code plus a quarter symbol
         walk = self.walking
@@ -199,6 +199,7 @@ class TimingLoop:
         start = np.asarray(pair_start, dtype=bool)
         self.start_code = np.where(start, self.code, self.start_code)
         self.offset = np.where(start, 0, self.offset)
+        self.walk = np.where(start, 0, self.walk)
         tilt = np.asarray(tilt, dtype=self.tilt_ref.dtype)
 
         # Take the anchor reference at the start, and let an offset loop's reference follow the tilt for

@@ -608,8 +608,9 @@ module tb_timing;
         repeat (1100) tick();
         tilt_offset[3] = -3000;
         run_move(3, 600, move);
-        $display("code D moved %0d codes in 600 clocks after a tilt step of -3000, expected -64", move);
-        expect_true(move == -64, "the offset loop went other than half a symbol below its start code");
+        $display("code D moved %0d codes modulo 128 in 600 clocks after a tilt step of -3000, expected 16 (-112)",
+                 move);
+        expect_true(move == 16, "the offset loop went other than 112 codes below its start code");
 
         // Hold the code with the reference taken again at the bound, then act on a tilt step from it
         run_move(3, 300, move);
@@ -620,13 +621,14 @@ module tb_timing;
         $display("code D moved %0d codes in 200 clocks after a tilt step of +640, expected 20 to 40", move);
         expect_true(move >= 20 && move <= 40, "the anchor did not act from the reference taken at the bound");
 
-        // Stop 63 codes above a new start
+        // Stop 112 codes above a new start
         pair_start = 4'b1000;
         repeat (1100) tick();
         tilt_offset[3] = 1000;
         run_move(3, 600, move);
-        $display("code D moved %0d codes in 600 clocks after a tilt step of +3360, expected 63", move);
-        expect_true(move == 63, "the offset loop went other than 63 codes above its start code");
+        $display("code D moved %0d codes modulo 128 in 600 clocks after a tilt step of +3360, expected -16 (112)",
+                 move);
+        expect_true(move == -16, "the offset loop went other than 112 codes above its start code");
     endtask
 
     task automatic scenario_follow_100tx();

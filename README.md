@@ -38,7 +38,7 @@ SG13G2 with least standard-cell area as the design goal.
   proportional-integral loop over the pairs that passed steers code A, and
   the offset codes (B to D in the slave, all four in the master) are found by
   first-order offset loops during each pair's start and then held. An offset
-  loop stays within half a symbol of the code its start began at. No code
+  loop takes at most 112 steps either way in a start. No code
   moves more than one step per clock. Through W2 the slave's clock turns at
   the mean loop frequency of about its last 4,096 clocks of tracking.
 - The acquisition of *Slave acquisition* in every attempt: each pair starts
