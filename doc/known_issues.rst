@@ -17,11 +17,11 @@ Failing tests
    * - Test
      - Reason
    * - ``top_snr_long_100m_p200``
-     - With the bound of the offset loops the test's command alone gives
+     - This test was not run with the walk bound of the offset loops. A
+       bound of half a symbol on the code's distance from its start code gave
        37.4, 26.6, 37.0 and 39.6 dB at the master and 37.8, 36.2, 37.7 and
-       38.0 dB at the slave. The bound holds master code B 64 codes below
-       its start code (*Weaknesses*), which puts master pair B 12.9 dB below
-       the twin. The rest of this entry gives the revisions before the bound.
+       38.0 dB at the slave (*Weaknesses*). The rest of this entry gives the
+       revisions before any bound.
        With the master's preset scaled by its AGC ratio the clean-clone
        ``.ci/run`` of this revision gives 38.1, 38.1, 36.6 and 39.8 dB at the
        master and 37.8, 36.2, 37.7 and 38.0 dB at the slave, so master pairs B
@@ -62,16 +62,14 @@ Failing tests
        formats (*Slicer SNR* below).
    * - ``top_robust_frac_delay_p0`` (long list)
      - On ``rc_frac_delay`` at 0 ppm the offset loops keep within their
-       bound (the largest walk of a start is 64 codes on master codes A and
-       B and slave code C, and at most 59 codes elsewhere), but the ends do
-       not link within 557,056 clocks. In the first attempt the slave's
-       pair A fails its checks and the slave restarts with ``ALP_RSN_ACQ``
-       (ACQ_STATUS 0x0210 at clock 33,290), and the master's W2 wait ends
-       with ``ALP_RSN_W2_TIMEOUT``. In the second and the third attempt the
-       slave passes (0x110f and 0x120f), and the master's W2 start runs out
-       of its retries on pairs A and B (0x2300, 6 and 5 starts over the two
-       attempts, against 2 on pairs C and D), so both ends restart with
-       ``ALP_RSN_ACQ``. The same channel at +200 ppm links in its first
+       bound of 112 steps, but the ends do not link within 557,056 clocks.
+       In the first attempt the slave restarts with ``ALP_RSN_ACQ`` and the
+       master's W2 wait ends with ``ALP_RSN_W2_TIMEOUT``. In the second the
+       master's W2 start fails on pairs A and B (2 and 4 starts) and the
+       third attempt had not linked when the wait ended. With the earlier
+       bound of half a symbol the same run failed the same way over three
+       attempts (ACQ_STATUS 0x0210 of the slave's first attempt, 0x2300 of
+       the master's later ones), so the slave's pair A failed there. The same channel at +200 ppm links in its first
        attempt (``top_robust_frac_delay_p200``). Before the bound of the
        offset loops the master's W2 start on this channel at 0 ppm also
        failed, so the bound does not cause it. Its cause was not traced. In
@@ -86,6 +84,13 @@ Failing tests
        not reach, as the offset loops' references did not. A master start
        whose far end drifts needs its offset loops to follow, and two of
        them ran into their bound. Neither was checked further.
+   * - ``top_robust_frac_delay_m200`` (long list)
+     - On ``rc_frac_delay`` at -200 ppm the offset loops keep within their
+       bound, but the slave fails its first attempt with ``ALP_RSN_ACQ``
+       (slave code A takes 5 starts over the run) and the ends link in the
+       second at 970,500 symbols with no symbol error, so the test fails on
+       its first-attempt check. The slave's pair A has no offset loop, and
+       its failure was not traced (see ``top_robust_frac_delay_p0``).
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on

@@ -139,12 +139,12 @@ not fit beside this round's work.
 | Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax`, with the specified AGC and the channel-following preset from the register defaults | every attempt passes | twin 28 of 32 (+200) and 32 of 32 (-200); fixed point 28 of 32 and 32 of 32 (26, 28, 29 and 29 of 32 with one preset); missed at +200 ppm, see the model guide | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`; 296, 201, 496 and 377 s) | this change |
 | Whole links of the timed twin with the default timers, gears and registers, +200 and -200 ppm, eight slave phases each, `short_5m` and `long_100m` | every run links within 2^20 symbols, slave drift over its W2 at most 1/16 symbol | `short_5m` 13 of 16 (8 of 8 at -200 ppm, 5 of 8 at +200 ppm: pair A fails all three starts from two phases, and one run links but drifts 0.094 symbol over W2); `long_100m` 12 of 16 (8 of 8 at -200 ppm, 4 of 8 at +200 ppm: slave pair C fails from two phases, master pair B decides wrong after passing its check from one, master pair D fails all four starts from one). Every run that linked did so at 797,184 symbols with no symbol error; missed. `long_100m_refl` was not run | `make test-long` (`model_link_timed_twin_short_5m`, `_long_100m`; 3,008 and 4,045 s) | this change |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase, acquisition with offset loops, FFE_INIT 3.15 | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB with the master's preset scaled by its AGC ratio | `make test` (`top_b2b_long_100m`) | rerun |
-| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 37.5 26.6 37.1 39.8 / 37.9 36.2 37.8 38.0 dB with the bound of the offset loops, which holds master code B at its bound (this change, the test's command alone, 824 s); 38.2 38.2 36.6 39.8 / 37.9 36.2 37.8 38.0 dB before it (rerun), 34.2 36.7 36.9 37.5 / 37.9 36.1 37.7 37.9 dB before the master's preset was scaled by its AGC ratio | `make test` (`top_b2b_long_100m_p200`) | this change |
+| Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 38.2 38.5 36.6 39.8 / 37.9 36.2 37.8 38.0 dB with the walk bound of the offset loops (this change, the test's command alone, 489 s); 38.2 38.2 36.6 39.8 / 37.9 36.2 37.8 38.0 dB before it (rerun), 34.2 36.7 36.9 37.5 / 37.9 36.1 37.7 37.9 dB before the master's preset was scaled by its AGC ratio | `make test` (`top_b2b_long_100m_p200`) | this change |
 | Back-to-back link-up of the RTL on `long_100m_inv` (pair C received inverted both ways), +200 ppm from the phase of seed 18 with FFE_INIT 3.15, and 0 ppm at the best phase from the register reset values, with PAIR_STATUS.INVERTED of both ends | link, zero symbol errors, INVERTED 0x4 | +200 ppm: 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols, INVERTED 0x4 at both ends, slicer SNR 37.6 37.9 39.3 38.9 / 37.4 36.1 38.1 37.7 dB; 0 ppm from the reset values: 798,468 symbols, 0 symbol errors, INVERTED 0x4, slicer SNR 39.0 36.9 39.3 38.8 / 37.0 37.2 37.6 38.2 dB; met | `make test-long` (`top_b2b_long_100m_inv_p200`, `top_b2b_long_100m_inv`, 533 and 393 s) | this revision |
 | Back-to-back link-up of the RTL on `long_100m` with every FFE started at a negative cursor of -3.15 and of the reset magnitude (FFE_INIT -2.25), 0 ppm, slave at each pair's best phase, with the FFE tilt negated while the cursor is negative | link, zero symbol errors | -3.15: link at 798,468 symbols, 0 symbol errors over about 69,000 symbols each way, INVERTED 0xf at both ends, slicer SNR 35.6 37.7 36.6 37.3 / 37.6 37.3 37.8 37.7 dB, met. -2.25: no link, because the slave's pair A fails its check in every attempt at that magnitude, missed | `make test-long` (`top_b2b_negative_scaled`, `top_b2b_negative_cursor`) | this change |
 | 100BASE-TX receive of build T as slave against the standard transmitter model on `tx100_100m`, +100 and -100 ppm, with runs of one MLT-3 level after the link and from the far end's first frame, and build T facing build T (master and slave at +100 ppm) | zero symbol errors over 2^16 symbols | 0 errors in 65,584 symbols at +100 and -100 ppm (loop at -99.66 and +99.18 ppm, SNR 39.3 and 38.2 dB), with the stress pattern after the link (-99.90 ppm, 35.6 dB) and with the stress pattern from the far end's first frame (link at clock 81,935, -99.42 ppm, SNR 20.1 dB); build T facing build T links at clock 97,848 with 0 errors in 65,568 and 65,570 symbols and the slave loop at +101.03 ppm; met | `make test` (`top_100tx_p100`, `top_100tx_m100`, `top_100tx_blw_link`), `make test-long` (`top_100tx_b2b`, `top_100tx_blw`) | this change |
 | Acquisition robustness of the RTL at 200 ppm with the slave free-running: code A wrapping 127 to 0 at +200 ppm and 0 to 127 at -200 ppm, the master and the slave ready last, the echo at r_max (`long_100m_rmax`), slave pair A half a symbol from its best phase, and through paths delayed by 0, 3.5, 1.5 and 0.5 symbols | link within 2^20 symbols counted across restarts, no symbol error over 2^16 symbols each way, at most one phase code step per clock | all seven link in their first attempt, at 798,436 symbols (821,216 and 821,220 symbols with one end held unready for 2,048 clocks after the other was ready), with 0 symbol errors over 69,022 to 69,480 symbols each way, 158 to 163 wraps of code A in the expected direction and no code step over one per clock on any code of either end. Slicer SNR in link 30.1 to 39.1 dB on `long_100m` and 24.8 to 27.7 dB on `long_100m_rmax` | `make test-long` (`top_robust_wrap_p200`, `_wrap_m200`, `_master_last_p200`, `_slave_last_p200`, `_echo_rmax_p200`, `_any_phase_p200`, `_skew_3p5_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
-| Offset loops on `rc_frac_delay` (pairs 40.626, 40.974, 40.098 and 40.090 symbols long behind a raised-cosine pulse), default registers with both cursor presets at 3950, slave free-running from its best phase, +200 and 0 ppm | no offset code walks more than half a symbol (64 codes) in a start; link in the first attempt | +200 ppm: largest walk of a start 64 codes (739, 317 and 505 on slave codes B to D and 307 on master code A before the bound), link in the first attempt at 798,468 symbols, 0 symbol errors, slicer SNR 35.1 41.9 40.8 41.1 / 24.0 33.7 35.6 30.0 dB, met; 0 ppm: largest walk 64 codes, no link within 557,056 clocks (slave pair A fails the first attempt, the master's W2 start fails on pairs A and B in the next two), missed | `make test-long` (`top_robust_frac_delay_p200` 509 s, `top_robust_frac_delay_p0` 649 s, at load 8 to 14) | this change |
+| Offset loops on `rc_frac_delay` (pairs 40.626, 40.974, 40.098 and 40.090 symbols long behind a raised-cosine pulse), default registers with both cursor presets at 3950, slave free-running from its best phase, +200, 0 and -200 ppm | no offset code walks more than 112 codes (7/8 symbol) in a start; link in the first attempt | +200 ppm: largest walk of a start 112 codes (739, 317 and 505 on slave codes B to D and 307 on master code A without a bound), link in the first attempt at 798,468 symbols, 0 symbol errors, slicer SNR 37.9 39.9 39.2 41.4 / 25.3 35.5 38.1 35.4 dB, met; 0 ppm: largest walk 112 codes, no link within 557,056 clocks (the slave fails its first attempt with ALP_RSN_ACQ, the master's W2 start fails on pairs A and B in the second), missed; -200 ppm: largest walk 112 codes, the slave fails its first attempt with ALP_RSN_ACQ, link in the second at 970,500 symbols, missed | `make test-long` (`top_robust_frac_delay_p200` 480 s, `_p0` 583 s, `_m200` 556 s, at load 6 to 9) | this change |
 | A four-clock core reset of the slave, and in another run of the master, in link at +200 ppm, then link again | the other end leaves the link, both restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave reset: the master left the link 416 clocks after the reset and entered W1 373 clocks before the slave, link at 798,466 symbols in one attempt, 0 symbol errors over 69,022 and 69,460 symbols, master slicer SNR after the retrain 31.3, 31.6, 25.2 and 31.6 dB against 28.8 to 34.4 dB in the first link. Master reset: the slave left the link 416 clocks after the reset and entered W1 401 clocks after the master, link at 798,468 symbols in one attempt, 0 symbol errors over 69,022 and 69,238 symbols. No code step over one per clock in either | `make test-long` (`top_robust_reset_slave_p200`, `top_robust_reset_master_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
 | Held retrain at +200 ppm after the cable is cut for 8,192 symbols in link | link within 2^20 symbols on the short retrain timers, no offset code move, no symbol error over 2^16 symbols each way | link in the held attempt at 503,554 symbols, W3 32,766 and 33,792 clocks and W4 16,384 clocks at master and slave, no offset code move, 0 symbol errors over 69,024 and 69,603 symbols, master slicer SNR 38.1 37.3 36.5 36.0 dB (37.8 35.9 37.5 36.8 dB in the first link), met | `make test-long` (`top_retrain_held_p200`, 2,153 s with its probe log) | this revision's sequencer, before the channel-following preset |
 | Forced retry of the slave's pair A at +200 ppm (a check threshold of 0 for its first check), and a held retrain at 0 ppm with the slave at its best phase, both from the register reset values | link within 2^20 symbols, no symbol error over 2^16 symbols each way | retry: ACQ_STATUS 0x0110 after the forced failure at clock 25,824, link at 798,468 symbols, 0 symbol errors over 69,022 and 69,112 symbols. Held retrain: first link at 798,466 symbols, held attempt at 503,554 symbols, 0 symbol errors over 69,024 and 69,036 symbols, master slicer SNR 39.0 37.0 39.5 39.2 dB after it; met | `make test-long` (`top_b2b_long_100m_p200_retry`, `top_robust_retrain_held_fixed_phase`, 538 and 658 s) | this revision |
@@ -173,7 +173,7 @@ not fit beside this round's work.
 | Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | valid one clock after the forced link entry, latency 13 clocks as specified, 0 symbol errors after settling over 262,152 symbols in gigabit mode on both builds and 65,538 symbols in 100BASE-TX mode, met | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) | rerun |
 | Every interrupt source raised, masked and cleared, both builds | as specified | as specified on both builds, with no bound checker firing. CLIP comes from a manual PGA code of 31 set in idle after the cable diagnostic, in force in the clock after its write (12,006 and 12,004 clipped samples), met | `make test` (`top_irq_sources`, `top_irq_sources_t`) | rerun |
 | Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved, and the snapshot and sequencer proofs fail on their planted faults. The sequencer proof and its planted faults were rerun with the present harness, which drives every input, in 299 to 549 s at load averages of 21 to 37 (see the test times) | the five scripts of `make formal` through the runner (`formal_snapshot`, `formal_seq_progress`, `timing_formal_step`, `eq_dfe_formal`, `deskew_formal_fifo`), and `formal_*_fault` | rerun |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at +200 ppm, slave free-running from the phase of seed 18: 37.4 26.6 37.0 39.6 / 37.8 36.2 37.7 38.0 dB with the bound of the offset loops (this change, `top_snr_long_100m_p200` alone, 623 s), which holds master code B at its bound, against the twin's 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB, so master pairs B and C and slave pairs B and D are 1.5 to 12.9 dB below, missed (38.1 38.1 36.6 39.8 / 37.8 36.2 37.7 38.0 dB before the bound, 34.2 36.8 37.0 37.6 / 37.8 36.2 37.8 37.9 dB before the master's preset was scaled by its AGC ratio). At 0 ppm (`top_b2b_long_100m`, slave at the best phase): 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 1.2 to 2.6 dB below on five pairs, missed (35.5 37.5 37.0 37.9 on the master before). The twin's figures are of its own runs with the single preset of its earlier revision (`dv/tests/cases/long_100m/twin_snr_p200.txt`), not rerun with the preset rule | `make test` (`top_snr_long_100m_p200`, `top_b2b_long_100m`) | rerun |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at +200 ppm, slave free-running from the phase of seed 18: 38.1 38.1 36.6 39.8 / 37.8 36.2 37.7 38.0 dB against the twin's 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB, so master pairs B and C and slave pairs B and D are 1.4 to 3.4 dB below, missed (not rerun with the walk bound of the offset loops; 34.2 36.8 37.0 37.6 / 37.8 36.2 37.8 37.9 dB before the master's preset was scaled by its AGC ratio). At 0 ppm (`top_b2b_long_100m`, slave at the best phase): 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 1.2 to 2.6 dB below on five pairs, missed (35.5 37.5 37.0 37.9 on the master before). The twin's figures are of its own runs with the single preset of its earlier revision (`dv/tests/cases/long_100m/twin_snr_p200.txt`), not rerun with the preset rule | `make test` (`top_snr_long_100m_p200`, `top_b2b_long_100m`) | rerun |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
