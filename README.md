@@ -156,7 +156,7 @@ not fit beside this round's work.
 | Back-to-back link-up from the register reset values (no FFE_INIT write) with the channel-following preset, +200 and -200 ppm, slave free-running from a seeded phase | at most 2^20 symbols, zero symbol errors | `long_100m` 798,466 and 798,468 symbols, master slicer SNR 36.9 to 39.2 and 37.9 to 39.3 dB, slave 36.6 to 37.9 and 36.3 to 38.7 dB; `short_5m` 798,722 and 797,954 symbols, master 39.9 to 41.1 and 33.0 to 36.7 dB, slave 32.1 to 40.1 and 34.9 to 39.6 dB; all in the first attempt with 0 symbol errors, met | `make test-long` (`top_b2b_reset_values_long_100m_p200`, `_m200`, `top_b2b_reset_values_short_5m_p200`, `_m200`) | this change |
 | Back-to-back link-up on `long_100m_refl` at 0 ppm with the slave at each pair's best phase (the earlier start without a per-pair check) | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed. The 200 ppm and 0 ppm sweep runs of this channel link (rows above) | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` | earlier, not rerun |
-| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | every unit output value (7.2 million per end in the front group and 14.4 million in the DFE group alone) and 64 captured bank groups per group match, and so do the timing unit's outputs, the FFE tilt in 450,496 clocks, the acquisition decisions and the cursor presets with the master's scaling in all 450,582 clocks per end; with the bound of the offset loops the same counts per group match and the timing outputs match in 450,578 clocks per end (the test's command alone) | `make test` (`replay_b2b_long_100m`) | rerun, and this change |
+| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | every unit output value (7.2 million per end in the front group and 14.4 million in the DFE group alone) and 64 captured bank groups per group match, and so do the timing unit's outputs, the FFE tilt in 450,496 clocks, the acquisition decisions and the cursor presets with the master's scaling in all 450,582 clocks per end; with the first bound of the offset loops (half a symbol from the start code) the same counts per group match and the timing outputs match in 450,578 clocks per end (the test's command alone); not rerun with the present walk count | `make test` (`replay_b2b_long_100m`) | rerun, and this change |
 | The same for the `long_100m` run at +200 ppm with the slave free-running from the phase of seed 18, which does not link | every logged value | 35.7 million unit output values and 540 captured bank groups per end match, and so do the timing unit's outputs and the AFE phase codes in all 557,403 and 557,548 clocks of master and slave, through 22 acquisition checks that agree with the model (the slave's pair A fails six times on error power, 73,136 to 92,006 against 26,624, with five retries and one restart, and passes in both attempts), 4.6 and 6.2 million gear exponents and 15 gear times | `make test-long` (`replay_b2b_long_100m_p200`), replayed with `replay_top.py --jobs 10` on the log of its run | rerun |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) | earlier, not rerun |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) | earlier, not rerun |
