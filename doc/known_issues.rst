@@ -17,7 +17,12 @@ Failing tests
    * - Test
      - Reason
    * - ``top_snr_long_100m_p200``
-     - With the master's preset scaled by its AGC ratio the clean-clone
+     - This test was not run with the walk bound of the offset loops. A
+       bound of half a symbol on the code's distance from its start code gave
+       37.4, 26.6, 37.0 and 39.6 dB at the master and 37.8, 36.2, 37.7 and
+       38.0 dB at the slave (*Weaknesses*). The rest of this entry gives the
+       revisions before any bound.
+       With the master's preset scaled by its AGC ratio the clean-clone
        ``.ci/run`` of this revision gives 38.1, 38.1, 36.6 and 39.8 dB at the
        master and 37.8, 36.2, 37.7 and 38.0 dB at the slave, so master pairs B
        and C and slave pairs B and D are 1.4 to 3.4 dB below the twin's file,
@@ -55,6 +60,37 @@ Failing tests
        offset loops of the starts find (master codes 61, 24, 61 and 10, slave
        codes B to D 127, 6 and 77 after one retry of pair D) and by the
        formats (*Slicer SNR* below).
+   * - ``top_robust_frac_delay_p0`` (long list)
+     - On ``rc_frac_delay`` at 0 ppm the offset loops keep within their
+       bound of 112 steps, but the ends do not link within 557,056 clocks.
+       In the first attempt the slave restarts with ``ALP_RSN_ACQ`` and the
+       master's W2 wait ends with ``ALP_RSN_W2_TIMEOUT``. In the second the
+       master's W2 start fails on pairs A and B (2 and 4 starts) and the
+       third attempt had not linked when the wait ended. With the earlier
+       bound of half a symbol the same run failed the same way over three
+       attempts (ACQ_STATUS 0x0210 of the slave's first attempt, 0x2300 of
+       the master's later ones), so the slave's pair A failed there. The same channel at +200 ppm links in its first
+       attempt (``top_robust_frac_delay_p200``). Before the bound of the
+       offset loops the master's W2 start on this channel at 0 ppm also
+       failed, so the bound does not cause it. Its cause was not traced. In
+       the fixed-point model's W1 on this case at 0 ppm (ka 6, presets
+       3950) the slave's pair A failed its three starts from three of four
+       phases, with the loop frequency 62 to 792 ppm off, with and without
+       the bound. In the RTL run the slave's code A ends 3,344 steps (about
+       26 symbols) from where it began, counted without the wrap, where a
+       loop locked to a master at 0 ppm would end within a symbol, so the
+       slave's clock walks against the master. Pair A's anchor takes the
+       preset's tilt as its reference, which this channel's trained FFE may
+       not reach, as the offset loops' references did not. A master start
+       whose far end drifts needs its offset loops to follow, and two of
+       them ran into their bound. Neither was checked further.
+   * - ``top_robust_frac_delay_m200`` (long list)
+     - On ``rc_frac_delay`` at -200 ppm the offset loops keep within their
+       bound, but the slave fails its first attempt with ``ALP_RSN_ACQ``
+       (slave code A takes 5 starts over the run) and the ends link in the
+       second at 970,500 symbols with no symbol error, so the test fails on
+       its first-attempt check. The slave's pair A has no offset loop, and
+       its failure was not traced (see ``top_robust_frac_delay_p0``).
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
@@ -510,6 +546,27 @@ Weaknesses
   minimum delay of 0. ``make synth`` reports hold on the reset paths only.
   The clock tree and output buffering of ``make pnr``, which is not built,
   would change this figure.
+* An offset loop that reaches its bound of 112 steps is held there while its
+  detector pulls on, short of a lock that lies further away. In
+  ``top_robust_frac_delay_p200`` master codes B and C and slave codes B, C
+  and D reach their bounds in a start (the anchor, against a reference taken
+  while the FFE still converged, drives them there at up to one step per
+  clock), and slave code D ends its one start at its bound, 112 codes below
+  its start code. A bound of half a symbol, measured as the code's distance
+  from its start code, held master code B of ``top_b2b_long_100m_p200`` 64
+  codes below its start code, where an earlier revision without a bound had
+  taken it on to 104 codes below, and its slicer SNR in link fell from 38.2
+  to 26.6 dB. An anchor reference that the trained FFE reaches would remove
+  the drive toward the bound, and it was not built.
+* A retry walk steps its code up only, to 32 codes beyond the pair's last
+  start code. An offset loop that ended its start more than 32 codes above
+  that start code therefore reaches the next start code one symbol further
+  on, which moves the pair's decisions by one symbol against the other
+  pairs. Each retry can add one symbol in this way, within the 8 symbols
+  that deskew covers. In ``top_robust_frac_delay_p200`` slave codes B and C
+  end 156 and 169 steps (counted without the wrap) from where they began,
+  after one retry each.
+
 * The link-up target leaves room for one failed slave attempt on
   ``long_100m`` and no more. In ``robust_long_100m_p200_g96`` the slave's
   pair A did not pass in its first W1, and the link came up in the second master

@@ -15,6 +15,8 @@ RETRY_CODES = 32
 ANCHOR_DELAY = 1024
 # Shift of the running average of loop_freq that a hold starts from
 AVERAGE_SHIFT = 12
+# Steps that an offset loop may take either way from its pair's start
+WALK_LIMIT = 112
 
 
 def floor_shift(value, shift):
@@ -55,6 +57,8 @@ class TimingLoop:
         self.ko = np.full(batch, 15, dtype=np.int64)
         self.ka = np.full(batch, 15, dtype=np.int64)
         self.steps = np.zeros(batch, dtype=np.int64)
+        self.bound = np.zeros((batch, PAIRS), dtype=bool)
+        self.walk = np.zeros((batch, PAIRS), dtype=np.int64)
 
     def loop_freq(self):
         return self.freq / 256 if self.exact else self.freq >> 8
@@ -64,7 +68,7 @@ class TimingLoop:
         on toward 0 and walks there, as a core reset alone does. Without, every code is 0, as a reset of both
         domains leaves it."""
         for name in ("freq", "average", "held", "phase", "offset", "start_code", "walk_to", "walking", "tilt_ref",
-                     "anchor_on", "following", "age", "detector", "last_dec", "last_err"):
+                     "anchor_on", "following", "age", "bound", "walk", "detector", "last_dec", "last_err"):
             getattr(self, name)[rows] = 0
         if codes is None:
             self.code[rows] = 0
@@ -170,11 +174,15 @@ class TimingLoop:
         step = np.zeros((self.batch, PAIRS), dtype=np.int64)
         step[:, 0] = np.where(common, step_a, 0)
 
-        # Offset loops of the other codes
+        # Offset loops of the other codes, each dropping a step past WALK_LIMIT steps from its pair's start
         offset_run &= ~steered
         moved, step_o = self._step(self.offset, self._offset_step(detector, slave))
         self.offset = np.where(offset_run, moved, self.offset)
+        dropped = ((step_o > 0) & (self.walk == WALK_LIMIT)) | ((step_o < 0) & (self.walk == -WALK_LIMIT))
+        step_o = np.where(dropped, 0, step_o)
+        bound = offset_run & dropped
         step = np.where(offset_run, step_o, step)
+        self.walk = np.where(offset_run, self.walk + step_o, self.walk)
 
         # Retry walks, one step per clock to the start code plus a quarter symbol
         walk = self.walking
@@ -199,13 +207,15 @@ class TimingLoop:
         start = np.asarray(pair_start, dtype=bool)
         self.start_code = np.where(start, self.code, self.start_code)
         self.offset = np.where(start, 0, self.offset)
+        self.walk = np.where(start, 0, self.walk)
         tilt = np.asarray(tilt, dtype=self.tilt_ref.dtype)
 
         # Take the anchor reference at the start, and let an offset loop's reference follow the tilt for
-        # ANCHOR_DELAY clocks from the start with the anchor off
+        # ANCHOR_DELAY clocks from the start and in the clock after a step dropped at the bound, with the anchor off
         self.age = np.where(start, 0, np.minimum(self.age + 1, ANCHOR_DELAY))
         self.anchor_on |= start
-        self.following = self.anchor_on & offset_run & (self.age < ANCHOR_DELAY)
+        self.following = (self.anchor_on & offset_run & (self.age < ANCHOR_DELAY)) | self.bound
+        self.bound = bound
         self.tilt_ref = np.where(start | self.following, tilt, self.tilt_ref)
         for name, value in (("kp", kp), ("ki", ki), ("ko", ko), ("ka", ka)):
             setattr(self, name, np.broadcast_to(np.asarray(value, dtype=np.int64), (self.batch,)).copy())
