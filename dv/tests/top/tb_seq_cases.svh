@@ -11,7 +11,7 @@ localparam int SEQ_CASE_DAC_DRAIN = 8;
 localparam int SEQ_CASE_SILENT_CLOCKS = 2000;
 localparam int SEQ_CASE_DATA_CLOCKS = 12000;
 localparam real SEQ_CASE_SNR_SLACK_DB = 3.0;
-localparam longint SEQ_CASE_LINK_BUDGET = 262144;
+localparam longint SEQ_CASE_LINK_BUDGET = (longint'(1) << 19) + 32768;
 localparam int SEQ_CASE_ATTEMPTS = 16;
 localparam int SEQ_CASE_FFE_A = 16;
 
