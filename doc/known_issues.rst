@@ -207,6 +207,11 @@ Failing tests
        diagnostic. The sequencer stays in state 9 with DIAG_BUSY, pair A
        keeps sending training, and DIAG_CTRL.START answers PSLVERR until the
        diagnostic ends on its own.
+   * - ``top_seq_held_apb_reset`` (long list)
+     - After an APB reset of the master in a link with RETRAIN_HELD, the
+       master's next attempt is held: its quiet state does not clear the
+       timing loop and its W1 measures no echo, although the reset has
+       cleared every bank valid bit.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
