@@ -206,6 +206,17 @@ Failing tests
        (16 of 16), and the other 200 ppm runs (``long_100m_refl`` and
        ``long_100m_rmax``) ran only on a681ce1, where 11 of 11 linked and five
        ``long_100m_rmax`` runs did not run.
+   * - ``top_seq_held_apb_reset`` (long list)
+     - After an APB reset of the master in a link with RETRAIN_HELD
+       (``short_5m``, register reset values), the master's next attempt is a
+       full training, as *Startup sequencer*, Retrain and held state
+       requires. That attempt ends on the master's W2 timeout (reason 3)
+       against the slave, whose own attempt is held. The second full attempt
+       links with no symbol error in 96,000 symbols each way, but master pair A
+       reads 38.2 dB against 42.9 dB in the first link, more than the test's
+       limit of 3 dB below it. The run was made on the sequencer mend before
+       the offset-loop bound and the reset walk of the phase codes. Why a full
+       master fails its first attempt against a held slave was not traced.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
