@@ -348,7 +348,9 @@ Targets
      - Figure and reason
    * - Build G area at most 3.5 mm^2
      - missed, fourth attempt
-     - ``make synth`` gives 4.140 mm^2 for build G (4.098 before the two
+     - ``make synth`` gives 4.145 mm^2 for build G (4.140 before the offset-loop
+       bound, the reset walk of the phase codes and the acquisition's run gate,
+       4.098 before the two
        cursor presets with the master's scaling in alp_afe_ctl, the MSE
        fraction bits, the signed FFE tilt, the loop clear and the
        held-frequency average, 4.089 before the anchor hold-off of alp_timing
@@ -380,21 +382,23 @@ Targets
        requirements fix.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - met, with a small margin
-     - ``make synth`` reports +0.771 ns over the flop data pins, with 0.3625
+     - missed
+     - ``make synth`` reports -0.109 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
-       path runs from the FFE_INIT.CURSOR register through the FFE's
-       cursor-sign select into the baseline loop of alp_afe_ctl, and alp_timing
-       follows with 0.944 ns. With the FFE tilt's tap indices swapped by the
-       cursor sign that path had -0.804 ns, so the tilt is negated after the
-       tap select. Earlier the detector arithmetic of alp_timing had -0.710 ns
-       with the anchor hold-off's enable ahead of its adders, and -1.810 ns
-       with the tilt taken straight from the FFE taps, so the anchored sum is
-       selected after the adders and alp_ffe registers the tilt. Both resets
-       are timed in one clock, and their worst path has +3.997 ns. Wire delay
-       is not included before placement, so these paths may fail after it. The
-       levers are a register on the cursor sign into the baseline loop and on
-       the anchor's shifted term, each one clock of delay.
+       path starts at a configuration register, passes the sequencer's
+       ``acq_run``, the run gate that the acquisition applies to its offset
+       enables, the common loop's detector sum and loop arithmetic of
+       alp_timing, and ends in the step and walk-count logic of the offset
+       loops. The revision before the run gate and the walk bound had
+       +0.771 ns, with alp_timing at 0.944 ns. alp_seq already selects the
+       offset enables with ``acq_run``, so the acquisition's own run gate is
+       redundant on that path, and handing alp_seq the enables before that
+       gate takes about 0.55 ns off it with no change of behaviour at
+       alp_timing. That was not done. Both resets are timed in one clock,
+       and their worst path has +3.911 ns. Wire delay is not included before
+       placement, so these paths may fail after it. The other levers are a
+       register on the cursor sign into the baseline loop of alp_afe_ctl
+       (+0.771 ns) and on the anchor's shifted term, each one clock of delay.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers
