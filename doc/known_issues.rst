@@ -348,7 +348,7 @@ Targets
      - Figure and reason
    * - Build G area at most 3.5 mm^2
      - missed, fourth attempt
-     - ``make synth`` gives 4.145 mm^2 for build G (4.140 before the offset-loop
+     - ``make synth`` gives 4.144 mm^2 for build G (4.140 before the offset-loop
        bound, the reset walk of the phase codes and the acquisition's run gate,
        4.098 before the two
        cursor presets with the master's scaling in alp_afe_ctl, the MSE
@@ -382,23 +382,20 @@ Targets
        requirements fix.
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
-     - missed
-     - ``make synth`` reports -0.109 ns over the flop data pins, with 0.3625
+     - met, with a small margin
+     - ``make synth`` reports +0.682 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
        path starts at a configuration register, passes the sequencer's
-       ``acq_run``, the run gate that the acquisition applies to its offset
-       enables, the common loop's detector sum and loop arithmetic of
+       ``acq_run``, the common loop's detector sum and loop arithmetic of
        alp_timing, and ends in the step and walk-count logic of the offset
-       loops. The revision before the run gate and the walk bound had
-       +0.771 ns, with alp_timing at 0.944 ns. alp_seq already selects the
-       offset enables with ``acq_run``, so the acquisition's own run gate is
-       redundant on that path, and handing alp_seq the enables before that
-       gate takes about 0.55 ns off it with no change of behaviour at
-       alp_timing. That was not done. Both resets are timed in one clock,
-       and their worst path has +3.911 ns. Wire delay is not included before
-       placement, so these paths may fail after it. The other levers are a
-       register on the cursor sign into the baseline loop of alp_afe_ctl
-       (+0.771 ns) and on the anchor's shifted term, each one clock of delay.
+       loops. With the acquisition's own run gate on its offset enables and
+       common mask in that path it had -0.109 ns, so alp_seq takes both
+       before that gate and selects them with ``acq_run`` alone. alp_afe_ctl
+       follows with +0.771 ns. Both resets are timed in one clock, and their
+       worst path has +4.018 ns. Wire delay is not included before placement,
+       so these paths may fail after it. The levers are a register on the
+       cursor sign into the baseline loop of alp_afe_ctl and on the anchor's
+       shifted term, each one clock of delay.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers

@@ -177,6 +177,8 @@ module alp_seq #(
     wire [`ALP_PAIRS-1:0] acq_cursor_hold;
     wire [`ALP_PAIRS-1:0] acq_offset_run;
     wire [`ALP_PAIRS-1:0] acq_common_mask;
+    wire [`ALP_PAIRS-1:0] unused_acq_offset_run;
+    wire [`ALP_PAIRS-1:0] unused_acq_common_mask;
     wire                  acq_lead_live;
     wire [`ALP_PAIRS-1:0] acq_active;
     wire [`ALP_PAIRS-1:0] acq_passed;
@@ -449,40 +451,42 @@ module alp_seq #(
     alp_seq_acq #(
         .BUILD_T(BUILD_T)
     ) u_acq (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .cfg_check_log2  (cfg_acq_log2),
-        .cfg_zero_band   (cfg_acq_zero_band),
-        .cfg_retries     (cfg_acq_retries),
-        .cfg_dd_windows  (cfg_acq_dd_windows),
-        .cfg_check_thresh(cfg_acq_check),
-        .zero_upper      (acq_mode_100tx),
-        .used_pairs      (acq_used_pairs),
-        .lead_pair       (lead_pair),
-        .run             (acq_running),
-        .all_pairs       (acq_master),
-        .held            (held_attempt),
-        .freeze          (acq_freeze),
-        .code_walking    (tim_code_walking),
-        .level_far       (level_far),
-        .dec_sym         (dec_sym),
-        .eq_err          (eq_err),
-        .pair_adapt      (acq_adapt),
-        .pair_clear      (acq_clear),
-        .canc_clear      (acq_canc_clear),
-        .cursor_hold     (acq_cursor_hold),
-        .pair_start      (tim_pair_start),
-        .pair_retry      (tim_pair_retry),
-        .offset_run      (acq_offset_run),
-        .common_mask     (acq_common_mask),
-        .lead_live       (acq_lead_live),
-        .active          (acq_active),
-        .passed          (acq_passed),
-        .clear_fresh     (acq_clear_fresh),
-        .preset_far      (preset_far),
-        .done            (acq_done),
-        .failed          (acq_failed),
-        .retries         (acq_retries)
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .cfg_check_log2     (cfg_acq_log2),
+        .cfg_zero_band      (cfg_acq_zero_band),
+        .cfg_retries        (cfg_acq_retries),
+        .cfg_dd_windows     (cfg_acq_dd_windows),
+        .cfg_check_thresh   (cfg_acq_check),
+        .zero_upper         (acq_mode_100tx),
+        .used_pairs         (acq_used_pairs),
+        .lead_pair          (lead_pair),
+        .run                (acq_running),
+        .all_pairs          (acq_master),
+        .held               (held_attempt),
+        .freeze             (acq_freeze),
+        .code_walking       (tim_code_walking),
+        .level_far          (level_far),
+        .dec_sym            (dec_sym),
+        .eq_err             (eq_err),
+        .pair_adapt         (acq_adapt),
+        .pair_clear         (acq_clear),
+        .canc_clear         (acq_canc_clear),
+        .cursor_hold        (acq_cursor_hold),
+        .pair_start         (tim_pair_start),
+        .pair_retry         (tim_pair_retry),
+        .offset_run         (unused_acq_offset_run),
+        .common_mask        (unused_acq_common_mask),
+        .offset_run_ungated (acq_offset_run),
+        .common_mask_ungated(acq_common_mask),
+        .lead_live          (acq_lead_live),
+        .active             (acq_active),
+        .passed             (acq_passed),
+        .clear_fresh        (acq_clear_fresh),
+        .preset_far         (preset_far),
+        .done               (acq_done),
+        .failed             (acq_failed),
+        .retries            (acq_retries)
     );
 
     // Send PCS data ahead of the link in 100BASE-TX mode. The master sends from the end of its quiet time,

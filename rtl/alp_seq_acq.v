@@ -31,6 +31,8 @@ module alp_seq_acq #(
     output wire [               `ALP_PAIRS-1:0] pair_retry,
     output wire [               `ALP_PAIRS-1:0] offset_run,
     output wire [               `ALP_PAIRS-1:0] common_mask,
+    output wire [               `ALP_PAIRS-1:0] offset_run_ungated,
+    output wire [               `ALP_PAIRS-1:0] common_mask_ungated,
     output wire                                 lead_live,
     output wire [               `ALP_PAIRS-1:0] active,
     output wire [               `ALP_PAIRS-1:0] passed,
@@ -358,6 +360,8 @@ module alp_seq_acq #(
     wire [NP-1:0] clearing;
     wire [NP-1:0] training;
     wire [NP-1:0] clear_held;
+    wire [NP-1:0] train_held;
+    wire [NP-1:0] pass_held;
 
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_control
@@ -365,9 +369,11 @@ module alp_seq_acq #(
 
             assign pair_state    = pair_state_reg[p*2+:2];
             assign clear_held[p] = pair_state == PS_CLEAR;
+            assign train_held[p] = pair_state == PS_TRAIN;
+            assign pass_held[p]  = pair_state == PS_PASS;
             assign clearing[p]   = run && clear_held[p];
-            assign training[p]   = run && pair_state == PS_TRAIN;
-            assign passed[p]     = run && pair_state == PS_PASS;
+            assign training[p]   = run && train_held[p];
+            assign passed[p]     = run && pass_held[p];
         end
     endgenerate
 
@@ -384,6 +390,11 @@ module alp_seq_acq #(
     // start clock was formed before alp_timing took the pair's anchor reference
     assign common_mask = all_pairs ? passed : (passed | (lead_pair & training & ~start_reg));
     assign lead_live   = !all_pairs && ((common_mask & lead_pair) != {NP{1'b0}});
+
+    // Give the loop controls without the run gate as well. The sequencer selects them with its own run,
+    // which keeps the gate off the path through the timing loop.
+    assign offset_run_ungated  = freeze ? {NP{1'b0}} : (train_held & cleared_reg & offset_pairs);
+    assign common_mask_ungated = all_pairs ? pass_held : (pass_held | (lead_pair & train_held & ~start_reg));
     assign active      = clearing | training;
     assign done        = run && ((passed | ~used_pairs) == {NP{1'b1}});
     assign failed      = failed_reg;
