@@ -17,11 +17,13 @@ Failing tests
    * - Test
      - Reason
    * - ``top_snr_long_100m_p200``
-     - This test was not run with the walk bound of the offset loops. A
-       bound of half a symbol on the code's distance from its start code gave
-       37.4, 26.6, 37.0 and 39.6 dB at the master and 37.8, 36.2, 37.7 and
-       38.0 dB at the slave (*Weaknesses*). The rest of this entry gives the
-       revisions before any bound.
+     - With the walk bound of the offset loops the clean-clone ``.ci/run``
+       gives 38.1, 38.4, 36.6 and 39.8 dB at the master and 37.8, 36.2, 37.7
+       and 38.0 dB at the slave, so master pairs B and C and slave pairs B
+       and D are 1.1 to 3.4 dB below the twin's file. A bound of half a
+       symbol on the code's distance from its start code gave 37.4, 26.6,
+       37.0 and 39.6 dB at the master (*Weaknesses*). The rest of this entry
+       gives the revisions before any bound.
        With the master's preset scaled by its AGC ratio the clean-clone
        ``.ci/run`` of this revision gives 38.1, 38.1, 36.6 and 39.8 dB at the
        master and 37.8, 36.2, 37.7 and 38.0 dB at the slave, so master pairs B

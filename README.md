@@ -157,7 +157,7 @@ not fit beside this round's work.
 | Back-to-back link-up from the register reset values (no FFE_INIT write) with the channel-following preset, +200 and -200 ppm, slave free-running from a seeded phase | at most 2^20 symbols, zero symbol errors | `long_100m` 798,466 and 798,468 symbols, master slicer SNR 36.9 to 39.2 and 37.9 to 39.3 dB, slave 36.6 to 37.9 and 36.3 to 38.7 dB; `short_5m` 798,722 and 797,954 symbols, master 39.9 to 41.1 and 33.0 to 36.7 dB, slave 32.1 to 40.1 and 34.9 to 39.6 dB; all in the first attempt with 0 symbol errors, met | `make test-long` (`top_b2b_reset_values_long_100m_p200`, `_m200`, `top_b2b_reset_values_short_5m_p200`, `_m200`) | this change |
 | Back-to-back link-up on `long_100m_refl` at 0 ppm with the slave at each pair's best phase (the earlier start without a per-pair check) | at most 2^20 symbols | no link: the slave restarts at the end of its W3, missed. The 200 ppm and 0 ppm sweep runs of this channel link (rows above) | `make test-long` (`top_b2b_long_100m_refl`) | earlier, not rerun |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | 92.4% of line points and 97.2% of branch points, every cover point reached | `make coverage` | earlier, not rerun |
-| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | every unit output value (7.2 million per end in the front group and 14.4 million in the DFE group alone) and 64 captured bank groups per group match, and so do the timing unit's outputs, the FFE tilt in 450,496 clocks, the acquisition decisions and the cursor presets with the master's scaling in all 450,582 clocks per end; with the first bound of the offset loops (half a symbol from the start code) the same counts per group match and the timing outputs match in 450,578 clocks per end (the test's command alone); not rerun with the present walk count | `make test` (`replay_b2b_long_100m`) | rerun, and this change |
+| Bit-exact replay of the `long_100m` link run through the reference model, both ends, every clock | every logged value | every unit output value (7.2 million per end in the front group and 14.4 million in the DFE group alone) and 64 captured bank groups per group match, and so do the timing unit's outputs, the FFE tilt in 450,496 clocks, the acquisition decisions and the cursor presets with the master's scaling in all 450,582 clocks per end; rerun on the revision with the walk bound of the offset loops, the reset walk of the phase codes and the sequencer changes, where it passes | `make test` (`replay_b2b_long_100m`) | this revision, before the last change of the acquisition outputs to alp_seq |
 | The same for the `long_100m` run at +200 ppm with the slave free-running from the phase of seed 18, which does not link | every logged value | 35.7 million unit output values and 540 captured bank groups per end match, and so do the timing unit's outputs and the AFE phase codes in all 557,403 and 557,548 clocks of master and slave, through 22 acquisition checks that agree with the model (the slave's pair A fails six times on error power, 73,136 to 92,006 against 26,624, with five retries and one restart, and passes in both attempts), 4.6 and 6.2 million gear exponents and 15 gear times | `make test-long` (`replay_b2b_long_100m_p200`), replayed with `replay_top.py --jobs 10` on the log of its run | rerun |
 | The same for the `short_5m` link run | every logged value | 28.8 million values and 436 bank groups per end match | `make test-long` (`replay_b2b_short_5m`) | earlier, not rerun |
 | First link-up attempts with seeds 8 to 16 on the three channels and the r_max case | every attempt links | 3 of 9 link; four stop when the slave restarts at the end of its W3 (traced once to a slave pair that did not acquire in W1), and the runs that reached the ready state (seeds 14 to 16) had one or two pairs that never acquired in the master's W2 or the slave's W1 start, found there by the deskew marker timeout and, since the ready state checks far energy, by the loss of energy | `make test-long` (`top_b2b_*`) | earlier, not rerun |
@@ -174,7 +174,7 @@ not fit beside this round's work.
 | Near-end digital loopback, both builds and 100BASE-TX mode | every symbol back | valid one clock after the forced link entry, latency 13 clocks as specified, 0 symbol errors after settling over 262,152 symbols in gigabit mode on both builds and 65,538 symbols in 100BASE-TX mode, met | `make test` (`tb_loopback`, `tb_loopback_t`, `tb_loopback_100tx`) | rerun |
 | Every interrupt source raised, masked and cleared, both builds | as specified | as specified on both builds, with no bound checker firing. CLIP comes from a manual PGA code of 31 set in idle after the cable diagnostic, in force in the clock after its write (12,006 and 12,004 clipped samples), met | `make test` (`top_irq_sources`, `top_irq_sources_t`) | rerun |
 | Formal proofs: DFE equivalence, deskew FIFO, timing code step, snapshot consistency (8-induction), sequencer progress (PDR) | proved | all five proved, and the snapshot and sequencer proofs fail on their planted faults. The sequencer proof and its planted faults were rerun with the present harness, which drives every input, in 299 to 549 s at load averages of 21 to 37 (see the test times) | the five scripts of `make formal` through the runner (`formal_snapshot`, `formal_seq_progress`, `timing_formal_step`, `eq_dfe_formal`, `deskew_formal_fifo`), and `formal_*_fault` | rerun |
-| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at +200 ppm, slave free-running from the phase of seed 18: 38.1 38.1 36.6 39.8 / 37.8 36.2 37.7 38.0 dB against the twin's 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB, so master pairs B and C and slave pairs B and D are 1.4 to 3.4 dB below, missed (not rerun with the walk bound of the offset loops; 34.2 36.8 37.0 37.6 / 37.8 36.2 37.8 37.9 dB before the master's preset was scaled by its AGC ratio). At 0 ppm (`top_b2b_long_100m`, slave at the best phase): 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 1.2 to 2.6 dB below on five pairs, missed (35.5 37.5 37.0 37.9 on the master before). The twin's figures are of its own runs with the single preset of its earlier revision (`dv/tests/cases/long_100m/twin_snr_p200.txt`), not rerun with the preset rule | `make test` (`top_snr_long_100m_p200`, `top_b2b_long_100m`) | rerun |
+| Slicer SNR of the RTL in link, master / slave pairs A to D, against the twin | within 1 dB of the twin | `long_100m` at +200 ppm, slave free-running from the phase of seed 18: 38.1 38.4 36.6 39.8 / 37.8 36.2 37.7 38.0 dB against the twin's 38.1 39.5 40.0 38.4 / 33.2 37.7 38.1 39.8 dB, so master pairs B and C and slave pairs B and D are 1.1 to 3.4 dB below, missed (with the walk bound of the offset loops, 38.1 before it on master pair B; 34.2 36.8 37.0 37.6 / 37.8 36.2 37.8 37.9 dB before the master's preset was scaled by its AGC ratio). At 0 ppm (`top_b2b_long_100m`, slave at the best phase): 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB against 40.1 38.5 41.1 40.0 / 39.5 38.8 40.9 28.4 dB, 1.2 to 2.6 dB below on five pairs, missed (35.5 37.5 37.0 37.9 on the master before). The twin's figures are of its own runs with the single preset of its earlier revision (`dv/tests/cases/long_100m/twin_snr_p200.txt`), not rerun with the preset rule | `make test` (`top_snr_long_100m_p200`, `top_b2b_long_100m`) | rerun |
 
 The known-issues page (`doc/known_issues.rst`) lists every failing test, the
 missed targets with their best figures and the levers that remain.
