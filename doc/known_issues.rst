@@ -1094,6 +1094,29 @@ Weaknesses
   page recommends for this mode, sends MLT-3 at about half the standard's
   amplitude with a post-cursor of one third, and a build T slave facing it
   does not acquire on ``tx100_100m``.
+* A 100BASE-TX link sets the held state, and a change of CTRL.MODE_100TX
+  does not end it. A later gigabit attempt with CTRL.RETRAIN_HELD set is then
+  held, with equalizers trained in 100BASE-TX mode and canceller banks that
+  the 100BASE-TX quiet state did not clear, whose valid bits can remain from
+  an older gigabit training. Found by reading the sequencer, not tested.
+* CTRL.RESTART during the quiet state's own bank clear starts that clear
+  again. If the new attempt is held, it clears only the banks whose valid bit
+  is low, so banks that the cut clear had begun can stay partly cleared with
+  their valid bit set. In a held 100BASE-TX attempt the acquisition can also
+  issue canceller clears to banks whose clocks are gated. Found by reading
+  the sequencer, not tested.
+* A preload whose setup phase is at quiet entry + 9, the bound that
+  *Interface and registers*, Preload gives, was accepted even on the
+  revision that reached idle one clock later, so the coefficient control
+  reads the sequencer's idle a clock later than that bound suggests. Seen in
+  ``tb_seq_link_off_in_clear`` runs, not traced.
+* The slave's pair A anchor takes the cursor preset's tilt as its reference,
+  which a trained FFE may not reach at any code, the fault that the walk
+  bound mends for the offset loops. On ``rc_frac_delay`` at 0 ppm code A
+  ended 3,336 steps (about 26 symbols) from where it started, counted
+  without the wrap, and slave pair A reads only 24 to 25 dB in the +200 ppm
+  link. It is the likely cause of ``top_robust_frac_delay_p0`` and ``_m200``,
+  and was not tested further.
 * A reset of both domains sets the phase codes to 0 at once, so in slave role
   it can change one clock by up to a quarter period. The interface therefore
   asks for at least three clocks of such a reset, so that the changed clock
