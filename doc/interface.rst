@@ -898,7 +898,9 @@ DONE set.
 A preload is only accepted while the sequencer is idle, that is with
 CTRL.LINK_EN clear and the sequencer back in its idle state. A sequencer that
 is clearing its banks when you clear LINK_EN finishes the clear first and
-reaches idle at most 9 clocks after it entered the quiet state. A clear of the
+reaches idle at most 9 clocks after it entered the quiet state. A
+CTRL.RESTART in the quiet state enters it anew, because it can start a new
+clear (*Startup sequencer*, Coefficient clearing). A clear of the
 equalizer acquisition runs to its fourth clock first, so the sequencer reaches
 idle at most 4 clocks after such a clear began. Otherwise the
 command completes with an error and changes nothing. If the sequencer leaves
@@ -1074,6 +1076,9 @@ Requests that meet
    * - Restart
      - CTRL.RESTART is a one-clock pulse to the sequencer, which acts on its
        rising edge as *Startup sequencer*, Restarts, gives. It has no effect
-       while ``core_rst_n`` is low.
+       while ``core_rst_n`` is low. A restart during a bank clear of the
+       quiet state never cuts that clear, and the next attempt still gets the
+       clear that its type requires (*Startup sequencer*, Coefficient
+       clearing).
 
 .. include:: formats.rst

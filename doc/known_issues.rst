@@ -1099,12 +1099,16 @@ Weaknesses
   held, with equalizers trained in 100BASE-TX mode and canceller banks that
   the 100BASE-TX quiet state did not clear, whose valid bits can remain from
   an older gigabit training. Found by reading the sequencer, not tested.
-* CTRL.RESTART during the quiet state's own bank clear starts that clear
-  again. If the new attempt is held, it clears only the banks whose valid bit
-  is low, so banks that the cut clear had begun can stay partly cleared with
-  their valid bit set. In a held 100BASE-TX attempt the acquisition can also
-  issue canceller clears to banks whose clocks are gated. Found by reading
-  the sequencer, not tested.
+* A write of CTRL.MODE_100TX with LINK_EN set changes the banks of a running
+  quiet-state clear from the first clock that holds the new value, because
+  the quiet state leaves the canceller banks out in 100BASE-TX mode. Setting
+  the mode cuts the canceller clears, and each cut bank keeps its valid bit.
+  Clearing it starts canceller clears that can be shorter than four clocks
+  and are still reported. Found by reasoning, not tested.
+* In a held 100BASE-TX attempt the acquisition can issue canceller clears to
+  banks whose clocks are gated, because it clears a pair's canceller banks
+  with the pair in every held attempt. Found by reading the sequencer, not
+  tested.
 * A preload whose setup phase is at quiet entry + 9, the bound that
   *Interface and registers*, Preload gives, was accepted even on the
   revision that reached idle one clock later, so the coefficient control

@@ -156,6 +156,7 @@ module alp_seq #(
     wire                  step_expired;
     wire                  w3_wait_over;
     wire                  clear_done;
+    wire                  clear_keep;
     wire [3:0]            clear_count;
     wire [`ALP_GEAR_W-1:0] gear_count;
     wire                  flag_seen;
@@ -285,6 +286,7 @@ module alp_seq #(
         .step_enter     (step_enter),
         .short_mode     (short_mode),
         .gears_run      (gears_step),
+        .clear_keep     (clear_keep),
         .frame_tick     (frame_tick),
         .win_expired    (win_expired),
         .win_started    (win_started),
@@ -333,12 +335,11 @@ module alp_seq #(
         .marker_lost     (marker_lost)
     );
 
-    // Leave the banks of an acquisition clear that a restart cut in its first three clocks to the quiet
-    // state's clear, also in a held attempt
+    // Leave the banks of a clear that a restart hands over to the quiet state's clear, also in a held attempt
     wire [`ALP_FILTERS-1:0] out_bank_valid;
-    wire [`ALP_FILTERS-1:0] acq_cut_banks;
+    wire [`ALP_FILTERS-1:0] handed_banks;
 
-    assign out_bank_valid = bank_valid & ~acq_cut_banks;
+    assign out_bank_valid = bank_valid & ~handed_banks;
 
     // Window outputs
     alp_seq_out u_out (
@@ -398,8 +399,8 @@ module alp_seq #(
     reg                   acq_master_reg;
     reg                   acq_mode_100tx_reg;
     reg  [1:0]            acq_rx_pair_reg;
-    reg  [`ALP_PAIRS-1:0] acq_cut_pairs_reg;
-    reg  [`ALP_PAIRS-1:0] acq_cut_canc_reg;
+    reg  [`ALP_PAIRS-1:0] handed_pairs_reg;
+    reg  [`ALP_PAIRS-1:0] handed_canc_reg;
     wire                  acq_master;
     wire                  acq_mode_100tx;
     wire [1:0]            acq_rx_pair;
@@ -437,14 +438,22 @@ module alp_seq #(
         end
     end
 
-    // Note the banks of a clear that a restart cuts, and keep them through a restart of the quiet state
+    // Let a restart in the quiet state of a cleared attempt keep the running clear, which already takes every
+    // bank. Any other restart there starts the clear of the next attempt.
+    assign clear_keep = (state_reg == `ALP_SEQ_QUIET) && !held_attempt && !clear_done;
+
+    // Hand the banks of an acquisition clear that a restart cuts, or every bank of a kept clear, to the quiet
+    // state's clear
     always @(posedge clk) begin
         if (!rst_n) begin
-            acq_cut_pairs_reg <= {`ALP_PAIRS{1'b0}};
-            acq_cut_canc_reg  <= {`ALP_PAIRS{1'b0}};
+            handed_pairs_reg <= {`ALP_PAIRS{1'b0}};
+            handed_canc_reg  <= {`ALP_PAIRS{1'b0}};
         end else if (enter_quiet && state_reg != `ALP_SEQ_QUIET) begin
-            acq_cut_pairs_reg <= acq_clear & acq_clear_fresh;
-            acq_cut_canc_reg  <= acq_canc_clear & acq_clear_fresh;
+            handed_pairs_reg <= acq_clear & acq_clear_fresh;
+            handed_canc_reg  <= acq_canc_clear & acq_clear_fresh;
+        end else if (enter_quiet) begin
+            handed_pairs_reg <= {`ALP_PAIRS{clear_keep}};
+            handed_canc_reg  <= {`ALP_PAIRS{clear_keep}};
         end
     end
 
@@ -503,18 +512,18 @@ module alp_seq #(
     // Hand the equalizers of each pair to the acquisition while it runs
     wire [`ALP_FILTERS-1:0] acq_clear_banks;
     wire [3*`ALP_PAIRS-1:0] acq_next_clear;
-    wire [3*`ALP_PAIRS-1:0] acq_cut_next;
+    wire [3*`ALP_PAIRS-1:0] handed_next;
 
     genvar p;
     generate
         for (p = 0; p < `ALP_PAIRS; p = p + 1) begin : g_next_clear
             assign acq_next_clear[3*p+:3] = {3{acq_canc_clear[p]}};
-            assign acq_cut_next[3*p+:3]   = {3{acq_cut_canc_reg[p]}};
+            assign handed_next[3*p+:3]    = {3{handed_canc_reg[p]}};
         end
     endgenerate
 
     assign acq_clear_banks = {acq_clear, acq_clear, acq_next_clear, acq_canc_clear};
-    assign acq_cut_banks   = {acq_cut_pairs_reg, acq_cut_pairs_reg, acq_cut_next, acq_cut_canc_reg};
+    assign handed_banks    = {handed_pairs_reg, handed_pairs_reg, handed_next, handed_canc_reg};
     assign ffe_adapt       = acq_run ? acq_adapt : out_ffe_adapt;
     assign dfe_adapt       = acq_run ? acq_adapt : out_dfe_adapt;
     assign coef_clear      = out_coef_clear | acq_clear_banks;

@@ -26,6 +26,7 @@ module alp_seq_timer (
     input  wire                                   step_enter,
     input  wire                                   short_mode,
     input  wire                                   gears_run,
+    input  wire                                   clear_keep,
     output wire                                   frame_tick,
     output wire                                   win_expired,
     output wire                                   win_started,
@@ -194,10 +195,11 @@ module alp_seq_timer (
                 step_count_reg <= step_count_reg + 1'b1;
             end
 
-            // Clear the banks at the quiet and diagnostic entries. The count stops one past the clock of the
-            // report, so that the report lasts one clock and clear_done stays high after it.
-            if ((state_next != state || (state == ST_DIAG && step == STEP_SNAP && window_enter)) &&
-                (state_next == ST_QUIET || state_next == ST_DIAG)) begin
+            // Clear the banks at the quiet and diagnostic entries and at a restart in the quiet state that does
+            // not keep the running clear. The count stops one past the clock of the report, so that the report
+            // lasts one clock and clear_done stays high after it.
+            if ((window_enter && state_next == ST_QUIET && !clear_keep) ||
+                (state_next == ST_DIAG && (state != ST_DIAG || (step == STEP_SNAP && window_enter)))) begin
                 clear_count_reg <= 4'd0;
             end else if (clear_count_reg <= CLEAR_DONE) begin
                 clear_count_reg <= clear_count_reg + 1'b1;

@@ -578,6 +578,17 @@ state does not clear the canceller banks, because their clocks are gated. The
 clears of the cable diagnostic take every bank whatever the mode, so setting
 ``cfg_mode_100tx`` during such a clear never cuts it short.
 
+A restart in the quiet state follows the same rules. When the attempt that
+restarts is not held and its clear has not reached the clock of its
+``bank_cleared`` pulse, the clear runs on with the banks it began with and
+reports at its usual time, also when the next attempt is held, and the next
+attempt clears nothing more. Every other restart in the quiet state starts
+the clear of the next attempt. A held attempt that restarts is always
+followed by one that is not held (*Retrain and held state*), so its clear
+takes every bank, and a bank that the held attempt had begun to clear is
+cleared without a gap for more than 8 clocks before its pulse. The 9 clocks
+to idle count from the last quiet entry, and a restart is such an entry.
+
 An acquisition clear lasts at least one check window, and its first four
 clocks write every group of the pair's banks once. If ``cfg_link_en`` is
 cleared in its first three clocks, the sequencer keeps the run step and the
@@ -1009,6 +1020,18 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        acquisition clear: the held quiet state clears the FFE and DFE banks of
        a clear in its first three clocks, continuing it, and reports them,
        and clears no bank after a later restart
+   * - ``seq_quiet_restart_held``
+     - with ``cfg_held_valid`` set, a restart into a loaded attempt in clock
+       2 to 10 of a full attempt's quiet-state clear (its 8 clocks, its
+       report and the clock after it): every bank is cleared exactly 8
+       clocks and reported once before W1, the loaded attempt clears nothing
+       else, loads the held state once and is held in W1
+   * - ``seq_quiet_restart_full``
+     - a restart into a full attempt 100, 300 or 500 clocks into the quiet
+       state of a loaded attempt whose banks are all valid, and 3 clocks into
+       the clear of a loaded attempt with bank 16 invalid: every bank is
+       cleared for at least 8 clocks and reported once before W1, and the
+       attempt is not held
    * - ``seq_acq_role_change``
      - ``cfg_link_en`` cleared in the master's acquisition after every pair
        started: no pair control in idle; and ``cfg_mode_100tx`` cleared,

@@ -899,6 +899,179 @@ module tb_seq;
         end
     endtask
 
+    // Clears of each master bank from the present clock to W1
+    integer bank_reports [0:`ALP_FILTERS-1];
+    integer bank_report_clks [0:`ALP_FILTERS-1];
+    integer bank_cuts [0:`ALP_FILTERS-1];
+
+    // Follow the master's bank clears at negative edges from the present clock to its W1, and write CTRL with
+    // RESTART in clock restart_at of them, counted from 1, with USE_LOADED set to loaded_next
+    task automatic watch_quiet_clears(input string label, input integer restart_at, input reg loaded_next);
+        integer count;
+        integer run [0:`ALP_FILTERS-1];
+        begin
+            for (int i = 0; i < `ALP_FILTERS; i++) begin
+                bank_reports[i]     = 0;
+                bank_report_clks[i] = 0;
+                bank_cuts[i]        = 0;
+                run[i]              = 0;
+            end
+            count = 0;
+            while (u_m.state != S_W1 && count < 10000) begin
+                count = count + 1;
+                for (int i = 0; i < `ALP_FILTERS; i++) begin
+                    if (u_m.bank_cleared[i]) begin
+                        bank_reports[i]     = bank_reports[i] + 1;
+                        bank_report_clks[i] = run[i];
+                    end else if (!u_m.coef_clear[i] && run[i] > 0) begin
+                        bank_cuts[i] = bank_cuts[i] + 1;
+                    end
+                    run[i] = u_m.coef_clear[i] ? run[i] + 1 : 0;
+                end
+                if (count == restart_at) begin
+                    u_m.cfg_use_loaded = loaded_next;
+                    u_m.cfg_restart    = 1'b1;
+                end else begin
+                    u_m.cfg_restart = 1'b0;
+                end
+                @(negedge clk);
+            end
+            u_m.cfg_restart = 1'b0;
+            if (u_m.state != S_W1) fail({label, ": master did not reach W1"});
+        end
+    endtask
+
+    // Check that every bank was cleared once with a report, for exactly 8 clocks or for at least 8
+    task automatic check_quiet_clears(input string label, input bit exact);
+        integer reports;
+        integer cuts;
+        integer shortest;
+        integer longest;
+        integer bad;
+        integer first_bad;
+        begin
+            reports   = 0;
+            cuts      = 0;
+            shortest  = 1000;
+            longest   = 0;
+            bad       = 0;
+            first_bad = -1;
+            for (int i = 0; i < `ALP_FILTERS; i++) begin
+                if (bank_reports[i] != 1 || bank_cuts[i] != 0 || bank_report_clks[i] < 8 ||
+                    (exact && bank_report_clks[i] != 8)) begin
+                    bad = bad + 1;
+                    if (first_bad < 0) first_bad = i;
+                end
+                reports  = reports + bank_reports[i];
+                cuts     = cuts + bank_cuts[i];
+                shortest = (bank_report_clks[i] < shortest) ? bank_report_clks[i] : shortest;
+                longest  = (bank_report_clks[i] > longest) ? bank_report_clks[i] : longest;
+            end
+            $display("[%0d] %s: %0d bank reports, %0d cut clears, %0d to %0d clear clocks before a report", u_m.cycle,
+                     label, reports, cuts, shortest, longest);
+            if (bad != 0) begin
+                fail($sformatf("%s: %0d banks without one whole clear and its report, first bank %0d with %0d %s",
+                               label, bad, first_bad, bank_reports[first_bad],
+                               $sformatf("reports, %0d cut clears", bank_cuts[first_bad])));
+            end
+        end
+    endtask
+
+    // Reset the master alone and enable it with held state marked valid
+    task automatic start_master_held_valid(input reg loaded);
+        begin
+            u_m.cfg_link_en     = 1'b0;
+            u_m.cfg_role_master = 1'b1;
+            u_m.cfg_held_valid  = 1'b1;
+            u_m.cfg_use_loaded  = loaded;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            repeat (3) @(posedge clk);
+            u_m.cfg_link_en = 1'b1;
+        end
+    endtask
+
+    // A restart into a loaded attempt in clock 2 to 10 of a full attempt's quiet-state clear, whose report comes
+    // in clock 9. Clock 2 is the first that a second edge of RESTART can reach. The begun clear must run its
+    // 8 clocks on every bank and report each, and the loaded attempt must clear nothing else.
+    task automatic quiet_restart_held(input integer at_clock);
+        string  label;
+        integer loads;
+        integer count;
+        begin
+            label = $sformatf("loaded restart in quiet clear clock %0d", at_clock);
+            start_master_held_valid(1'b0);
+            wait_state_m(S_W1, 5000);
+            expect_equal({label, ": banks valid after the first quiet state"}, u_m.bank_valid,
+                         {`ALP_FILTERS{1'b1}});
+
+            // Restart into a full attempt, then into a loaded one
+            @(negedge clk);
+            u_m.cfg_restart = 1'b1;
+            @(negedge clk);
+            u_m.cfg_restart = 1'b0;
+            count = 0;
+            while (!(u_m.state == S_QUIET && u_m.coef_clear != 0) && count < 20) begin
+                @(negedge clk);
+                count = count + 1;
+            end
+            expect_equal({label, ": full attempt clears every bank"}, u_m.coef_clear, {`ALP_FILTERS{1'b1}});
+            loads = u_m.held_loads;
+            watch_quiet_clears(label, at_clock, 1'b1);
+            check_quiet_clears(label, 1'b1);
+            expect_equal({label, ": held loads"}, u_m.held_loads - loads, 1);
+            expect_equal({label, ": attempt held in W1"}, u_m.u_seq.held_attempt, 1);
+            expect_equal({label, ": banks valid in W1"}, u_m.bank_valid, {`ALP_FILTERS{1'b1}});
+        end
+    endtask
+
+    task automatic test_quiet_restart_held;
+        begin
+            for (int at_clock = 2; at_clock <= 10; at_clock++) begin
+                quiet_restart_held(at_clock);
+            end
+            u_m.cfg_use_loaded = 1'b0;
+            u_m.cfg_held_valid = 1'b0;
+        end
+    endtask
+
+    // A restart into a full attempt in the quiet state of a loaded attempt, at_clock clocks after its entry:
+    // every bank is cleared and reported before W1. With bank 16 invalid the loaded attempt clears that bank
+    // first, and a restart in that clear continues it.
+    task automatic quiet_restart_full(input integer at_clock, input [`ALP_FILTERS-1:0] valid);
+        string  label;
+        integer loads;
+        reg [`ALP_FILTERS-1:0] invalid;
+        begin
+            label = $sformatf("full restart %0d clocks into a loaded quiet state, banks valid 0x%06h", at_clock,
+                              valid);
+            invalid = ~valid;
+            loads = u_m.held_loads;
+            start_master_held_valid(1'b1);
+            force u_m.bank_valid = valid;
+            @(negedge clk);
+            while (u_m.state != S_QUIET) @(negedge clk);
+            expect_equal({label, ": loaded attempt clears the invalid banks"}, u_m.coef_clear, invalid);
+            watch_quiet_clears(label, at_clock, 1'b0);
+            release u_m.bank_valid;
+            check_quiet_clears(label, 1'b0);
+            expect_equal({label, ": held loads"}, u_m.held_loads - loads, 1);
+            expect_equal({label, ": attempt held in W1"}, u_m.u_seq.held_attempt, 0);
+        end
+    endtask
+
+    task automatic test_quiet_restart_full;
+        begin
+            quiet_restart_full(100, {`ALP_FILTERS{1'b1}});
+            quiet_restart_full(300, {`ALP_FILTERS{1'b1}});
+            quiet_restart_full(500, {`ALP_FILTERS{1'b1}});
+            quiet_restart_full(3, 24'hfeffff);
+            u_m.cfg_use_loaded = 1'b0;
+            u_m.cfg_held_valid = 1'b0;
+        end
+    endtask
+
     // LINK_EN cleared in the master's acquisition after every pair started, and ROLE_MASTER, MODE_100TX or
     // RX_PAIR changed in the clear of a 100BASE-TX slave's receive pair: the pairs keep the values of their
     // start and stop with the run
@@ -1641,6 +1814,8 @@ module tb_seq;
             "acq_link_off":    test_acq_link_off();
             "acq_restart_held": test_acq_restart_held();
             "acq_role_change": test_acq_role_change();
+            "quiet_restart_held": test_quiet_restart_held();
+            "quiet_restart_full": test_quiet_restart_full();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
             "case_slave_acq": test_case_slave_acq();
