@@ -434,6 +434,14 @@ the step (*Startup sequencer*, Equalizer acquisition). A new role or mode that
 moves the acquisition to another window ends it at once, except that a pair's
 clear in its first three clocks still runs to its fourth clock.
 
+A change of CTRL.ROLE_MASTER, CTRL.MODE_100TX or CTRL.RX_PAIR ends the held
+state, also when it is written together with CTRL.LINK_EN, so the next
+training is a full one even with CTRL.RETRAIN_HELD set. Held coefficients and
+codes are valid only in the role, mode and receive pair in which they were
+trained (*Startup sequencer*, Retrain and held state). State that you load
+with CTRL.USE_LOADED is not checked in this way, so you must restore it only
+in the role, mode and receive pair in which you saved it.
+
 In 100BASE-TX mode you should write TX_SHAPE to 0x0000007F (*h* = 127, 0,
 0, 0), so that each MLT-3 level leaves as DAC code 63 or -64 with no tail,
 which is the 1 V of a standard transmitter. The reset value is the

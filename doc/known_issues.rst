@@ -1094,11 +1094,17 @@ Weaknesses
   page recommends for this mode, sends MLT-3 at about half the standard's
   amplitude with a post-cursor of one third, and a build T slave facing it
   does not acquire on ``tx100_100m``.
-* A 100BASE-TX link sets the held state, and a change of CTRL.MODE_100TX
-  does not end it. A later gigabit attempt with CTRL.RETRAIN_HELD set is then
-  held, with equalizers trained in 100BASE-TX mode and canceller banks that
-  the 100BASE-TX quiet state did not clear, whose valid bits can remain from
-  an older gigabit training. Found by reading the sequencer, not tested.
+* A change of CTRL.ROLE_MASTER, CTRL.MODE_100TX or CTRL.RX_PAIR while an
+  attempt runs ends the held state but not the attempt. An attempt that began
+  held goes on with its held banks and codes under the new values until it
+  restarts or links, and the link that it reaches sets the held state again
+  in every case but the one that *Startup sequencer*, Retrain and held state,
+  names. The interface asks for these changes only while CTRL.LINK_EN is
+  clear. Found by reading the sequencer, not tested.
+* A forced link (FORCE.WINDOW 5) sets the held state as a trained link does,
+  although no window trained the banks before it, so a later attempt with
+  CTRL.RETRAIN_HELD set is held on whatever the forced link left. Found by
+  reading the sequencer, not tested.
 * CTRL.RESTART during the quiet state's own bank clear starts that clear
   again. If the new attempt is held, it clears only the banks whose valid bit
   is low, so banks that the cut clear had begun can stay partly cleared with

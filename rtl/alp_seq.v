@@ -190,6 +190,7 @@ module alp_seq #(
     wire [`ALP_FILTERS-1:0] out_coef_clear;
     wire [1:0]            out_tx_mode;
     wire                  fx_early_data;
+    wire                  config_change;
 
     assign tx_train = (out_tx_mode == `ALP_TXM_TRAIN);
 
@@ -232,6 +233,7 @@ module alp_seq #(
         .acq_done         (acq_done),
         .acq_failed       (acq_failed),
         .acq_clear_hold   (acq_clear_hold),
+        .config_change    (config_change),
         .master_path      (master_path),
         .used_pairs       (used_pairs),
         .state            (state_reg),
@@ -436,6 +438,11 @@ module alp_seq #(
             acq_rx_pair_reg    <= acq_rx_pair;
         end
     end
+
+    // Find a change of role, mode or receive pair. The acquisition's copies follow the registers one clock
+    // behind outside its run and keep the run's first values inside it, so any difference is a change.
+    assign config_change = (cfg_role_master != acq_master_reg) || (cfg_mode_100tx != acq_mode_100tx_reg) ||
+                           (cfg_rx_pair != acq_rx_pair_reg);
 
     // Note the banks of a clear that a restart cuts, and keep them through a restart of the quiet state
     always @(posedge clk) begin

@@ -41,6 +41,7 @@ module alp_seq_fsm (
     input  wire                   acq_done,
     input  wire                   acq_failed,
     input  wire                   acq_clear_hold,
+    input  wire                   config_change,
     output wire                   master_path,
     output wire [`ALP_PAIRS-1:0]  used_pairs,
     output wire [4:0]             state,
@@ -186,7 +187,7 @@ module alp_seq_fsm (
     wire attempt_loaded;
 
     assign use_loaded     = cfg_use_loaded && cfg_held_valid && !loaded_stale_reg;
-    assign held_wanted    = use_loaded || (cfg_retrain_held && held_ok_reg);
+    assign held_wanted    = use_loaded || (cfg_retrain_held && held_ok_reg && !config_change);
     assign attempt_held   = held_wanted && !held_failed;
     assign attempt_loaded = use_loaded && !held_failed;
 
@@ -639,8 +640,9 @@ module alp_seq_fsm (
                 loaded_stale_reg <= 1'b0;
             end
 
-            // An APB reset clears every bank valid bit, so the held state ends with it
-            if (!apb_rst_n) begin
+            // End the held state when its banks or its meaning go. An APB reset clears every bank valid bit,
+            // and a new role, mode or receive pair changes what the held codes and banks stand for.
+            if (!apb_rst_n || config_change) begin
                 held_ok_reg <= 1'b0;
             end else if (enter_link) begin
                 held_ok_reg <= 1'b1;

@@ -721,12 +721,30 @@ Retrain and held state
 Held state is the trained coefficients together with the PGA codes, phase codes,
 fine gains and loop frequency that they were trained under. It is valid for a
 held retrain from the link entry until a core reset, an APB reset, a cable
-diagnostic or the quiet entry of an attempt that is not held, because each of
-them clears every bank or its valid bit.
-Software can supply it instead. With ``cfg_use_loaded`` and ``cfg_held_valid``
-set, the quiet state pulses ``held_load``, which loads the held PGA codes, fine
-gains, phase codes and loop frequency from the registers into alp_afe_ctl and
-alp_timing, and the coefficients come from preloaded banks.
+diagnostic, the quiet entry of an attempt that is not held, or a change of
+``cfg_role_master``, ``cfg_mode_100tx`` or ``cfg_rx_pair``. Each of the first
+four clears the banks in use or their valid bits. A change leaves the banks
+valid but alters what they and the codes stand for. In slave role code A
+steers the clock, while in master role every code is an offset. A 100BASE-TX
+link trains only the equalizers of its receive pair, so the other pairs'
+equalizers and the canceller banks hold what an older training left. A held
+attempt therefore runs only on state that a link in its own role, mode and
+receive pair left.
+
+A change counts in any clock, also while the link is enabled. An attempt that
+is under way stays held or full as it began, and the link that it reaches sets
+the held state again. The exception is a 100BASE-TX link whose acquisition
+began with other values than those of its link entry, which leaves the held
+state ended. You should make these changes only while ``cfg_link_en`` is low
+(*Interface and registers*, Control and transmit).
+
+Software can supply held state instead. With ``cfg_use_loaded`` and
+``cfg_held_valid`` set, the quiet state pulses ``held_load``, which loads the
+held PGA codes, fine gains, phase codes and loop frequency from the registers
+into alp_afe_ctl and alp_timing, and the coefficients come from preloaded
+banks. No change of role, mode or receive pair ends loaded state, because the
+sequencer cannot know where software took it from. You must load state that a
+link in the role, mode and receive pair of the attempt left.
 
 An attempt is held when it starts from loaded state, or when
 ``cfg_retrain_held`` is set and the held state is valid. A held attempt clears
@@ -1063,6 +1081,24 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        in link: the master's next attempt is not held, clears every bank,
        measures, runs its offset loops, sends no acknowledgement and keeps the
        full W3
+   * - ``seq_held_mode_change``
+     - both ends link in 100BASE-TX mode with ``cfg_retrain_held``, leave the
+       link and the mode together and wait in idle with only the equalizer
+       banks valid, then start a gigabit attempt with ``cfg_retrain_held``:
+       each end's attempt is not held, clears every bank, measures, runs its
+       offset loops, sends no short flag and keeps the full W3, and both ends
+       link
+   * - ``seq_held_role_change``
+     - after a gigabit link with ``cfg_retrain_held``, both ends go idle and
+       swap roles in the clock that sets ``cfg_link_en`` again: both attempts
+       are not held, clear every bank and measure, the new master keeps the
+       full W3, no short flag is sent, and both ends link
+   * - ``seq_held_rx_pair_change``
+     - after a 100BASE-TX link on pair B with ``cfg_retrain_held``, a software
+       restart gives a held attempt at both ends that clears and measures
+       nothing. ``cfg_rx_pair`` set to pair C in link and a second restart give
+       a full attempt at both ends that clears the eight equalizer banks, and
+       both ends link
    * - ``seq_force``, ``seq_diag``, ``seq_mode100``
      - force mode (with the holds of a forced W3), the cable diagnostic (two
        passes, each with a clear, at least 80 clocks of silence before its
@@ -1163,7 +1199,10 @@ clear, PCS data only in the link and only after a clock with ``tx_eot_flag``,
 state, ``dc_hold`` only with canceller adaptation and ``rx_far_silent``, no
 equalizer adaptation while ``rx_far_silent`` is high, ``gain_hold`` whenever
 ``dc_hold`` is high and falling only into the quiet or idle state, and a reason
-that changes only with ``ev_restart`` or to ``ALP_RSN_NONE`` by a reset. It also
+that changes only with ``ev_restart`` or to ``ALP_RSN_NONE`` by a reset. An
+attempt that is held but not loaded may start only when ``cfg_role_master``,
+``cfg_mode_100tx`` and ``cfg_rx_pair`` have not changed since the last link
+entry. It also
 bounds every state except idle by its timer: a state may last at most
 16 *n* + 2 clocks from its entry or from the last restart, where *n* is the
 window limit above in the present clock (the quiet time plus one unit, the

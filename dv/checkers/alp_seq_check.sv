@@ -8,6 +8,7 @@ module alp_seq_check (
     input wire                       rst_n,
     input wire                       cfg_role_master,
     input wire                       cfg_mode_100tx,
+    input wire [1:0]                 cfg_rx_pair,
     input wire                       cfg_force_en,
     input wire [`ALP_TIMER_W-1:0]    cfg_t_quiet,
     input wire [`ALP_TIMER_W-1:0]    cfg_t_w1,
@@ -35,6 +36,7 @@ module alp_seq_check (
     input wire                       agc_set,
     input wire                       agc_clear,
     input wire                       held_load,
+    input wire                       held_attempt,
     input wire                       tim_loop_run,
     input wire                       tim_loop_hold,
     input wire                       dsk_start,
@@ -212,6 +214,27 @@ module alp_seq_check (
                                                             state_clks <= write_bound)
         else $error("alp_seq_check: state %0d ran past its timer", state);
 
+    // Allow a held attempt that is not loaded only with the role, mode and receive pair unchanged since the
+    // last link entry
+    reg [3:0] config_last_reg;
+    reg       config_linked_reg;
+    wire      quiet_entry;
+
+    assign quiet_entry = state == ST_QUIET && (last_state_reg != ST_QUIET || ev_restart);
+
+    always @(posedge clk) begin
+        config_last_reg <= {cfg_role_master, cfg_mode_100tx, cfg_rx_pair};
+        if (!rst_n || {cfg_role_master, cfg_mode_100tx, cfg_rx_pair} != config_last_reg) begin
+            config_linked_reg <= 1'b0;
+        end else if (state == ST_LINK && last_state_reg != ST_LINK) begin
+            config_linked_reg <= 1'b1;
+        end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     quiet_entry && held_attempt && !held_load |-> config_linked_reg)
+        else $error("alp_seq_check: held attempt after a change of role, mode or receive pair");
+
     // Change the reason only with a restart, or to none by a reset
     assert property (@(posedge clk) disable iff (!rst_n)
                      $changed(reason) |-> ev_restart || (!$past(rst_n) && reason == `ALP_RSN_NONE))
@@ -224,6 +247,7 @@ bind alp_seq alp_seq_check u_alp_seq_check (
     .rst_n           (rst_n),
     .cfg_role_master (cfg_role_master),
     .cfg_mode_100tx  (cfg_mode_100tx),
+    .cfg_rx_pair     (cfg_rx_pair),
     .cfg_force_en    (cfg_force_en),
     .cfg_t_quiet     (cfg_t_quiet),
     .cfg_t_w1        (cfg_t_w1),
@@ -251,6 +275,7 @@ bind alp_seq alp_seq_check u_alp_seq_check (
     .agc_set         (agc_set),
     .agc_clear       (agc_clear),
     .held_load       (held_load),
+    .held_attempt    (held_attempt),
     .tim_loop_run    (tim_loop_run),
     .tim_loop_hold   (tim_loop_hold),
     .dsk_start       (dsk_start),

@@ -1257,6 +1257,166 @@ module tb_seq;
         end
     endtask
 
+    // Leave the link at both ends and wait in idle, as CTRL writes that clear LINK_EN do
+    task automatic idle_both;
+        begin
+            u_m.cfg_link_en = 1'b0;
+            u_s.cfg_link_en = 1'b0;
+            wait_state_m(S_IDLE, 100);
+            wait_state_s(S_IDLE, 100);
+        end
+    endtask
+
+    // Check that an end's attempt after a change runs in full, from its W1 entry on
+    task automatic expect_full_attempt(input string label, input bit held, input integer expected_clears,
+                                       input integer clears);
+        begin
+            expect_equal({label, " attempt held"}, held, 0);
+            expect_equal({label, " banks cleared"}, clears, expected_clears);
+        end
+    endtask
+
+    // A 100BASE-TX link with RETRAIN_HELD, then a gigabit attempt with RETRAIN_HELD, which must run in full
+    task automatic test_held_mode_change;
+        integer m_clears;
+        integer s_clears;
+        integer m_meas;
+        integer s_meas;
+        integer m_offsets;
+        integer s_offsets;
+        begin
+            u_m.cfg_mode_100tx   = 1'b1;
+            u_s.cfg_mode_100tx   = 1'b1;
+            u_m.cfg_rx_pair      = 2'd1;
+            u_s.cfg_rx_pair      = 2'd1;
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(2000);
+
+            // CTRL = ROLE_MASTER at the master and 0 at the slave
+            u_m.cfg_mode_100tx   = 1'b0;
+            u_s.cfg_mode_100tx   = 1'b0;
+            u_m.cfg_retrain_held = 1'b0;
+            u_s.cfg_retrain_held = 1'b0;
+            idle_both();
+            expect_equal("master banks valid after the 100BASE-TX link", u_m.bank_valid, 24'hff0000);
+            expect_equal("slave banks valid after the 100BASE-TX link", u_s.bank_valid, 24'hff0000);
+            repeat (1024) @(posedge clk);
+            m_clears  = u_m.clear_banks;
+            s_clears  = u_s.clear_banks;
+            m_meas    = u_m.meas_clks;
+            s_meas    = u_s.meas_clks;
+            m_offsets = u_m.acq_offset_clks;
+            s_offsets = u_s.acq_offset_clks;
+
+            // CTRL = LINK_EN | RETRAIN_HELD, with ROLE_MASTER at the master
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            u_m.cfg_link_en      = 1'b1;
+            u_s.cfg_link_en      = 1'b1;
+            wait_state_m(S_W1, 5000);
+            expect_full_attempt("master gigabit", u_m.u_seq.held_attempt, m_clears + `ALP_FILTERS, u_m.clear_banks);
+            wait_state_s(S_W1, 20000);
+            expect_full_attempt("slave gigabit", u_s.u_seq.held_attempt, s_clears + `ALP_FILTERS, u_s.clear_banks);
+            wait_both_link(100000);
+            if (u_m.meas_clks <= m_meas || u_s.meas_clks <= s_meas) fail("gigabit attempt did not measure");
+            if (u_m.acq_offset_clks <= m_offsets || u_s.acq_offset_clks <= s_offsets) begin
+                fail("gigabit attempt ran no offset loop");
+            end
+            expect_equal("short flag clocks", u_m.short_flag_clks + u_s.short_flag_clks, 0);
+            expect_equal("master W3 length in units", (u_m.state_length[S_W3] + 15) / 16, u_m.cfg_t_w3);
+            hold_link(8000);
+        end
+    endtask
+
+    // A gigabit link with RETRAIN_HELD, then an attempt with the roles swapped in the write that enables the
+    // link, which must run in full
+    task automatic test_held_role_change;
+        integer m_clears;
+        integer s_clears;
+        integer m_meas;
+        integer s_meas;
+        begin
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(4000);
+            idle_both();
+            repeat (1024) @(posedge clk);
+            m_clears = u_m.clear_banks;
+            s_clears = u_s.clear_banks;
+            m_meas   = u_m.meas_clks;
+            s_meas   = u_s.meas_clks;
+
+            // The former slave leads as master from here on
+            u_m.cfg_role_master = 1'b0;
+            u_s.cfg_role_master = 1'b1;
+            u_m.cfg_link_en     = 1'b1;
+            u_s.cfg_link_en     = 1'b1;
+            wait_state_s(S_W1, 5000);
+            expect_full_attempt("new master", u_s.u_seq.held_attempt, s_clears + `ALP_FILTERS, u_s.clear_banks);
+            wait_state_m(S_W1, 20000);
+            expect_full_attempt("new slave", u_m.u_seq.held_attempt, m_clears + `ALP_FILTERS, u_m.clear_banks);
+            wait_both_link(100000);
+            if (u_m.meas_clks <= m_meas || u_s.meas_clks <= s_meas) fail("attempt in the new roles did not measure");
+            expect_equal("short flag clocks", u_m.short_flag_clks + u_s.short_flag_clks, 0);
+            expect_equal("new master W3 length in units", (u_s.state_length[S_W3] + 15) / 16, u_s.cfg_t_w3);
+            hold_link(8000);
+        end
+    endtask
+
+    // A 100BASE-TX held retrain on the same receive pair keeps its state, and one after a change of RX_PAIR
+    // in link runs in full
+    task automatic test_held_rx_pair_change;
+        integer m_clears;
+        integer s_clears;
+        integer m_meas;
+        integer s_meas;
+        begin
+            u_m.cfg_mode_100tx   = 1'b1;
+            u_s.cfg_mode_100tx   = 1'b1;
+            u_m.cfg_rx_pair      = 2'd1;
+            u_s.cfg_rx_pair      = 2'd1;
+            u_m.cfg_retrain_held = 1'b1;
+            u_s.cfg_retrain_held = 1'b1;
+            start_both();
+            wait_both_link(60000);
+            hold_link(2000);
+
+            // Retrain on the same pair, held
+            m_clears = u_m.clear_banks;
+            s_clears = u_s.clear_banks;
+            m_meas   = u_m.meas_clks;
+            s_meas   = u_s.meas_clks;
+            software_restart_both();
+            wait_state_m(S_W1, 20000);
+            wait_state_s(S_W1, 20000);
+            expect_equal("master retrain on pair B held", u_m.u_seq.held_attempt, 1);
+            expect_equal("slave retrain on pair B held", u_s.u_seq.held_attempt, 1);
+            wait_both_link(60000);
+            expect_equal("held retrain banks cleared", u_m.clear_banks + u_s.clear_banks, m_clears + s_clears);
+            expect_equal("held retrain measurement clocks", u_m.meas_clks + u_s.meas_clks, m_meas + s_meas);
+            hold_link(2000);
+
+            // Move both ends to pair C in link, then retrain
+            u_m.cfg_rx_pair = 2'd2;
+            u_s.cfg_rx_pair = 2'd2;
+            repeat (100) @(posedge clk);
+            m_clears = u_m.clear_banks;
+            s_clears = u_s.clear_banks;
+            software_restart_both();
+            wait_state_m(S_W1, 20000);
+            expect_full_attempt("master on pair C", u_m.u_seq.held_attempt, m_clears + 8, u_m.clear_banks);
+            wait_state_s(S_W1, 20000);
+            expect_full_attempt("slave on pair C", u_s.u_seq.held_attempt, s_clears + 8, u_s.clear_banks);
+            wait_both_link(60000);
+            hold_link(8000);
+        end
+    endtask
+
     // Force mode holds a window
     task automatic test_force;
         begin
@@ -1654,6 +1814,9 @@ module tb_seq;
             "force":           test_force();
             "diag":            test_diag();
             "apb_reset_held":  test_apb_reset_held();
+            "held_mode_change": test_held_mode_change();
+            "held_role_change": test_held_role_change();
+            "held_rx_pair_change": test_held_rx_pair_change();
             "diag_100tx":      test_diag_100tx();
             "apb_reset_diag":  test_apb_reset_diag();
             "mode100":         test_mode100();
