@@ -881,6 +881,42 @@ Runs                                            What they force and check
 ``top_robust_frac_delay_m200``                  the same at -200 ppm
 ==============================================  ==========================================================
 
+Slave code A after lock
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_anchor`` runs of the long list check that the slave's clock, once
+locked, stays with the master's. Both ends keep every register at its reset
+value except FFE_INIT, FFE_PRESET (``+ffe_init=``, ``+ffe_preset=``) and
+MSE_THRESH (``+mse_thresh=``, written to both ends before the link start),
+and the slave runs free from ``+slave_start_grid``. Each run requires the link
+within 2^20 symbols of the master's first training symbol (its first W1
+entry), then passes PCS data both ways with no symbol error over at least
+2^16 symbols each way, and requires both ends still in link at the end.
+
+The run counts the slave's code A on ``afe_phase_code`` without the wrap and
+fails on any step larger than one per clock. The slave is locked from the
+clock in which its ACQ_STATUS.PASSED bit of pair A rises, the last such clock
+after its last W1 entry. From the lock to the end of the run, code A must stay
+within 128 steps (one symbol) of its value at the lock once the steady drift
+of the frequency offset is taken out. That drift is (ppb_slave - ppb_master)
+x 256 / 10^9 steps per clock, upward when the slave's clock is fast, so it is
+0 at 0 ppm and about one symbol in 2,500 clocks at 200 ppm. The run prints
+code A at every W1 entry and at every 32,768 clocks, each attempt's minimum
+and maximum, and at its end the values at the last W1 entry, at the lock,
+the minimum and maximum after the lock and the end value, counted in steps
+from the slave's reset.
+
+==============================================  ==========================================================
+Runs                                            Case and offset
+==============================================  ==========================================================
+``top_anchor_frac_delay_p0``                    ``rc_frac_delay``, 0 ppm, FFE_INIT 0x20F6E, FFE_PRESET
+                                                0x01CD0F6E, MSE_THRESH 0xFFFF
+``top_anchor_frac_delay_p200``                  the same at +200 ppm
+``top_anchor_frac_delay_m200``                  the same at -200 ppm
+``top_anchor_frac_delay_shorter_p0``            ``rc_frac_delay_shorter``, every pair 0.25 symbol shorter
+                                                than on ``rc_frac_delay``, at 0 ppm
+==============================================  ==========================================================
+
 Robustness sweep
 ~~~~~~~~~~~~~~~~
 

@@ -82,6 +82,16 @@ RAISED_COSINE_CASES = {
         near_delay=6.0,
         span=16,
     ),
+    # The same cable with every pair a quarter symbol shorter
+    "rc_frac_delay_shorter": dict(
+        rolloff=0.5,
+        taps=(1.0, 0.35, 0.12, 0.04),
+        delays=(40.376, 40.724, 39.848, 39.840),
+        echo=0.3,
+        next=0.03,
+        near_delay=6.0,
+        span=16,
+    ),
 }
 
 

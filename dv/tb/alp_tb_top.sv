@@ -375,6 +375,7 @@ module alp_tb_top;
   `include "tb_checker_cases.svh"
   `include "tb_acq_cases.svh"
   `include "tb_seq_cases.svh"
+  `include "tb_anchor.svh"
 
   // Select and run one test
   initial begin
@@ -476,6 +477,9 @@ module alp_tb_top;
       "tb_seq_link_off_in_clear": test_seq_link_off_in_clear();
       "tb_seq_diag_apb_reset": test_seq_diag_apb_reset();
       "top_seq_held_apb_reset": test_seq_held_apb_reset();
+      "top_anchor_frac_delay_p0", "top_anchor_frac_delay_p200", "top_anchor_frac_delay_m200",
+          "top_anchor_frac_delay_shorter_p0":
+      test_anchor_link();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
