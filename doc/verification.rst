@@ -26,7 +26,8 @@ File                                      Contents
 ``dv/tb/alp_pcs_checker.sv``              compares one end's received symbols with the other end's line
 ``dv/tb/alp_fx_source.sv``                standard 100BASE-TX transmitter on its own clock
 ``dv/tb/alp_fx_compare.sv``               compares three-level symbols after a correlation search
-``dv/tb/alp_apb_bfm.sv``                  APB tasks: write, read, read with expected data and PSLVERR
+``dv/tb/alp_apb_bfm.sv``                  APB tasks: write, read, read with expected data and PSLVERR,
+                                          two writes of one address with a set gap
 ``dv/checkers/alp_apb_check.sv``          APB protocol rules of both sides, bound to ``alp_top``
 ``dv/checkers/alp_pcs_check.sv``          PCS and reset rules at the ports, bound to ``alp_top``
 ``dv/checkers/alp_phase_step_check.sv``   at most one phase code step per clock, on each end's port
@@ -807,6 +808,37 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - requirements (resets), interface page (Clock and resets, Cable
        diagnostics)
      - 1 s
+   * - ``tb_seq_restart_in_quiet_clear``
+     - The master end alone with T_QUIET 0x40 and HELD_VALID set. Once
+       CTRL = LINK_EN | ROLE_MASTER has led to W1 with BANK_VALID 0xFFFFFF,
+       CTRL = LINK_EN | ROLE_MASTER | RESTART is written with its setup
+       phase in clock S, so the quiet state and a clear of every bank begin
+       in S + 2, and CTRL = LINK_EN | ROLE_MASTER | USE_LOADED | RESTART
+       follows with its setup phase in S + 2 + *j* (back to back for
+       *j* = 0), for *j* from 0 to 4 in turn. ``coef_clear`` of every bank
+       must stay high from S + 2 for at least 8 clocks and fall at most 8
+       clocks after the second quiet entry, ``bank_cleared`` must be high in
+       the clock in which it falls, and BANK_VALID must then read 0xFFFFFF.
+       CTRL = ROLE_MASTER ends each attempt in idle. The test reads the ports
+       of ``alp_seq`` in every clock, and the sequencer checker watches
+       every clear.
+     - startup sequencer page (Coefficient clearing, Restarts), interface
+       page (CTRL)
+     - 5 s of CPU time
+   * - ``tb_seq_restart_in_loaded_quiet``
+     - The master end alone with T_QUIET 0x40. Every bank is preloaded with
+       nonzero words, BANK_VALID must read 0xFFFFFF and the first time
+       filter 15 must read them back. HELD_VALID is then set and CTRL =
+       LINK_EN | ROLE_MASTER | USE_LOADED starts a loaded attempt, whose
+       quiet state must clear no bank. 100, 300 or 500 clocks after its
+       quiet entry, CTRL = LINK_EN | ROLE_MASTER | RESTART starts a full
+       training. Between that write and W1 every bank must be cleared for at
+       least 8 clocks and reported with ``bank_cleared``, BANK_VALID must
+       read 0xFFFFFF, and snapshots of all 24 filters, taken in W1 from 50
+       clocks after its entry, must read zero in every tap word.
+     - startup sequencer page (Coefficient clearing, Retrain and held
+       state), interface page (Preload, Snapshot)
+     - 13 s of CPU time
 
 Long runs
 ---------

@@ -138,4 +138,61 @@ module alp_apb_bfm #(
     repeat (clocks) @(posedge clk);
   endtask
 
+  // Wait out the access phase that has begun and return its response
+  task automatic finish_access(input logic [11:0] address, output logic error, output int waits);
+    bit completed;
+    waits = 0;
+    completed = 1'b0;
+    do begin
+      @(posedge clk);
+      if (pready) begin
+        completed = 1'b1;
+      end else begin
+        waits++;
+      end
+    end while (!completed && waits < MAX_WAIT);
+    error = pslverr;
+    accesses++;
+    if (!completed) begin
+      $display("FAIL: %s access to 0x%03x got no PREADY in %0d clocks", NAME, address, MAX_WAIT);
+      errors++;
+    end
+  endtask
+
+  // Write one address twice, the second setup phase gap clocks after the first access phase ends
+  // (gap 0 is back to back), and count the wait states of both
+  task automatic write_pair(input logic [11:0] address, input logic [31:0] first, input logic [31:0] second,
+                            input int gap, output logic first_error, output logic second_error,
+                            output int waits);
+    int second_waits;
+    @(posedge clk);
+    paddr <= address;
+    pwrite <= 1'b1;
+    pwdata <= first;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    finish_access(address, first_error, waits);
+
+    // Drop the select only for a gap
+    if (gap > 0) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      repeat (gap) @(posedge clk);
+    end
+    pwdata <= second;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    finish_access(address, second_error, second_waits);
+    waits += second_waits;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    if (log_writes) begin
+      $display("%s: cycle %0d write pair 0x%03x = 0x%08x, 0x%08x", NAME, cycle, address, first, second);
+    end
+  endtask
+
 endmodule

@@ -375,6 +375,7 @@ module alp_tb_top;
   `include "tb_checker_cases.svh"
   `include "tb_acq_cases.svh"
   `include "tb_seq_cases.svh"
+  `include "tb_seq_restart_cases.svh"
 
   // Select and run one test
   initial begin
@@ -476,6 +477,8 @@ module alp_tb_top;
       "tb_seq_link_off_in_clear": test_seq_link_off_in_clear();
       "tb_seq_diag_apb_reset": test_seq_diag_apb_reset();
       "top_seq_held_apb_reset": test_seq_held_apb_reset();
+      "tb_seq_restart_in_quiet_clear": test_seq_restart_in_quiet_clear();
+      "tb_seq_restart_in_loaded_quiet": test_seq_restart_in_loaded_quiet();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
