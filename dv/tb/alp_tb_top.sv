@@ -376,6 +376,7 @@ module alp_tb_top;
   `include "tb_acq_cases.svh"
   `include "tb_seq_cases.svh"
   `include "tb_anchor.svh"
+  `include "tb_seq_restart_cases.svh"
 
   // Select and run one test
   initial begin
@@ -480,6 +481,8 @@ module alp_tb_top;
       "top_anchor_frac_delay_p0", "top_anchor_frac_delay_p200", "top_anchor_frac_delay_m200",
           "top_anchor_frac_delay_shorter_p0":
       test_anchor_link();
+      "tb_seq_restart_in_quiet_clear": test_seq_restart_in_quiet_clear();
+      "tb_seq_restart_in_loaded_quiet": test_seq_restart_in_loaded_quiet();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
