@@ -82,6 +82,30 @@ RAISED_COSINE_CASES = {
         near_delay=6.0,
         span=16,
     ),
+    # A mode change on one link: the 100BASE-TX cable is a crossover of the far end's pair A to pair B at
+    # three times the far-end scale, with NEXT from the own other pairs and no hybrid echo, and the
+    # gigabit cable carries every pair straight through
+    "rc_tx100": dict(
+        rolloff=0.5,
+        taps=(1.0, 0.25),
+        far_scale=3.0,
+        delays=(40.0, 40.0, 40.0, 40.0),
+        echo=0.0,
+        next=0.05,
+        near_delay=7.0,
+        span=16,
+        crossover=True,
+    ),
+    "rc_gigabit": dict(
+        rolloff=0.5,
+        taps=(1.0, 0.4, 0.15, 0.05),
+        delays=(40.0, 40.0, 40.0, 40.0),
+        echo=0.3,
+        next=0.03,
+        near_delay=6.0,
+        next_delay=7.0,
+        span=16,
+    ),
 }
 
 
@@ -301,14 +325,25 @@ def symbol_spaced(taps, delay, case):
 def build_raised_cosine_case(name, case):
     """Return (meta lines, {path: samples}) for a raised-cosine case."""
     paths = {}
-    for pair in range(PAIRS):
-        paths[f"through_{pair}"] = symbol_spaced(case["taps"], case["delays"][pair], case)
-    for pair in range(PAIRS):
-        paths[f"echo_{pair}"] = symbol_spaced((case["echo"],), case["near_delay"], case)
-    for victim in range(PAIRS):
+    far_taps = tuple(case.get("far_scale", 1.0) * tap for tap in case["taps"])
+    next_delay = case.get("next_delay", case["near_delay"])
+
+    # Carry pair A to pair B alone in a crossover case
+    if case.get("crossover"):
+        paths["cross_1_0"] = symbol_spaced(far_taps, case["delays"][1], case)
+    else:
+        for pair in range(PAIRS):
+            paths[f"through_{pair}"] = symbol_spaced(far_taps, case["delays"][pair], case)
+    if case["echo"]:
+        for pair in range(PAIRS):
+            paths[f"echo_{pair}"] = symbol_spaced((case["echo"],), case["near_delay"], case)
+
+    # Couple NEXT into the receive pair only in a crossover case
+    victims = (1,) if case.get("crossover") else range(PAIRS)
+    for victim in victims:
         for aggressor in range(PAIRS):
             if victim != aggressor:
-                paths[f"next_{victim}_{aggressor}"] = symbol_spaced((case["next"],), case["near_delay"], case)
+                paths[f"next_{victim}_{aggressor}"] = symbol_spaced((case["next"],), next_delay, case)
 
     # Write the parameters, with the delays rounded to the grid
     delays = [int(round(delay * OSR)) for delay in case["delays"]]
@@ -326,6 +361,8 @@ def build_raised_cosine_case(name, case):
         ("noise_rms_q16", "0"),
         ("rolloff_percent", str(int(round(case["rolloff"] * 100)))),
     ]
+    if case.get("crossover"):
+        meta.append(("crossover", "1"))
     for pair in range(PAIRS):
         meta.append((f"delay_{pair}", str(delays[pair])))
     for pair in range(PAIRS):
