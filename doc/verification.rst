@@ -524,7 +524,7 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        compare starts 16,384 clocks after the switch, and the far end must
        have sent a run of at least 32 symbols at one level.
      - architecture (baseline wander retuned for MLT-3)
-     - 2 min
+     - 1 to 2 min
    * - ``top_100tx_blw``
      - Long list. The same with the baseline-wander pattern from the far
        end's first frame, so the receiver acquires on it.
@@ -807,6 +807,33 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - requirements (resets), interface page (Clock and resets, Cable
        diagnostics)
      - 1 s
+   * - ``top_seq_held_after_100tx``
+     - Build T at both ends. The ends link in 100BASE-TX mode on
+       ``rc_tx100`` with CTRL.RETRAIN_HELD set (CTRL 0x067 at the master and
+       0x065 at the slave), T_QUIET 0x40, T_W1 0x200, T_W2SUB 0x40, ACQ_CTRL
+       0x00563380, TX_SHAPE 0x7F, FINE_INIT 0x400, FFE_INIT 0x20712 and
+       MSE_THRESH 0xFFFF, with both PCS sources sending MLT-3. 2,000 clocks
+       after the link, CTRL is written to ROLE_MASTER at the master and to 0
+       at the slave. Both ends must reach idle, and BANK_VALID must read
+       0xFF0000 at both. The cable then changes to ``rc_gigabit``, both ends
+       take the timers, gears, ACQ_CTRL, MSE_THRESH, FFE_INIT and FFE_PRESET
+       of the held retrain case (T_W1, T_W2 and T_W3 0x200, T_W4 0x100,
+       T_READY 0x1000, T_ACQ 0x01000180, GEAR_T0 to T2 0x40, FFE_INIT
+       0x2107C, FFE_PRESET 0x01CD107C) with TX_SHAPE and FINE_INIT at their
+       reset values, and 1,024 clocks later CTRL is written to LINK_EN and
+       RETRAIN_HELD, with ROLE_MASTER at the master. Every master attempt
+       from then on must be a full training: the timing loop cleared in
+       every clock of the quiet state, an echo measurement in W1, four PGA
+       steps on every pair before W3, and W3 and W4 of the full T_W3 and
+       T_W4. The first attempt must link within 131,072 clocks, and in the
+       12,000 clocks after the link each end must compare at least 12,000
+       symbol periods with no symbol error. The slave samples at the fixed
+       best phase (``+fixed_slave_phase +slave_phase=best``). With
+       ``+retrain=cleared`` the gigabit enable leaves RETRAIN_HELD clear, for
+       comparison.
+     - startup sequencer page (Retrain and held state, Coefficient
+       clearing), requirements (links without data errors)
+     - 1 to 2 min
 
 Long runs
 ---------

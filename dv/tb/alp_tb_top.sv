@@ -476,6 +476,7 @@ module alp_tb_top;
       "tb_seq_link_off_in_clear": test_seq_link_off_in_clear();
       "tb_seq_diag_apb_reset": test_seq_diag_apb_reset();
       "top_seq_held_apb_reset": test_seq_held_apb_reset();
+      "top_seq_held_after_100tx": test_seq_held_after_100tx();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;

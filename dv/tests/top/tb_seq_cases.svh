@@ -660,3 +660,137 @@ task automatic test_seq_held_apb_reset();
   end
   seq_case_watch = 1'b0;
 endtask
+
+// Mode change from 100BASE-TX to gigabit
+localparam logic [11:0] SEQ_CASE_REG_FINE_INIT = 12'h07C;
+localparam logic [31:0] SEQ_CASE_FINE_INIT_RESET = 32'h366;
+localparam logic [31:0] SEQ_CASE_TX_SHAPE_RESET = 32'h00001848;
+localparam logic [31:0] SEQ_CASE_CTRL_ROLE_MASTER = 32'h002;
+localparam logic [31:0] SEQ_CASE_CTRL_100TX_HELD = 32'h065;
+localparam logic [31:0] SEQ_CASE_CTRL_GIGABIT_HELD = 32'h005;
+localparam logic [31:0] SEQ_CASE_CTRL_GIGABIT_CLEARED = 32'h001;
+localparam logic [31:0] SEQ_CASE_BANKS_100TX = 32'hFF0000;
+localparam int SEQ_CASE_100TX_LINK_CLOCKS = 2000;
+localparam int SEQ_CASE_IDLE_CLOCKS = 1024;
+localparam int SEQ_CASE_CABLE_CLOCKS = 1024;
+localparam longint SEQ_CASE_MODE_LINK_BUDGET = 131072;
+
+// Timers and presets of the 100BASE-TX link, the same at both ends
+task automatic seq_case_configure_100tx(input int e);
+  reg_write(e, REG_T_QUIET, 32'h40);
+  reg_write(e, REG_T_W1, 32'h200);
+  reg_write(e, REG_T_W2SUB, 32'h40);
+  reg_write(e, REG_ACQ_CTRL, 32'h00563380);
+  reg_write(e, REG_TX_SHAPE, FX_TX_SHAPE);
+  reg_write(e, SEQ_CASE_REG_FINE_INIT, 32'h400);
+  reg_write(e, REG_FFE_INIT, 32'h00020712);
+  reg_write(e, REG_MSE_THRESH, 32'hFFFF);
+endtask
+
+// A 100BASE-TX link with RETRAIN_HELD, then idle, a gigabit cable and a gigabit attempt with RETRAIN_HELD,
+// which must be a full training and carry no symbol error. With +retrain=cleared the gigabit attempt has
+// RETRAIN_HELD clear, as a comparison run.
+task automatic test_seq_held_after_100tx();
+  logic [31:0] data;
+  logic [31:0] gigabit_ctrl;
+  real snr[ENDS][`ALP_PAIRS];
+  string cable;
+  string retrain;
+  bit reached;
+  bit idle;
+  longint clocks;
+  int first_attempts;
+
+  power_up();
+  require_probe();
+  reg_read(MASTER, REG_BUILD, data);
+  check(data[0], "this test needs build T, run it with dv/tb/run.sh probe_t");
+  check($value$plusargs("cable_change=%s", cable), "no gigabit cable given with +cable_change=");
+  if (!$value$plusargs("retrain=%s", retrain)) begin
+    retrain = "held";
+  end
+  check(retrain == "held" || retrain == "cleared", $sformatf("+retrain=%s is neither held nor cleared", retrain));
+  gigabit_ctrl = retrain == "cleared" ? SEQ_CASE_CTRL_GIGABIT_CLEARED : SEQ_CASE_CTRL_GIGABIT_HELD;
+  if (!data[0] || cable == "") begin
+    return;
+  end
+
+  // Link both ends in 100BASE-TX mode with RETRAIN_HELD
+  seq_case_configure_100tx(MASTER);
+  seq_case_configure_100tx(SLAVE);
+  for (int e = 0; e < ENDS; e++) begin
+    alp_probe_pkg::clear_stats(e);
+  end
+  g_end[MASTER].u_pcs_source.mlt3 = 1'b1;
+  g_end[SLAVE].u_pcs_source.mlt3 = 1'b1;
+  g_end[MASTER].u_pcs_source.enable = 1'b1;
+  g_end[SLAVE].u_pcs_source.enable = 1'b1;
+  seq_case_watch = 1'b1;
+  reg_write(MASTER, REG_CTRL, SEQ_CASE_CTRL_100TX_HELD | SEQ_CASE_CTRL_ROLE_MASTER);
+  reg_write(SLAVE, REG_CTRL, SEQ_CASE_CTRL_100TX_HELD);
+  $display("%s: 100BASE-TX mode on receive pair B with RETRAIN_HELD, CTRL 0x%03x at the master and 0x%03x at the slave",
+           test_name, SEQ_CASE_CTRL_100TX_HELD | SEQ_CASE_CTRL_ROLE_MASTER, SEQ_CASE_CTRL_100TX_HELD);
+  fx_wait_link(1'b1, reached);
+  if (!reached) begin
+    return;
+  end
+  $display("%s: 100BASE-TX link at clock %0d, %0d master attempts", test_name, cycles[MASTER], seq_case_attempts);
+
+  // Take both ends to idle with the link disabled
+  wait_clocks(MASTER, SEQ_CASE_100TX_LINK_CLOCKS);
+  reg_write(MASTER, REG_CTRL, SEQ_CASE_CTRL_ROLE_MASTER);
+  reg_write(SLAVE, REG_CTRL, 32'h0);
+  for (int e = 0; e < ENDS; e++) begin
+    wait_state(e, STATE_IDLE, SEQ_CASE_IDLE_CLOCKS, idle);
+    check(idle, $sformatf("%s not idle within %0d clocks of CTRL.LINK_EN clear", e == MASTER ? "master" : "slave",
+                          SEQ_CASE_IDLE_CLOCKS));
+    reg_read(e, REG_BANK_VALID, data);
+    $display("%s: %s idle, BANK_VALID 0x%06x", test_name, e == MASTER ? "master" : "slave", data[23:0]);
+    check(data[23:0] == SEQ_CASE_BANKS_100TX[23:0],
+          $sformatf("%s BANK_VALID 0x%06x after the 100BASE-TX link, 0x%06x expected",
+                    e == MASTER ? "master" : "slave", data[23:0], SEQ_CASE_BANKS_100TX[23:0]));
+  end
+
+  // Change to the gigabit cable and write the gigabit registers
+  check(alp_channel_switch(cable) == 0, $sformatf("cannot switch the channel to %s", cable));
+  $display("%s: cable changed to %s at clock %0d", test_name, cable, cycles[MASTER]);
+  for (int e = 0; e < ENDS; e++) begin
+    seq_case_configure(e);
+    reg_write(e, REG_TX_SHAPE, SEQ_CASE_TX_SHAPE_RESET);
+    reg_write(e, SEQ_CASE_REG_FINE_INIT, SEQ_CASE_FINE_INIT_RESET);
+  end
+  g_end[MASTER].u_pcs_source.mlt3 = 1'b0;
+  g_end[SLAVE].u_pcs_source.mlt3 = 1'b0;
+  g_end[MASTER].u_pcs_source.stall_permille = 0;
+  g_end[SLAVE].u_pcs_source.stall_permille = 0;
+  wait_clocks(MASTER, SEQ_CASE_CABLE_CLOCKS);
+
+  // Enable the gigabit link, with RETRAIN_HELD unless the run compares with a cleared retrain
+  first_attempts = seq_case_attempts;
+  reg_write(MASTER, REG_CTRL, gigabit_ctrl | SEQ_CASE_CTRL_ROLE_MASTER);
+  reg_write(SLAVE, REG_CTRL, gigabit_ctrl);
+  $display("%s: gigabit CTRL 0x%03x at the master and 0x%03x at the slave at clock %0d", test_name,
+           gigabit_ctrl | SEQ_CASE_CTRL_ROLE_MASTER, gigabit_ctrl, cycles[MASTER]);
+  wait_link(SEQ_CASE_MODE_LINK_BUDGET, reached, clocks);
+  check(reached, $sformatf("no gigabit link within %0d clocks", SEQ_CASE_MODE_LINK_BUDGET));
+  $display("%s: %s %0d clocks after the gigabit enable, %0d master attempts since it", test_name,
+           reached ? "gigabit link" : "no gigabit link", clocks, seq_case_attempts - first_attempts);
+
+  // Every gigabit attempt is a full training, and the first one links
+  check(seq_case_attempts > first_attempts, "no master attempt after the gigabit enable");
+  for (int i = first_attempts; i < seq_case_attempts; i++) begin
+    seq_case_check_full(i, "gigabit after 100BASE-TX");
+  end
+  check(seq_case_attempts == first_attempts + 1 && seq_case_linked[first_attempts],
+        $sformatf("the first gigabit attempt did not link, %0d master attempts since the enable",
+                  seq_case_attempts - first_attempts));
+  if (!reached) begin
+    return;
+  end
+  reg_read(MASTER, REG_SNR, data);
+  $display("%s: master SNR 0x%08x", test_name, data);
+  reg_read(SLAVE, REG_SNR, data);
+  $display("%s: slave SNR 0x%08x", test_name, data);
+  seq_case_data("gigabit link", snr);
+  seq_case_watch = 1'b0;
+endtask
