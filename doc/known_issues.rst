@@ -1124,3 +1124,18 @@ Weaknesses
   length. The replay takes every reset after the first as a core reset alone,
   because the probe log does not record ``apb_rst_n``, so a run with a later
   reset of both domains would show a phase code mismatch there.
+* The clip count of an MSE window that begins in training and ends in link
+  holds the clips of training as well, so a link can be lost with reason 13
+  (ADC clipping in link) although no sample clips in link. In a run of
+  ``top_seq_held_after_100tx`` without the fixed slave phase (seed 104), the
+  master's pairs A, C and D clipped 66 times at PGA code 31 in W2 of a full
+  gigabit attempt, before its PGA setting, and the first window end after
+  the link entry, about 1,500 clocks later, took the master out of the link
+  with reason 13. No master ADC sample in the link came above a magnitude of
+  392. Found by a run, not tested further.
+* Without the fixed slave phase, so with the slave loop-timed, the full
+  gigabit attempt of ``top_seq_held_after_100tx`` with ``+retrain=cleared``
+  (seed 104) links in its first attempt on ``rc_gigabit``, but the master
+  receives 62 symbol errors in 95,992 symbols in the 12,000 clocks after the
+  link, with master slicer SNR of 19.6 to 20.5 dB against 30.7 to 32.4 dB at
+  the fixed best phase. Not traced.
