@@ -483,6 +483,7 @@ module alp_tb_top;
       test_anchor_link();
       "tb_seq_restart_in_quiet_clear": test_seq_restart_in_quiet_clear();
       "tb_seq_restart_in_loaded_quiet": test_seq_restart_in_loaded_quiet();
+      "top_seq_held_after_100tx": test_seq_held_after_100tx();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
