@@ -835,7 +835,9 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
        training. Between that write and W1 every bank must be cleared for at
        least 8 clocks and reported with ``bank_cleared``, BANK_VALID must
        read 0xFFFFFF, and snapshots of all 24 filters, taken in W1 from 50
-       clocks after its entry, must read zero in every tap word.
+       clocks after its entry, must read their clear value in every tap
+       word: zero, except FFE_INIT.INIT in the FFE's cursor tap and
+       -(INIT >>> 1) in the tap after it.
      - startup sequencer page (Coefficient clearing, Retrain and held
        state), interface page (Preload, Snapshot)
      - 13 s of CPU time

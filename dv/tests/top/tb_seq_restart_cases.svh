@@ -17,6 +17,8 @@ localparam int SEQ_RESTART_W1_OFFSET = 32;
 localparam int SEQ_RESTART_SNAPSHOT_DELAY = 50;
 localparam int SEQ_RESTART_FILL_BASE = 100;
 localparam int SEQ_RESTART_FILL_STEP = 13;
+localparam int SEQ_RESTART_FFE_CURSOR = 2;
+localparam logic [15:0] SEQ_RESTART_FFE_INIT = 16'h1200;
 
 // Read the sequencer's ports directly, because a clear and its report never reach a register
 `define SEQ_RESTART_SEQ g_end[MASTER].u_top.u_seq
@@ -140,6 +142,18 @@ function automatic int seq_restart_taps(input int filter);
     return `ALP_FFE_TAPS;
   end
   return `ALP_DFE_TAPS;
+endfunction
+
+// Give a word of a bank after its clear: an FFE clear outside the acquisition loads FFE_INIT.INIT (reset
+// value here) into the cursor tap and its negated half into the tap after it
+function automatic logic [15:0] seq_restart_clear_word(input int filter, input int k);
+  if (filter >= 16 && filter < 20 && k == SEQ_RESTART_FFE_CURSOR) begin
+    return SEQ_RESTART_FFE_INIT;
+  end
+  if (filter >= 16 && filter < 20 && k == SEQ_RESTART_FFE_CURSOR + 1) begin
+    return -($signed(SEQ_RESTART_FFE_INIT) >>> 1);
+  end
+  return 16'h0;
 endfunction
 
 // Words of the trace as hex, one per clock over a span
@@ -296,7 +310,7 @@ task automatic seq_restart_fill();
 endtask
 
 // Snapshot a filter and count its tap words that differ from the expected ones
-task automatic seq_restart_snapshot(input int filter, input bit expect_zero, output int wrong, output int first_wrong,
+task automatic seq_restart_snapshot(input int filter, input bit expect_cleared, output int wrong, output int first_wrong,
                                     output logic [15:0] first_word);
   logic [31:0] data;
   logic [15:0] expected;
@@ -309,7 +323,7 @@ task automatic seq_restart_snapshot(input int filter, input bit expect_zero, out
   first_word = '0;
   for (int k = 0; k < seq_restart_taps(filter); k++) begin
     reg_read(MASTER, REG_COEF_DATA, data);
-    expected = expect_zero ? 16'h0 : 16'(SEQ_RESTART_FILL_BASE + SEQ_RESTART_FILL_STEP * k);
+    expected = expect_cleared ? seq_restart_clear_word(filter, k) : 16'(SEQ_RESTART_FILL_BASE + SEQ_RESTART_FILL_STEP * k);
     if (data[15:0] != expected) begin
       wrong++;
       if (first_wrong < 0) begin
@@ -334,7 +348,7 @@ task automatic seq_restart_loaded_point(input int delay, input bit first_point);
   int shortest;
   int wrong;
   int first_wrong;
-  int nonzero_filters;
+  int uncleared_filters;
   logic [15:0] first_word;
   string label;
 
@@ -415,18 +429,18 @@ task automatic seq_restart_loaded_point(input int delay, input bit first_point);
   while (cycles[MASTER] < w1 + SEQ_RESTART_SNAPSHOT_DELAY) begin
     @(negedge clk[MASTER]);
   end
-  nonzero_filters = 0;
+  uncleared_filters = 0;
   for (int filter = 0; filter < `ALP_FILTERS; filter++) begin
     check(int'(`SEQ_RESTART_SEQ.state) == STATE_W1,
           $sformatf("%s: stimulus: state %0d at the snapshot of filter %0d, W1 expected", label,
                     int'(`SEQ_RESTART_SEQ.state), filter));
     seq_restart_snapshot(filter, 1'b1, wrong, first_wrong, first_word);
-    nonzero_filters += int'(wrong != 0);
-    check(wrong == 0, $sformatf("%s: filter %0d in W1: %0d of %0d words nonzero (word %0d = 0x%04x), zero expected",
+    uncleared_filters += int'(wrong != 0);
+    check(wrong == 0, $sformatf("%s: filter %0d in W1: %0d of %0d words not at their clear value (word %0d = 0x%04x)",
                                 label, filter, wrong, seq_restart_taps(filter), first_wrong, first_word));
   end
-  $display("%s: %s: snapshots from W1 entry + %0d to clock %0d, %0d of %0d filters with nonzero words", test_name,
-           label, SEQ_RESTART_SNAPSHOT_DELAY, cycles[MASTER], nonzero_filters, `ALP_FILTERS);
+  $display("%s: %s: snapshots from W1 entry + %0d to clock %0d, %0d of %0d filters not at their clear value", test_name,
+           label, SEQ_RESTART_SNAPSHOT_DELAY, cycles[MASTER], uncleared_filters, `ALP_FILTERS);
   seq_restart_to_idle(label);
 endtask
 
