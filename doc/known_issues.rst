@@ -93,6 +93,26 @@ Failing tests
        second at 970,500 symbols with no symbol error, so the test fails on
        its first-attempt check. The slave's pair A has no offset loop, and
        its failure was not traced (see ``top_robust_frac_delay_p0``).
+   * - ``top_anchor_frac_delay_p0`` (long list)
+     - On ``rc_frac_delay`` at 0 ppm from the register reset values (FFE_INIT
+       0x20F6E, FFE_PRESET 0x01CD0F6E, MSE_THRESH 0xFFFF) the ends do not
+       link within 2^20 symbols. In each attempt the slave restarts with
+       ``ALP_RSN_ACQ`` and the master with ``ALP_RSN_W2_TIMEOUT``. Slave code
+       A, counted without the wrap, walks up to +5,450 steps (42.6 symbols)
+       in the first attempt and to -4,921 and -7,429 steps in the next two,
+       all before pair A passes its check, because pair A's anchor holds the
+       cursor preset's tilt as its reference through its start, and the
+       start's FFE on this cable shows that tilt at no code. From pair A's
+       pass in the fourth attempt code A stays within 13 steps. The
+       ``_m200`` and ``shorter_p0`` runs of the same test pass their checks
+       but link only in their second attempt, after the same walk in the
+       first. A reference that leaks toward the FFE tilt while the pair's
+       cursor is held, at about 2^-(ka + 3) of the difference per clock,
+       linked ``top_robust_frac_delay_p0`` and ``_m200`` in their first
+       attempt in a trial, but gave 6 symbol errors in
+       ``top_robust_frac_delay_p200`` and failed ``model_acquire_fixed``
+       (slave pair A fails its three starts on ``short_5m`` at +200 ppm from
+       phase 0), so it was not taken.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
@@ -1125,8 +1145,8 @@ Weaknesses
   bound mends for the offset loops. On ``rc_frac_delay`` at 0 ppm code A
   ended 3,336 steps (about 26 symbols) from where it started, counted
   without the wrap, and slave pair A reads only 24 to 25 dB in the +200 ppm
-  link. It is the likely cause of ``top_robust_frac_delay_p0`` and ``_m200``,
-  and was not tested further.
+  link. It is the cause of ``top_anchor_frac_delay_p0`` and the likely cause
+  of ``top_robust_frac_delay_p0`` and ``_m200``.
 * A reset of both domains sets the phase codes to 0 at once, so in slave role
   it can change one clock by up to a quarter period. The interface therefore
   asks for at least three clocks of such a reset, so that the changed clock
