@@ -125,13 +125,13 @@ not fit beside this round's work.
 
 | Figure | Target | Measured | Command | Run |
 | --- | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 4.144 mm^2 with the offset-loop bound, the reset walk of the phase codes and the acquisition's run gate and role latch (4.140 before them, 4.098 before the channel-following preset, the MSE fraction bits, the signed FFE tilt, the loop clear and the held-frequency average, 3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
-| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | this revision |
-| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.681 / 0.349 / 0.205 mm^2 (alp_afe_ctl 0.177 before the two presets and their scaling) | `make synth` | this revision |
-| Control and register units (budget 0.42) | | 0.607 mm^2, of which alp_timing 0.073 | `make synth` | this revision |
-| Build T standard-cell area | | 4.139 mm^2 before the offset-loop bound, the reset walk and the sequencer changes of this revision | `make synth` | one revision earlier, not rerun |
-| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.682 ns, met. Worst per unit: alp_timing 0.682, alp_afe_ctl 0.771, alp_ffe 2.037, alp_ec 2.168, alp_next 2.226, alp_regs 2.810, alp_dfe 3.508, alp_diag 3.599, alp_tx 4.555, alp_seq 5.991, alp_deskew 9.170 ns, reset paths included. The worst path runs from a configuration register through the sequencer's acquisition run (`acq_run`), the common loop's detector sum and loop arithmetic of alp_timing into the step and walk-count logic of the offset loops. With the acquisition's own run gate on the offset enables and the common mask in that path it had -0.109 ns, so alp_seq takes both before that gate and selects them with `acq_run` alone | `make synth` (build G and its timing only, report in `build/synth/sta_top_g.log`) | this revision |
-| Reset paths of build G in one clock, same conditions and 0.3 ns hold uncertainty, from `core_rst_n` and `apb_rst_n` to the flop data pins, the output ports and every endpoint | no negative setup or hold slack | met. The worst setup slack of `core_rst_n` is +4.018 ns to a flop and +5.176 ns to an output port (`m_pcs_rx_valid`), and that of `apb_rst_n` +4.413 ns to a flop. No path leads from `apb_rst_n` through logic alone to an output port. The worst hold slack is +0.964 ns to a flop and +1.131 ns to an output port for `core_rst_n` and +0.852 ns for `apb_rst_n`. Latches and clock gates add no worse reset path. With the reset in the step and the lane select of the cancellers, `core_rst_n` had -0.509 ns into the saturation flag of alp_next, so both now take `canc_off` alone | `make synth` (report in `build/synth/sta_top_g.log`, read by `syn/slack_report.py`) | this revision |
+| Build G standard-cell area | at most 3.5 mm^2 | 4.145 mm^2 with the end of the held state at a change of role, mode or receive pair and the quiet-state clear kept through a restart (4.144 before them, 4.140 before the offset-loop bound, the reset walk of the phase codes and the acquisition's run gate and role latch, 4.098 before the channel-following preset, the MSE fraction bits, the signed FFE tilt, the loop clear and the held-frequency average, 3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
+| Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.681 / 0.349 / 0.205 mm^2 (alp_afe_ctl 0.177 before the two presets and their scaling) | `make synth` | rerun |
+| Control and register units (budget 0.42) | | 0.607 mm^2, of which alp_timing 0.073 and alp_seq 0.065 | `make synth` | rerun |
+| Build T standard-cell area | | 4.139 mm^2 before the offset-loop bound, the reset walk and the sequencer changes of the last two revisions | `make synth` | two revisions earlier, not rerun |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.534 ns, met (+0.682 ns before the held-state end at a configuration change). Worst per unit: alp_timing 0.534, alp_afe_ctl 0.771, alp_ec 1.933, alp_next 1.991, alp_ffe 2.037, alp_regs 2.810, alp_dfe 3.508, alp_diag 3.599, alp_seq 5.994, alp_tx 6.975, alp_deskew 8.254 ns, reset paths included. The worst path runs from a configuration register through the sequencer's state machine and acquisition run (`acq_run`), the common loop's detector sum and loop arithmetic of alp_timing into the step and walk-count logic of the offset loops. With the acquisition's own run gate on the offset enables and the common mask in that path it had -0.109 ns, so alp_seq takes both before that gate and selects them with `acq_run` alone | `make synth` (build G and its timing only, report in `build/synth/sta_top_g.log`) | rerun |
+| Reset paths of build G in one clock, same conditions and 0.3 ns hold uncertainty, from `core_rst_n` and `apb_rst_n` to the flop data pins, the output ports and every endpoint | no negative setup or hold slack | met. The worst setup slack of `core_rst_n` is +3.695 ns to a flop and +5.170 ns to an output port (`m_pcs_rx_valid`), and that of `apb_rst_n` +4.412 ns to a flop. No path leads from `apb_rst_n` through logic alone to an output port. The worst hold slack is +0.879 ns to a flop and +1.134 ns to an output port for `core_rst_n` and +0.865 ns for `apb_rst_n`. Latches and clock gates add no worse reset path. With the reset in the step and the lane select of the cancellers, `core_rst_n` had -0.509 ns into the saturation flag of alp_next, so both now take `canc_off` alone | `make synth` (report in `build/synth/sta_top_g.log`, read by `syn/slack_report.py`) | rerun |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
@@ -146,6 +146,8 @@ not fit beside this round's work.
 | 100BASE-TX receive of build T as slave against the standard transmitter model on `tx100_100m`, +100 and -100 ppm, with runs of one MLT-3 level after the link and from the far end's first frame, and build T facing build T (master and slave at +100 ppm) | zero symbol errors over 2^16 symbols | 0 errors in 65,584 symbols at +100 and -100 ppm (loop at -99.66 and +99.18 ppm, SNR 39.3 and 38.2 dB), with the stress pattern after the link (-99.90 ppm, 35.6 dB) and with the stress pattern from the far end's first frame (link at clock 81,935, -99.42 ppm, SNR 20.1 dB); build T facing build T links at clock 97,848 with 0 errors in 65,568 and 65,570 symbols and the slave loop at +101.03 ppm; met | `make test` (`top_100tx_p100`, `top_100tx_m100`, `top_100tx_blw_link`), `make test-long` (`top_100tx_b2b`, `top_100tx_blw`) | this change |
 | Acquisition robustness of the RTL at 200 ppm with the slave free-running: code A wrapping 127 to 0 at +200 ppm and 0 to 127 at -200 ppm, the master and the slave ready last, the echo at r_max (`long_100m_rmax`), slave pair A half a symbol from its best phase, and through paths delayed by 0, 3.5, 1.5 and 0.5 symbols | link within 2^20 symbols counted across restarts, no symbol error over 2^16 symbols each way, at most one phase code step per clock | all seven link in their first attempt, at 798,436 symbols (821,216 and 821,220 symbols with one end held unready for 2,048 clocks after the other was ready), with 0 symbol errors over 69,022 to 69,480 symbols each way, 158 to 163 wraps of code A in the expected direction and no code step over one per clock on any code of either end. Slicer SNR in link 30.1 to 39.1 dB on `long_100m` and 24.8 to 27.7 dB on `long_100m_rmax` | `make test-long` (`top_robust_wrap_p200`, `_wrap_m200`, `_master_last_p200`, `_slave_last_p200`, `_echo_rmax_p200`, `_any_phase_p200`, `_skew_3p5_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
 | Offset loops on `rc_frac_delay` (pairs 40.626, 40.974, 40.098 and 40.090 symbols long behind a raised-cosine pulse), default registers with both cursor presets at 3950, slave free-running from its best phase, +200, 0 and -200 ppm | no offset code walks more than 112 codes (7/8 symbol) in a start; link in the first attempt | +200 ppm: largest walk of a start 112 codes (739, 317 and 505 on slave codes B to D and 307 on master code A without a bound), link in the first attempt at 798,468 symbols, 0 symbol errors, slicer SNR 37.9 39.9 39.2 41.4 / 25.3 35.5 38.1 35.4 dB, met; 0 ppm: largest walk 112 codes, no link within 557,056 clocks (the slave fails its first attempt with ALP_RSN_ACQ, the master's W2 start fails on pairs A and B in the second), missed; -200 ppm: largest walk 112 codes, the slave fails its first attempt with ALP_RSN_ACQ, link in the second at 970,500 symbols, missed | `make test-long` (`top_robust_frac_delay_p200` 480 s, `_p0` 583 s, `_m200` 556 s, at load 6 to 9) | this change |
+| Slave code A on `rc_frac_delay` from the register reset values (FFE_INIT 0x20F6E, FFE_PRESET 0x01CD0F6E, MSE_THRESH 0xFFFF), 0, +200 and -200 ppm, and at 0 ppm with every pair 0.25 symbol shorter (`rc_frac_delay_shorter`), code A counted without the wrap | link within 2^20 symbols, code A within a symbol of its lock after the offset's drift is taken out | 0 ppm: no link within 2^20 symbols, code A walks to +5,450 steps (42.6 symbols) in the first attempt and to -7,429 in the third, all before pair A passes its check, missed (known issues); +200 ppm: link in the first attempt at 798,434 symbols, 0 symbol errors, code A within -7.1 to +4.2 steps of its lock; -200 ppm: link in the second attempt at 970,466 symbols, 0 symbol errors, within -25.6 to +6.9 steps; shorter cable: link in the second attempt at 970,466 symbols, 0 symbol errors, within -16 to +8 steps | `make test-long` (`top_anchor_frac_delay_p0`, `_p200`, `_m200`, `_shorter_p0`; 935, 800, 932 and 678 s at load 8 to 10) | this revision's timing unit |
+| Gigabit attempt with CTRL.RETRAIN_HELD after a 100BASE-TX link with it, build T at both ends, `rc_tx100` then `rc_gigabit` | a full training, link with no symbol error | full training (the loop cleared in every quiet clock, echo measured, four PGA steps per pair, W3 8,190 and W4 4,096 clocks), link 34,858 clocks after the enable in the first attempt, 0 symbol errors in 95,992 and 97,284 symbols, master slicer SNR 30.7 to 32.4 dB, met | `make test` (`top_seq_held_after_100tx`) | this change |
 | A four-clock core reset of the slave, and in another run of the master, in link at +200 ppm, then link again | the other end leaves the link, both restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave reset, with the step checker counting the reset edge: the slave's codes were 105, 113, 123 and 73 at the reset and walked to 0, the master left the link 528 clocks after the reset and entered W1 260 clocks before the slave, link at 798,466 symbols in one attempt, 0 symbol errors over 69,022 and 69,024 symbols, master slicer SNR after the retrain 38.2, 37.6, 36.5 and 38.6 dB against 36.7 to 39.5 dB in the first link, no code step over one per clock (1,226 s). The same run on the RTL before the walk failed at the reset, where the slave's codes jumped to 0 (code A from 105). Master reset, the same way: the master's codes were 49, 10, 57 and 125 at the reset and walked to 0, the slave left the link 528 clocks after the reset and entered W1 514 clocks after the master, link at 798,468 symbols in one attempt, 0 symbol errors over 69,022 and 69,024 symbols, no code step over one per clock (1,011 s) | `make test-long` (`top_robust_reset_slave_p200`, `top_robust_reset_master_p200`) | this revision, both runs |
 | Held retrain at +200 ppm after the cable is cut for 8,192 symbols in link | link within 2^20 symbols on the short retrain timers, no offset code move, no symbol error over 2^16 symbols each way | link in the held attempt at 503,554 symbols, W3 32,766 and 33,792 clocks and W4 16,384 clocks at master and slave, no offset code move, 0 symbol errors over 69,024 and 69,603 symbols, master slicer SNR 38.1 37.3 36.5 36.0 dB (37.8 35.9 37.5 36.8 dB in the first link), met | `make test-long` (`top_retrain_held_p200`, 2,153 s with its probe log) | this revision's sequencer, before the channel-following preset |
 | Forced retry of the slave's pair A at +200 ppm (a check threshold of 0 for its first check), and a held retrain at 0 ppm with the slave at its best phase, both from the register reset values | link within 2^20 symbols, no symbol error over 2^16 symbols each way | retry: ACQ_STATUS 0x0110 after the forced failure at clock 25,824, link at 798,468 symbols, 0 symbol errors over 69,022 and 69,112 symbols. Held retrain: first link at 798,466 symbols, held attempt at 503,554 symbols, 0 symbol errors over 69,024 and 69,036 symbols, master slicer SNR 39.0 37.0 39.5 39.2 dB after it; met | `make test-long` (`top_b2b_long_100m_p200_retry`, `top_robust_retrain_held_fixed_phase`, 538 and 658 s) | this revision |
@@ -181,7 +183,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 196 registered tests and reports the failures listed in
+`make test` runs 231 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
@@ -264,8 +266,9 @@ move with the load, so compare CPU times where both are given.
 
 | What | Time | Command | Run |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone of this revision before the change of the acquisition outputs to alp_seq and its last document changes, under `env -i` with the tools' folders on PATH and an empty HOME, with a synthesis, a sequencer test run and, for its last 8 minutes, a second `.ci/run` beside it (load average 7 to 12) | 2,141 s in all, past the half-hour aim. `make test` ran 223 tests in 2,129 s: 220 passed and 3 known failures, with 11,679 s of user CPU time for the whole run. `replay_b2b_long_100m` took 696 s, `top_b2b_long_100m_p200` 545 s and `top_snr_long_100m_p200` 558 s | `.ci/run` | this revision, one change earlier |
-| `.ci/run` on a clean clone of the previous round's revision before its last document changes, under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, with two back-to-back simulations beside it for part of the run (load average about 8) | 1,591 s in all, within the half-hour aim. `make test` ran 196 tests: 193 passed and 3 known failures, with 9,434 s of CPU time. The chain was the build G probe build (454 s) and `replay_b2b_long_100m` (642 s, started at 480 s, its replay following the simulation's log); `top_b2b_long_100m_p200` took 477 s and `formal_seq_progress` 156 s (286 s of CPU time with both engines). `make lint` and `make elab` ran beside it and passed | `.ci/run` | previous round |
+| `.ci/run` on a clean clone of this revision before its last document changes, under `env -i` with the tools' folders on PATH and an empty HOME, with a synthesis beside it for its first minutes (load average up to 9) | 1,699 s in all, within the half-hour aim. `make test` ran 231 tests in 1,679 s: 228 passed and 3 known failures, with 10,582 s of user and 308 s of system CPU time for the whole run. `replay_b2b_long_100m` took 513 s, `top_b2b_long_100m_p200` 556 s and `top_snr_long_100m_p200` 558 s | `.ci/run` | this revision |
+| `.ci/run` on a clean clone of the previous revision before the change of the acquisition outputs to alp_seq and its last document changes, under `env -i` with the tools' folders on PATH and an empty HOME, with a synthesis, a sequencer test run and, for its last 8 minutes, a second `.ci/run` beside it (load average 7 to 12) | 2,141 s in all, past the half-hour aim. `make test` ran 223 tests in 2,129 s: 220 passed and 3 known failures, with 11,679 s of user CPU time for the whole run. `replay_b2b_long_100m` took 696 s, `top_b2b_long_100m_p200` 545 s and `top_snr_long_100m_p200` 558 s | `.ci/run` | the previous revision |
+| `.ci/run` on a clean clone of an earlier round's revision before its last document changes, under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, with two back-to-back simulations beside it for part of the run (load average about 8) | 1,591 s in all, within the half-hour aim. `make test` ran 196 tests: 193 passed and 3 known failures, with 9,434 s of CPU time. The chain was the build G probe build (454 s) and `replay_b2b_long_100m` (642 s, started at 480 s, its replay following the simulation's log); `top_b2b_long_100m_p200` took 477 s and `formal_seq_progress` 156 s (286 s of CPU time with both engines). `make lint` and `make elab` ran beside it and passed | `.ci/run` | previous round |
 | `.ci/run` on a clean clone of the previous revision before its last document changes, under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, nothing else running (load average about 8) | 1,711 s in all, within the half-hour aim. `make test` took 1,696 s for 189 tests: 185 passed and 4 known failures, with 11,345 s of CPU time. The chain was the build G probe build (576 s) and `replay_b2b_long_100m` (583 s, started at 613 s, its replay following the simulation's log); `top_b2b_long_100m_p200` took 558 s and `formal_seq_progress` 213 s (409 s of CPU time with both engines). `make lint` and `make elab` ran beside it and passed | `.ci/run` | the previous revision |
 | `.ci/run` on a clean clone of an earlier revision of this round, under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, with a synthesis run beside it (load average 6 to 9) | 1,854 s in all, past the half-hour aim by 54 s. `make test` took 1,839 s for 185 tests: 180 passed, 4 known failures, and `model_cases_regenerate` failed on the twin's new SNR file in the case folder, which the last revision leaves out of that comparison (that test then passed alone in 5 s). The chain was the build G probe build (828 s) and `replay_b2b_long_100m` (1,011 s); `top_b2b_long_100m_p200` took 606 s | `.ci/run` | this revision but one |
 | `.ci/run` of an earlier revision on a clean clone under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, load average 19 to 54 (27 on average) | 3,559 s in all, past the half-hour aim. `make test` took 3,525 s for 177 tests (171 passed, 6 known failures) and 11,809 s of CPU time, of which 1,950 s in the two probe builds and 1,587 s in the mutant groups. `make lint` and `make elab` ran beside it and passed | `.ci/run` | an earlier revision of this round |
