@@ -112,7 +112,11 @@ Failing tests
        attempt in a trial, but gave 6 symbol errors in
        ``top_robust_frac_delay_p200`` and failed ``model_acquire_fixed``
        (slave pair A fails its three starts on ``short_5m`` at +200 ppm from
-       phase 0), so it was not taken.
+       phase 0), so it was not taken. With that leak code A still moved
+       22 symbols over pair A's failed starts, with the integral term at its
+       limit. Two levers remain untried in the RTL: a leak of pair A's
+       reference alone in slave role, with the offset loops' reference as it
+       is, and a lower integral gain in gear 0 of the register defaults.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
