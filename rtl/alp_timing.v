@@ -61,6 +61,8 @@ module alp_timing (
     localparam integer OFFSET_STEP_W = OFFSET_FRAC + 2;
     localparam integer SCALED_W = DET_W + OFFSET_FRAC;
     localparam integer HOLDOFF_W = 11;
+    localparam integer LEAK_EXTRA = 2;
+    localparam integer LEAK_W = TILT_W + LEAK_EXTRA + 1;
     localparam integer AVG_SHIFT = 12;
     localparam integer AVG_W = FREQ_W + AVG_SHIFT;
 
@@ -76,6 +78,7 @@ module alp_timing (
 
     // Pair detectors and offset loops
     reg  [     NP*DET_W-1:0] det_reg;
+    reg  [     LEAK_EXTRA:0] leak_count_reg;
     reg  [   NP*PHASE_W-1:0] phase_reg;
     reg  [   NP*PHASE_W-1:0] start_reg;
     reg  [           NP-1:0] walking_reg;
@@ -151,6 +154,15 @@ module alp_timing (
         end
     endgenerate
 
+    // Count the clocks that dither the leak of the anchor reference
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            leak_count_reg <= {(LEAK_EXTRA + 1) {1'b0}};
+        end else begin
+            leak_count_reg <= leak_count_reg + 1'b1;
+        end
+    end
+
     // Detect each pair's phase error with its FFE anchor
     generate
         for (p = 0; p < NP; p = p + 1) begin : g_detector
@@ -161,6 +173,10 @@ module alp_timing (
             reg                 started_reg;
             wire [HOLDOFF_W-1:0] holdoff_next;
             wire                following;
+            wire                leaking;
+            wire [  LEAK_W-1:0] leak_wide;
+            wire [  TILT_W-1:0] leak_step;
+            wire [LEAK_EXTRA:0] unused_leak_bits;
             wire                anchor_enable;
             wire [   SYM_W-1:0] sym_even;
             wire [   SYM_W-1:0] sym_odd;
@@ -213,12 +229,23 @@ module alp_timing (
                 end
             end
 
-            // Take the anchor reference at the start, and follow the tilt while it is held off
+            // Leak the reference of the pair that the common loop steers while its cursor is held, by the anchor
+            // term before its rounding over 8, dithered by the clock count. That pair has no offset loop and no
+            // hold-off, and its start's FFE can settle at a tilt that the trained FFE shows at no code.
+            assign leaking = (p == 0) & ~cfg_role_master & ~cfg_mode_100tx & cursor_hold[p];
+            assign leak_wide = {{(LEAK_W - DIFF_W - 1) {anchor_shifted[DIFF_W]}}, anchor_shifted} +
+                               {{(LEAK_W - LEAK_EXTRA - 1) {1'b0}}, leak_count_reg};
+            assign leak_step = leak_wide[LEAK_W-1:LEAK_EXTRA+1];
+            assign unused_leak_bits = leak_wide[LEAK_EXTRA:0];
+
+            // Take the anchor reference at the start and while it follows, and leak it
             always @(posedge clk) begin
                 if (!rst_n) begin
                     tilt_ref_reg <= {TILT_W{1'b0}};
                 end else if (pair_start[p] || following) begin
                     tilt_ref_reg <= tilt;
+                end else if (leaking) begin
+                    tilt_ref_reg <= tilt_ref_reg + leak_step;
                 end
             end
 

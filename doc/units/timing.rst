@@ -42,7 +42,7 @@ Port                     Dir    Bits    Meaning
 ``offset_run``           in     4       per pair, the pair's offset loop runs this clock
 ``pair_start``           in     4       per pair, one-clock pulse at the start of acquisition
 ``pair_retry``           in     4       per pair, one-clock pulse: walk the code a quarter symbol on
-``cursor_hold``          in     4       per pair, the pair's start holds its FFE cursor (100BASE-TX only)
+``cursor_hold``          in     4       per pair, the pair's start holds its FFE cursor
 ``energy_det``           in     4       per pair, energy detected on the pair
 ``loop_clear``           in     1       set the common loop's integral term to zero
 ``held_load``            in     1       load ``held_phase`` and ``held_freq``
@@ -110,12 +110,35 @@ clock's update, is below 1,024, *R_p* takes ``ffe_tilt`` of that clock and
 *A_p* is zero in the *D_p* formed there. The pair whose code the common loop
 steers in gigabit mode (pair A in slave role) has
 no offset loop, so its anchor acts from the clock after its ``pair_start``
-with the tilt of the cursor preset as *R_p*. An offset pair that starts with
+with the tilt of the cursor preset as *R_p*, and *R_p* then leaks toward the
+tilt (see below). An offset pair that starts with
 its loop running follows the tilt for 1,024 clocks, the clock of the pulse
 included, and then holds *R_p* at the tilt of the last of them. *R_p* also
 takes ``ffe_tilt``, with *A_p* zero, in the clock after the pair's offset loop
 has dropped a step at its bound (see Offset loops). After a core reset *A_p*
 is zero until the pair's first ``pair_start``.
+
+In gigabit mode and slave role, pair A's reference leaks toward its tilt in
+every clock in which ``cursor_hold[0]`` is high and ``pair_start[0]`` is low:
+
+``R_A = R_A + ((((2 * T_A) >>> ka) + L) >>> 3)``
+
+*T_A* is formed from *R_A* before this clock's update, and so is the anchor
+that *D_A* takes in the same clock. *L* is a 3-bit count (reset 0) that
+rises by one in every clock, modulo 8. The step is the anchor term before its
+rounding over 8, about *T_A* times 2^-(ka + 2), so the time constant is
+2^(ka + 2) clocks, 256 clocks at ``ka`` 6. The count dithers the floor, and
+the leak ends where ``(2 * T_A) >>> ka`` is 0, that is with *T_A* from 0 to
+2^(ka - 1) - 1, where *A_A* is 0. No other reference leaks, in either role
+or mode. The offset loops keep their hold-off and bound rules, and in master
+role or in 100BASE-TX mode pair A's reference follows the rules of the other
+pairs.
+
+A start's FFE on pair A can settle at a tilt that the trained FFE shows at no
+code. Against the preset's tilt, held fixed, the anchor then drives the common
+loop, and with it code A, for as long as the start lasts. With the leak the reference follows the start's
+FFE slowly while the cursor is held, and it holds at the pair's pass, where
+``cursor_hold`` falls.
 
 In 100BASE-TX mode the receive pair's *R_p* also takes ``ffe_tilt`` in every
 clock in which its ``cursor_hold`` bit is high, with *A_p* zero there, in
@@ -127,8 +150,9 @@ the preset's. With the preset's tilt as the reference, the anchor ran the
 common loop to the limit of its integral term on the baseline-wander stress
 pattern (``top_100tx_blw``).
 
-The preset's tilt suits pair A, which without an anchor from its start lets
-the loop frequency run off while its equalizer converges on the 100 m cases.
+The preset's tilt suits pair A as a start, because without an anchor from its
+start the loop frequency runs off while its equalizer converges on the 100 m
+cases.
 The trained FFE of a short cable has little weight on the tap after the
 cursor, so the preset's tilt is far from the tilt it reaches, and with that
 reference the anchor walked the offset loops of pairs B to D through their
@@ -337,7 +361,7 @@ Saturation and reset
 loop adapts. The clamps of *D_p*, of the proportional term and of the offset
 increments are part of the loop's definition and raise no event. The core
 reset sets every start code, fraction, walk count, anchor reference, hold-off
-count, *F* and *M* to zero, clears the record of a dropped step and starts a walk of every code to its start code 0, one step
+count, the leak count *L*, *F* and *M* to zero, clears the record of a dropped step and starts a walk of every code to its start code 0, one step
 forward per clock as a held load walks, in every clock of the reset and on
 after it until the code is 0. ``code_walking`` is high after the reset until
 then. In slave role a jump of code A to 0 would shorten the steered clock by
@@ -464,6 +488,15 @@ timing_offset_bound             master role, pair D with zero slicer errors so t
                                 it then holds for 300 clocks, and a step of +640 from there moves
                                 it up 20 to 40 codes in 200 clocks. After a new start a step of
                                 +3360 moves it exactly 112 codes above that start in 600 clocks
+timing_anchor_leak              slave role at 0 ppm, ``ki`` 15, with zero slicer errors on pairs A and
+                                B, so that pair A's anchor alone drives the common loop: with pair A's
+                                cursor held, a tilt step of -160 after its start moves code A down 8
+                                to 20 codes in 3,000 clocks, and code A then keeps within one code
+                                for 1,000 clocks. With the cursor released, a further step of -160
+                                moves it down 8 to 16 codes in 200 clocks. Pair B's offset loop with
+                                its cursor held, and then code A's in master role, each move their
+                                code down 10 to 20 codes in the 500 clocks from 1,000 clocks after a
+                                step of -160 that follows the hold-off
 timing_anchor_follow_100tx      100BASE-TX master with receive pair B and zero slicer errors, so that
                                 its anchor alone drives its offset loop: a tilt step of +640 after
                                 the 1,024-clock hold-off, with ``cursor_hold`` of pair B still high,

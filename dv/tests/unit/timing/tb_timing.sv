@@ -669,6 +669,63 @@ module tb_timing;
         expect_true(move <= -20 && move >= -40, "a held cursor stopped the anchor in gigabit mode");
     endtask
 
+    task automatic scenario_leak();
+        int move;
+
+        // Let the anchor alone drive the common loop from pair A, with a small integral gain
+        ki           = 4'd15;
+        quiet_err[0] = 1'b1;
+        quiet_err[1] = 1'b1;
+        loop_run     = 1'b1;
+        cursor_hold  = 4'b0001;
+        pair_start   = 4'b0001;
+        repeat (100) tick();
+
+        // With the cursor held the reference leaks to the tilt, and the anchor stops the code
+        tilt_offset[0] = -160;
+        run_move(0, 3000, move);
+        $display("code A moved %0d codes in 3000 held clocks after a tilt step of -160, expected -8 to -20", move);
+        expect_true(move <= -8 && move >= -20, "the reference of pair A did not leak to the tilt");
+        run_move(0, 1000, move);
+        $display("code A moved %0d codes in the next 1000 held clocks, expected -1 to 1", move);
+        expect_true(move <= 1 && move >= -1, "the anchor of pair A still acted after the leak");
+
+        // Once the cursor is released the reference holds, and a tilt step drives the code
+        cursor_hold    = 4'b0000;
+        tilt_offset[0] = -320;
+        run_move(0, 200, move);
+        $display("code A moved %0d codes in 200 released clocks after a tilt step of -160, expected -8 to -16", move);
+        expect_true(move <= -8 && move >= -16, "the reference of pair A moved after the release");
+
+        // An offset pair with its cursor held keeps its reference after the hold-off
+        loop_run    = 1'b0;
+        offset_run  = 4'b0010;
+        cursor_hold = 4'b0010;
+        pair_start  = 4'b0010;
+        repeat (1100) tick();
+        tilt_offset[1] = -160;
+        repeat (1000) tick();
+        run_move(1, 500, move);
+        $display("code B moved %0d codes in 500 held clocks from 1000 after a tilt step of -160, expected -10 to -20",
+                 move);
+        expect_true(move <= -10 && move >= -20, "the reference of an offset pair leaked in slave role");
+
+        // So does code A in master role
+        offset_run     = 4'b0000;
+        role_master    = 1'b1;
+        tilt_offset[0] = 0;
+        offset_run     = 4'b0001;
+        cursor_hold    = 4'b0001;
+        pair_start     = 4'b0001;
+        repeat (1100) tick();
+        tilt_offset[0] = -160;
+        repeat (1000) tick();
+        run_move(0, 500, move);
+        $display("master: code A moved %0d codes in 500 held clocks from 1000 after a tilt step of -160, expected -10 to -20",
+                 move);
+        expect_true(move <= -10 && move >= -20, "the reference of code A leaked in master role");
+    endtask
+
     task automatic scenario_clear();
         int code_before;
         slave_lock(0);
@@ -851,6 +908,7 @@ module tb_timing;
             "follow_100tx": scenario_follow_100tx();
             "clear":        scenario_clear();
             "hold_average": scenario_hold_average();
+            "leak":         scenario_leak();
             default:        $fatal(1, "FAIL: unknown scenario %s", scenario);
         endcase
 
