@@ -65,12 +65,14 @@ The ports of ``alp_timing`` and the acquisition and gear settings of
 and receive pair, the four ``ffe_tilt`` values, the gains ``kp``, ``ki``,
 ``ko`` and ``ka``, ``loop_run``, ``loop_hold``, ``common_mask``,
 ``offset_run``, ``pair_start``, ``pair_retry``, ``energy_det``, ``held_load``,
-``held_phase``, ``held_freq`` and ``loop_clear``, the outputs ``phase_code``,
-``code_walking``, ``loop_freq`` and ``sat_event``, and from ``alp_seq``
+``held_phase``, ``held_freq``, ``loop_clear`` and ``cursor_hold``, the outputs
+``phase_code``, ``code_walking``, ``loop_freq`` and ``sat_event``, and from
+``alp_seq``
 ``acq_status`` and the inputs ``cfg_acq_*``, ``cfg_gear_ko``,
 ``cfg_gear_manual``, ``cfg_gear_force``, ``cfg_err_shift_gear``, the four gear
 words of ``cfg_gear`` and ``cfg_t_acq``. Its ``seen`` field has bit 0 from the
-timing probe and bit 1 from the sequencer probe.
+timing probe and bit 1 from the sequencer probe. A log written before
+``cursor_hold`` was recorded is replayed with it at 0.
 
 The coefficient writes are not visible at any unit port, because the lanes
 write their banks from internal write registers. The log therefore takes the

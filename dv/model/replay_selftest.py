@@ -94,6 +94,7 @@ def timing_of(end, step):
     values["common_mask"] = 0x1 if step < 400 else 0xF
     values["offset_run"] = 0xE if 150 <= step < 400 else (0xF if end == 0 and 100 <= step < 300 else 0)
     values["pair_start"] = 0x1 if step == 50 else (0xE if step == 150 else 0)
+    values["cursor_hold"] = (0x1 if 50 <= step < 120 else 0) | (0x6 if 150 <= step < 300 else 0)
     values["pair_retry"] = 0x4 if step == 250 else (0x1 if step == 450 else 0)
     values["loop_hold"] = int(520 <= step < 560)
     values["energy_det"] = 0xB if 600 <= step < 620 else 0xF
@@ -107,7 +108,8 @@ def timing_port(**values):
     """Inputs of alp_timing for one clock, zero unless given."""
     port = dict(role_master=0, mode_100tx=0, rx_pair=0, kp=5, ki=1, ko=6, ka=6, loop_run=0, loop_hold=0,
                 common_mask=0, offset_run=0, pair_start=0, pair_retry=0, energy_det=0xF, loop_clear=0, held_load=0,
-                held_phase=0, held_freq=0, dec=[[1, 1]] * PAIRS, err=[[0, 0]] * PAIRS, tilt=[0] * PAIRS)
+                held_phase=0, held_freq=0, cursor_hold=0, dec=[[1, 1]] * PAIRS, err=[[0, 0]] * PAIRS,
+                tilt=[0] * PAIRS)
     port.update(values)
     return port
 
@@ -202,6 +204,18 @@ def check_timing_rules():
     out = run_timing(unit, 200, tilt=[0, 0, 0, -2360], **master)
     up = code_of(out, 3) - 16
     results.append((f"tilt step from the bound's reference moves code D up by {up}", 20 <= up <= 40))
+
+    # Leak the reference of pair A in slave role while its cursor is held, so a tilt step moves code A and stops
+    slave = dict(loop_run=1, common_mask=0x1, ki=15, cursor_hold=0x1)
+    unit = SpecTiming()
+    unit.clock(timing_port(pair_start=0x1, **slave))
+    run_timing(unit, 100, **slave)
+    out = run_timing(unit, 3000, tilt=[-160, 0, 0, 0], **slave)
+    down = (-code_of(out, 0)) % 128
+    out = run_timing(unit, 1000, tilt=[-160, 0, 0, 0], **slave)
+    still = (-code_of(out, 0)) % 128 - down
+    results.append((f"leaked reference of pair A stops code A {down} codes down, then {still}",
+                    8 <= down <= 20 and abs(still) <= 1))
     return results
 
 

@@ -13,6 +13,8 @@ TILT_REF_BITS = 16
 HOLDOFF_CLOCKS = 1024
 # Steps that an offset loop may take either way from its pair's start
 WALK_LIMIT = 112
+# Fraction bits below the anchor term by which the steered pair's reference leaks, and its dither count
+LEAK_BITS = 3
 AVERAGE_SHIFT = 12
 PHASE_W = 7
 # Timing record fields that the replay reads, by name
@@ -21,14 +23,14 @@ TIMING_FIELDS = ("seen", "role_master", "mode_100tx", "rx_pair", "tilt_a", "tilt
                  "energy_det", "held_load", "held_phase", "held_freq", "phase_code", "code_walking", "loop_freq",
                  "sat_event", "acq_status", "acq_log2", "acq_zero_band", "acq_retries", "acq_dd_windows",
                  "acq_check", "gear_ko", "gear_manual", "gear_force", "err_shift_gear", "gear_0", "gear_1", "gear_2",
-                 "gear_3", "t_acq", "loop_clear")
+                 "gear_3", "t_acq", "loop_clear", "cursor_hold")
 SEEN_TIMING = 1
 SEEN_ACQ = 2
 # Timing outputs compared every clock, and the fields that the timing unit takes in every clock
 OUTPUTS = ("phase_code", "code_walking", "loop_freq", "sat_event")
 CLOCKED_FIELDS = ("role_master", "mode_100tx", "rx_pair", "kp", "ki", "ko", "ka", "loop_run", "loop_hold",
                   "common_mask", "offset_run", "pair_start", "pair_retry", "energy_det", "loop_clear", "held_load",
-                  "held_phase", "held_freq") + OUTPUTS
+                  "held_phase", "held_freq", "cursor_hold") + OUTPUTS
 ERROR_CLAMP = 31
 
 
@@ -69,9 +71,9 @@ class SpecTiming:
         self.detector = [0] * PAIRS
 
     def reset(self, codes=None):
-        """Core reset: start codes, fractions, anchor references and hold-offs and integral term. With codes, the
-        codes of the clock of the reset, each code takes one step on toward 0 and walks there, as a core reset alone
-        does. Without, every code is 0, as a reset of both domains leaves it."""
+        """Core reset: start codes, fractions, anchor references and hold-offs, the leak's clock count and integral
+        term. With codes, the codes of the clock of the reset, each code takes one step on toward 0 and walks there,
+        as a core reset alone does. Without, every code is 0, as a reset of both domains leaves it."""
         if codes is None:
             self.code = [0] * PAIRS
         else:
@@ -84,6 +86,7 @@ class SpecTiming:
         self.tilt_ref = [0] * PAIRS
         self.holdoff = [0] * PAIRS
         self.bound = [False] * PAIRS
+        self.leak_count = 0
         self.walk = [0] * PAIRS
         self.started = [False] * PAIRS
         self.sat_event = 0
@@ -236,6 +239,13 @@ class SpecTiming:
                     self.average = 0
             if following[p]:
                 self.tilt_ref[p] = int(port["tilt"][p])
+
+        # Leak the steered pair's reference in gigabit slave role while its cursor is held, by the anchor term
+        # before its rounding over 8, dithered by the clock count
+        if slave and not mode_100tx and bits_of(port.get("cursor_hold", 0))[0] and not starts[0] and not following[0]:
+            half = (scalar_sat(int(port["tilt"][0]) - self.tilt_ref[0], TILT_REF_BITS) << 1) >> ka
+            self.tilt_ref[0] += (half + self.leak_count) >> LEAK_BITS
+        self.leak_count = (self.leak_count + 1) % (1 << LEAK_BITS)
         # A cleared attempt's quiet also starts the common loop from zero frequency, in either role
         if port["loop_clear"]:
             self.freq = 0
@@ -513,7 +523,8 @@ def model_timing_cases(log, end, first_clock=0):
                             np.array(bits_of(port["pair_start"]), dtype=bool)[None],
                             np.array(bits_of(port["pair_retry"]), dtype=bool)[None], [bool(port["loop_run"])],
                             [bool(port["loop_hold"])], not port["role_master"], port["kp"], port["ki"], port["ko"],
-                            port["ka"], energy_hold=[energy_hold], loop_clear=[bool(port["loop_clear"])])
+                            port["ka"], energy_hold=[energy_hold], loop_clear=[bool(port["loop_clear"])],
+                            cursor_hold=np.array(bits_of(port.get("cursor_hold", 0)), dtype=bool)[None])
         model_out = dict(phase_code=pack_codes(codes[0]), loop_freq=None)
         spec_out = spec.clock(port)
         if reset[index]:

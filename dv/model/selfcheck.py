@@ -18,7 +18,7 @@ from alphard_model.equalizer import Dfe, Ffe, dfe_serial, dfe_unrolled, ffe_dire
 from alphard_model.fixed import dither_masks, dither_values, lfsr17_step, sat  # noqa: E402
 from alphard_model.channel import CLOCK_FS, PPB_SCALE, EndClock  # noqa: E402
 from alphard_model.link import far_level, ratio_codes, scaled_preset  # noqa: E402
-from alphard_model.timing import ANCHOR_DELAY, RETRY_CODES, TimingLoop, floor_shift  # noqa: E402
+from alphard_model.timing import ANCHOR_DELAY, LEAK_EXTRA, RETRY_CODES, TimingLoop, floor_shift  # noqa: E402
 from alphard_model.tx import FRAME_SYMS, PRBS_START, SymbolLines, training_symbols  # noqa: E402
 
 FAILURES = []
@@ -484,6 +484,36 @@ def check_timing(rng):
     loop.clock(*decided, np.array([[720, 0, 0, 0]]), pair_a, False, False, False, False, False, True, 15, 15, 15, 6)
     check("anchor of the common loop's pair from its start", int(loop.detector[0, 0]) == (-280 + 32) >> 6,
           f"detector {loop.detector[0, 0]}")
+
+    # Reference of pair A leaks toward the tilt while its cursor is held in slave role, after the detector has
+    # used it, and holds after the release; pair D's held cursor and master role leave their references alone
+    held_all = np.ones((1, 4), dtype=bool)
+    references = {}
+    for slave in (True, False):
+        loop = TimingLoop(1)
+        reference = 1000
+        exact = True
+        for clock in range(3000):
+            held = clock < 2600
+            tilt = 1000 if clock == 0 else 1400
+            loop.clock(*decided, np.array([[tilt, 0, 0, 1000]]), pair_a, False, pair_a & (clock == 0) | pair_d &
+                       (clock == 0), False, False, False, slave, 15, 15, 15, 6, cursor_hold=held_all & held)
+            anchor = (tilt - reference + 32) >> 6 if clock else 0
+            exact &= int(loop.detector[0, 0]) == anchor
+            if slave and held and clock:
+                reference += ((((tilt - reference) << 1) >> 6) + clock % (1 << (LEAK_EXTRA + 1))) >> (LEAK_EXTRA + 1)
+            exact &= int(loop.tilt_ref[0, 0]) == reference and int(loop.tilt_ref[0, 3]) == 1000
+        references[slave] = (exact, int(loop.tilt_ref[0, 0]))
+    check("anchor reference of pair A leaks with its cursor held in slave role only",
+          references[True][0] and 1369 <= references[True][1] <= 1400 and references[False] == (True, 1000),
+          f"slave {references[True]}, master {references[False]}")
+    twin = TimingLoop(1, exact=True)
+    for clock in range(2):
+        twin.clock(*decided, np.array([[1000 + 400 * clock, 0, 0, 0]]), pair_a, False, pair_a & (clock == 0), False,
+                   False, False, True, 15, 15, 15, 6, cursor_hold=pair_a)
+    check(f"twin leaks by 2^-(ka + {LEAK_EXTRA}) of the difference",
+          abs(float(twin.tilt_ref[0, 0]) - 1000 - 400 * 2.0 ** -(6 + LEAK_EXTRA)) < 1e-9,
+          f"reference {twin.tilt_ref[0, 0]}")
 
     # Retry of pair A clears the common loop in slave role only
     cleared = []

@@ -163,6 +163,7 @@ bind alp_timing alp_probe_timing u_probe_timing (
     .offset_run(offset_run),
     .pair_start(pair_start),
     .pair_retry(pair_retry),
+    .cursor_hold(cursor_hold),
     .energy_det(energy_det),
     .loop_clear(loop_clear),
     .held_load(held_load),

@@ -95,13 +95,14 @@ package alp_probe_pkg;
   localparam int T_GEAR_WORD = 36;
   localparam int T_T_ACQ = 40;
   localparam int T_LOOP_CLEAR = 41;
-  localparam int TIMING_FIELDS = 42;
+  localparam int T_CURSOR_HOLD = 42;
+  localparam int TIMING_FIELDS = 43;
   localparam string TIMING_FIELD_NAMES = {
     "seen role_master mode_100tx rx_pair tilt_a tilt_b tilt_c tilt_d kp ki ko ka ",
     "loop_run loop_hold common_mask offset_run pair_start pair_retry energy_det ",
     "held_load held_phase held_freq phase_code code_walking loop_freq sat_event ",
     "acq_status acq_log2 acq_zero_band acq_retries acq_dd_windows acq_check ",
-    "gear_ko gear_manual gear_force err_shift_gear gear_0 gear_1 gear_2 gear_3 t_acq loop_clear"
+    "gear_ko gear_manual gear_force err_shift_gear gear_0 gear_1 gear_2 gear_3 t_acq loop_clear cursor_hold"
   };
   localparam int SEEN_TIMING = 1;
   localparam int SEEN_ACQ = 2;

@@ -18,6 +18,7 @@ module alp_probe_timing (
     input wire [              `ALP_PAIRS-1:0] offset_run,
     input wire [              `ALP_PAIRS-1:0] pair_start,
     input wire [              `ALP_PAIRS-1:0] pair_retry,
+    input wire [              `ALP_PAIRS-1:0] cursor_hold,
     input wire [              `ALP_PAIRS-1:0] energy_det,
     input wire                                loop_clear,
     input wire                                held_load,
@@ -65,6 +66,7 @@ module alp_probe_timing (
       timing_value[end_index][T_LOOP_FREQ] = int'($signed(loop_freq));
       timing_value[end_index][T_SAT_EVENT] = int'(sat_event);
       timing_value[end_index][T_LOOP_CLEAR] = int'(loop_clear);
+      timing_value[end_index][T_CURSOR_HOLD] = int'(cursor_hold);
       timing_value[end_index][T_SEEN] |= SEEN_TIMING;
     end
   end

@@ -485,7 +485,8 @@ class TimedLink(Link):
             ko = np.where(offset_run.any(axis=1), ko_offset, ko)
             slave_codes = self.loop.clock(ports["dec_sym"][slave_rows], ports["eq_err"][slave_rows],
                                           tilt[slave_rows], mask, offset_run, pair_start[slave_rows],
-                                          self.retry_pulse[slave_rows], run, hold, True, kp, ki, ko, self.ka)
+                                          self.retry_pulse[slave_rows], run, hold, True, kp, ki, ko, self.ka,
+                                          cursor_hold=ctl.ffe_hold[slave_rows])
             if clock >= t.m_w2_train:
                 master_codes = self.master_loop.clock(ports["dec_sym"][master_rows], ports["eq_err"][master_rows],
                                                       tilt[master_rows], False, self._master_offsets(clock),

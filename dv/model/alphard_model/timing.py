@@ -11,8 +11,11 @@ STEP_BITS = 16
 OFFSET_BITS = 13
 DETECTOR_BITS = 12
 RETRY_CODES = 32
-# Clocks from a pair's start in which its anchor reference follows the tilt
+# Clocks from a pair's start in which the anchor reference of an offset loop follows the tilt
 ANCHOR_DELAY = 1024
+# The reference of the steered pair leaks by 2^-(ka + LEAK_EXTRA) of its difference from the tilt per clock of a held
+# cursor
+LEAK_EXTRA = 2
 # Shift of the running average of loop_freq that a hold starts from
 AVERAGE_SHIFT = 12
 # Steps that an offset loop may take either way from its pair's start
@@ -59,6 +62,7 @@ class TimingLoop:
         self.steps = np.zeros(batch, dtype=np.int64)
         self.bound = np.zeros((batch, PAIRS), dtype=bool)
         self.walk = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.leak_count = np.zeros(batch, dtype=np.int64)
 
     def loop_freq(self):
         return self.freq / 256 if self.exact else self.freq >> 8
@@ -68,7 +72,8 @@ class TimingLoop:
         on toward 0 and walks there, as a core reset alone does. Without, every code is 0, as a reset of both
         domains leaves it."""
         for name in ("freq", "average", "held", "phase", "offset", "start_code", "walk_to", "walking", "tilt_ref",
-                     "anchor_on", "following", "age", "bound", "walk", "detector", "last_dec", "last_err"):
+                     "anchor_on", "following", "age", "bound", "walk", "leak_count", "detector", "last_dec",
+                     "last_err"):
             getattr(self, name)[rows] = 0
         if codes is None:
             self.code[rows] = 0
@@ -126,12 +131,12 @@ class TimingLoop:
         return np.where(master_a, narrow, wide)
 
     def clock(self, dec, err, tilt, common_mask, offset_run, pair_start, pair_retry, run, hold, slave,
-              kp, ki, ko, ka, energy_hold=False, loop_clear=False):
+              kp, ki, ko, ka, energy_hold=False, loop_clear=False, cursor_hold=False):
         """Return the four codes on the port in this clock, then take this clock's inputs.
 
-        run, hold, slave and loop_clear are per end; common_mask, offset_run, pair_start and pair_retry per
-        pair. In slave role the common loop steers code A, and the other codes are offsets. tilt is the
-        registered ffe_tilt port, the taps of the clock before, with the sign of the cursor taken out.
+        run, hold, slave and loop_clear are per end; common_mask, offset_run, pair_start, pair_retry and
+        cursor_hold per pair. In slave role the common loop steers code A, and the other codes are offsets. tilt
+        is the registered ffe_tilt port, the taps of the clock before, with the sign of the cursor taken out.
         """
         codes = self.code.copy()
         run = np.asarray(run, dtype=bool)
@@ -220,4 +225,18 @@ class TimingLoop:
         for name, value in (("kp", kp), ("ki", ki), ("ko", ko), ("ka", ka)):
             setattr(self, name, np.broadcast_to(np.asarray(value, dtype=np.int64), (self.batch,)).copy())
         self.detector = self._detectors(dec, err, tilt)
+
+        # Leak the reference of the steered pair while its cursor is held, after the detectors have used it
+        held = np.broadcast_to(np.asarray(cursor_hold, dtype=bool), (self.batch, PAIRS))
+        leaking = steered & held & ~start & ~self.following
+        ka = self.ka[:, None]
+        if self.exact:
+            leaked = self.tilt_ref + (tilt - self.tilt_ref) * np.exp2(-(ka + LEAK_EXTRA))
+        else:
+            # Move by the anchor term before its rounding, floor(2 T / 2^ka), over 2^(LEAK_EXTRA + 1), dithered by a
+            # clock count, so the leak is unbiased and ends only where the anchor term is zero
+            half = ((tilt - self.tilt_ref) << 1) >> ka
+            leaked = self.tilt_ref + ((half + self.leak_count[:, None]) >> (LEAK_EXTRA + 1))
+        self.tilt_ref = np.where(leaking, leaked, self.tilt_ref)
+        self.leak_count = (self.leak_count + 1) % (1 << (LEAK_EXTRA + 1))
         return codes
