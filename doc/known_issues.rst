@@ -117,6 +117,16 @@ Failing tests
        limit. Two levers remain untried in the RTL: a leak of pair A's
        reference alone in slave role, with the offset loops' reference as it
        is, and a lower integral gain in gear 0 of the register defaults.
+   * - ``timing_anchor_unreachable``
+     - In slave role at 0 ppm the testbench trains pair A's FFE model, with
+       the cursor held, to tilts that no sampling phase brings back to the
+       tilt of the start (384 to 704 against 1024). Code A then walks 2,360
+       codes (18.4 symbols) below its lock over the 57,344 clocks of the
+       start (seed 41), at about 0.04 steps per clock, where the test allows
+       less than one symbol. Pair A's anchor keeps the tilt of its
+       ``pair_start`` as its reference, so it goes on steering the common
+       loop while the FFE model absorbs the phase that the loop moves, as in
+       ``top_anchor_frac_delay_p0``.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on

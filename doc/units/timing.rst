@@ -401,7 +401,9 @@ raised-cosine pulse with a roll-off of 0.3 over five symbols, slicer noise of 3
 units and a latency of 11 clocks from the code to the decisions. Each pair's
 FFE model reports a tilt of ``1024 - 3770 d``, where *d* is the delay in
 symbols that the FFE absorbs. *d* is zero except in timing_anchor, where it
-follows the phase error with a step of 1/256 per clock and drifts.
+follows the phase error with a step of 1/256 per clock and drifts, and in
+timing_anchor_unreachable, where it follows the phase error in the same way
+without a drift and the term ``3770 d`` is clamped to plus or minus 160.
 
 ==============================  ========================================================================
 Test                            Pass criterion
@@ -486,6 +488,13 @@ timing_hold_average             +200 ppm slave, ``kp`` 5, ``ki`` 1: after the lo
                                 testbench computes from the same formula, and pair A keeps tracking
                                 within 4 codes for 20,000 held clocks with ``loop_freq`` unchanged. A
                                 second hold after 20,000 running clocks starts at the new *M*
+timing_anchor_unreachable       0 ppm slave, ``kp`` 5, ``ki`` 1, ``ka`` 6, pair A started with
+                                ``cursor_hold`` high throughout: pair A locks within 4 codes on the
+                                preset's tilt in 512 clocks. The model's tilt then falls by 480 over
+                                256 clocks and moves at most 160 with the absorbed delay, so no
+                                phase gives back the tilt of the start. Over the 57,344 clocks of
+                                the start (the T_ACQ default), code A, counted without the wrap,
+                                stays less than 128 codes (one symbol) from its code at the lock
 timing_ffe_tilt                 alp_ffe cleared at cursors 0, 5, 10 and 11 with a preset of +3000
                                 and of -3000, and read at every value of the 4-bit cursor:
                                 ``ffe_tilt`` equals tap (cursor - 1) minus tap (cursor + 1),

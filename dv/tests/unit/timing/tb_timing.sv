@@ -15,6 +15,11 @@ module tb_timing;
     localparam real NOISE = 3.0;
     localparam real TILT_PER_SYMBOL = 3770.0;
     localparam integer TILT_PRESET = 1024;
+    localparam integer START_CLOCKS = 57344;
+    localparam integer LOCK_CLOCKS = 512;
+    localparam integer TRAIN_CLOCKS = 256;
+    localparam integer TRAINED_GAP = 480;
+    localparam integer TRAINED_SWING = 160;
 
     logic        clk = 1'b0;
     logic        rst_n = 1'b0;
@@ -106,6 +111,7 @@ module tb_timing;
     logic [3:0] held_check;
     int     held_codes  [  NP];
     int     tilt_offset [  NP];
+    int     tilt_swing;
     bit     quiet_err   [  NP];
     bit     silent      [  NP];
     longint average;
@@ -177,6 +183,7 @@ module tb_timing;
         for (int p = 0; p < NP; p++) begin
             real tau;
             int  index;
+            int  swing;
             tau = phase_hist[HIST-1] - real'(skew[p]) / 128.0 - ffe_delay[p];
             if (is_offset(p)) tau += real'(code_hist[p][HIST-1]) / 128.0;
             tau = wrap_half(tau);
@@ -184,7 +191,10 @@ module tb_timing;
 
             // Let the FFE absorb part of the phase error and drift along its taps
             ffe_delay[p] += ffe_mu * tau + (p == 0 ? ffe_drift : 0.0);
-            ffe_tilt[15*p+:15] = 15'(TILT_PRESET + tilt_offset[p] - int'(TILT_PER_SYMBOL * ffe_delay[p]));
+            swing = int'(TILT_PER_SYMBOL * ffe_delay[p]);
+            if (swing > tilt_swing) swing = tilt_swing;
+            if (swing < -tilt_swing) swing = -tilt_swing;
+            ffe_tilt[15*p+:15] = 15'(TILT_PRESET + tilt_offset[p] - swing);
 
             index = int'((tau + 0.5) * GRID);
             if (index >= GRID) index = GRID - 1;
@@ -726,6 +736,74 @@ module tb_timing;
         expect_true(loop_freq == 16'd1234, "a loop clear overrode the held load");
     endtask
 
+    // Count the steps of code A without the wrap
+    task automatic count_steps(inout int last, inout int unwrapped);
+        int step;
+        step = (code_of(0) - last) & 127;
+        unwrapped += step >= 64 ? step - 128 : step;
+        last = code_of(0);
+    endtask
+
+    task automatic scenario_unreachable();
+        int last;
+        int unwrapped;
+        int lock_code;
+        int lowest;
+        int highest;
+        int worst;
+        logic signed [14:0] tilt;
+        string line;
+
+        // Start pair A with its cursor held and its FFE model absorbing the phase error
+        ffe_mu         = 1.0 / 256.0;
+        tilt_swing     = TRAINED_SWING;
+        loop_run       = 1'b1;
+        cursor_hold[0] = 1'b1;
+        pair_start     = 4'b0001;
+        last           = code_of(0);
+        unwrapped      = 0;
+        lock_code      = 0;
+        lowest         = 0;
+        highest        = 0;
+        $display("cycle %0d: pair A starts at code %0d with the preset's tilt %0d", cycle, last, TILT_PRESET);
+        for (int n = 0; n < START_CLOCKS; n++) begin
+            // Move the FFE's weight away from the preset once the loop has locked. The trained tilt
+            // lies TRAINED_GAP below the preset's and moves at most TRAINED_SWING with the delay that
+            // the FFE absorbs, so no sampling phase gives the start's tilt back.
+            if (n >= LOCK_CLOCKS && n < LOCK_CLOCKS + TRAIN_CLOCKS) begin
+                tilt_offset[0] = -(TRAINED_GAP * (n - LOCK_CLOCKS + 1)) / TRAIN_CLOCKS;
+            end
+            tick();
+            count_steps(last, unwrapped);
+
+            // Take the lock
+            if (n == LOCK_CLOCKS - 1) begin
+                report("locked on the preset");
+                expect_true(tau_eff[0] * 128.0 < 4.0 && tau_eff[0] * 128.0 > -4.0, "pair A did not lock on the preset");
+                lock_code = unwrapped;
+                lowest    = unwrapped;
+                highest   = unwrapped;
+            end
+            if (unwrapped < lowest) lowest = unwrapped;
+            if (unwrapped > highest) highest = unwrapped;
+            if (n % 4096 == 4095) begin
+                tilt = ffe_tilt[14:0];
+                line = $sformatf("cycle %0d: code A %0d, %0d without the wrap, %0d from its lock", cycle, code_of(0),
+                                 unwrapped, unwrapped - lock_code);
+                $display("%s, phase error %.1f codes, tilt %0d, loop_freq %0d", line, tau_eff[0] * 128.0, tilt,
+                         $signed(loop_freq));
+            end
+        end
+
+        // Check the range of code A after its lock
+        worst = highest - lock_code > lock_code - lowest ? highest - lock_code : lock_code - lowest;
+        line = $sformatf("unreachable: code A without the wrap from %0d to %0d after its lock at %0d", lowest, highest,
+                         lock_code);
+        $display("%s, at most %0d codes (%.2f symbols) from it, limit below 128 (one symbol)", line, worst,
+                 real'(worst) / 128.0);
+        expect_true(worst < 128, "code A moved a symbol or more from its lock");
+    endtask
+
     // Follow every code forward to 0 after a core reset, one step per clock with code_walking high
     task automatic check_reset_walk();
         int previous[NP];
@@ -793,6 +871,7 @@ module tb_timing;
         clock_phase = 0.08;
         ffe_drift   = 0.0;
         ffe_mu      = 0.0;
+        tilt_swing  = 32767;
         skew        = role_master ? '{12, 116, 36, 90} : '{0, 24, 100, 40};
         for (int k = 0; k < SPAN; k++) begin
             for (int i = 0; i < GRID; i++) begin
@@ -851,6 +930,7 @@ module tb_timing;
             "follow_100tx": scenario_follow_100tx();
             "clear":        scenario_clear();
             "hold_average": scenario_hold_average();
+            "unreachable":  scenario_unreachable();
             default:        $fatal(1, "FAIL: unknown scenario %s", scenario);
         endcase
 
