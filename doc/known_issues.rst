@@ -62,71 +62,6 @@ Failing tests
        offset loops of the starts find (master codes 61, 24, 61 and 10, slave
        codes B to D 127, 6 and 77 after one retry of pair D) and by the
        formats (*Slicer SNR* below).
-   * - ``top_robust_frac_delay_p0`` (long list)
-     - On ``rc_frac_delay`` at 0 ppm the offset loops keep within their
-       bound of 112 steps, but the ends do not link within 557,056 clocks.
-       In the first attempt the slave restarts with ``ALP_RSN_ACQ`` and the
-       master's W2 wait ends with ``ALP_RSN_W2_TIMEOUT``. In the second the
-       master's W2 start fails on pairs A and B (2 and 4 starts) and the
-       third attempt had not linked when the wait ended. With the earlier
-       bound of half a symbol the same run failed the same way over three
-       attempts (ACQ_STATUS 0x0210 of the slave's first attempt, 0x2300 of
-       the master's later ones), so the slave's pair A failed there. The same channel at +200 ppm links in its first
-       attempt (``top_robust_frac_delay_p200``). Before the bound of the
-       offset loops the master's W2 start on this channel at 0 ppm also
-       failed, so the bound does not cause it. Its cause was not traced. In
-       the fixed-point model's W1 on this case at 0 ppm (ka 6, presets
-       3950) the slave's pair A failed its three starts from three of four
-       phases, with the loop frequency 62 to 792 ppm off, with and without
-       the bound. In the RTL run the slave's code A ends 3,344 steps (about
-       26 symbols) from where it began, counted without the wrap, where a
-       loop locked to a master at 0 ppm would end within a symbol, so the
-       slave's clock walks against the master. Pair A's anchor takes the
-       preset's tilt as its reference, which this channel's trained FFE may
-       not reach, as the offset loops' references did not. A master start
-       whose far end drifts needs its offset loops to follow, and two of
-       them ran into their bound. Neither was checked further.
-   * - ``top_robust_frac_delay_m200`` (long list)
-     - On ``rc_frac_delay`` at -200 ppm the offset loops keep within their
-       bound, but the slave fails its first attempt with ``ALP_RSN_ACQ``
-       (slave code A takes 5 starts over the run) and the ends link in the
-       second at 970,500 symbols with no symbol error, so the test fails on
-       its first-attempt check. The slave's pair A has no offset loop, and
-       its failure was not traced (see ``top_robust_frac_delay_p0``).
-   * - ``top_anchor_frac_delay_p0`` (long list)
-     - On ``rc_frac_delay`` at 0 ppm from the register reset values (FFE_INIT
-       0x20F6E, FFE_PRESET 0x01CD0F6E, MSE_THRESH 0xFFFF) the ends do not
-       link within 2^20 symbols. In each attempt the slave restarts with
-       ``ALP_RSN_ACQ`` and the master with ``ALP_RSN_W2_TIMEOUT``. Slave code
-       A, counted without the wrap, walks up to +5,450 steps (42.6 symbols)
-       in the first attempt and to -4,921 and -7,429 steps in the next two,
-       all before pair A passes its check, because pair A's anchor holds the
-       cursor preset's tilt as its reference through its start, and the
-       start's FFE on this cable shows that tilt at no code. From pair A's
-       pass in the fourth attempt code A stays within 13 steps. The
-       ``_m200`` and ``shorter_p0`` runs of the same test pass their checks
-       but link only in their second attempt, after the same walk in the
-       first. A reference that leaks toward the FFE tilt while the pair's
-       cursor is held, at about 2^-(ka + 3) of the difference per clock,
-       linked ``top_robust_frac_delay_p0`` and ``_m200`` in their first
-       attempt in a trial, but gave 6 symbol errors in
-       ``top_robust_frac_delay_p200`` and failed ``model_acquire_fixed``
-       (slave pair A fails its three starts on ``short_5m`` at +200 ppm from
-       phase 0), so it was not taken. With that leak code A still moved
-       22 symbols over pair A's failed starts, with the integral term at its
-       limit. Two levers remain untried in the RTL: a leak of pair A's
-       reference alone in slave role, with the offset loops' reference as it
-       is, and a lower integral gain in gear 0 of the register defaults.
-   * - ``timing_anchor_unreachable``
-     - In slave role at 0 ppm the testbench trains pair A's FFE model, with
-       the cursor held, to tilts that no sampling phase brings back to the
-       tilt of the start (384 to 704 against 1024). Code A then walks 2,360
-       codes (18.4 symbols) below its lock over the 57,344 clocks of the
-       start (seed 41), at about 0.04 steps per clock, where the test allows
-       less than one symbol. Pair A's anchor keeps the tilt of its
-       ``pair_start`` as its reference, so it goes on steering the common
-       loop while the FFE model absorbs the phase that the loop moves, as in
-       ``top_anchor_frac_delay_p0``.
    * - ``top_robust_cable_change_held_p200`` (long list)
      - The held retrain after the cable changes from ``long_100m`` to
        ``short_5m`` does not link, because neither end acquires on
@@ -272,30 +207,21 @@ Failing tests
        on two pairs as well, so the schedule and the spans (the echo through
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
-   * - ``model_acquire_twin``
-     - With each pair's cursor preset chosen from its far-end log and
-       alternated on a retry (*Cursor preset* in the model guide), the twin's
-       slave W1 on ``short_5m`` with W1 shortened to 34,816 clocks passes in
-       three of its four runs (+200 and -200 ppm, two phases), against one
-       with the single preset of 2.65. At +200 ppm from phase 0 pair A fails
-       all three starts (presets near, far, near) with the loop frequency
-       534 ppm off. The fixed point passes all four runs
-       (``model_acquire_fixed``).
    * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_fixed_p200``
        (long list)
-     - With the preset rule, the twin's slave W1 passes from 28 of 32 runs at
-       +200 ppm and 32 of 32 at -200 ppm over ``short_5m``, ``long_100m``,
-       ``long_100m_refl`` and ``long_100m_rmax`` and eight phases each, and
-       the fixed point from 28 and 32 of 32 (table in the model guide, *Timed
-       link results*), against 26 and 28 (twin) and 29 and 29 (fixed point)
-       with one preset. The -200 ppm sweeps pass. Of the eight failures at
-       +200 ppm, pair A fails all three starts in five, with the loop
-       frequency 84 to 861 ppm off, pairs B to D fail all four starts in one
-       (twin, ``short_5m``, 1,729 ppm off), and in two one pair B to D fails
-       all four starts with the frequency within 0.5 ppm. No run fails in both models. Of
-       the 31 twin pairs that passed on a retry, 30 passed on their third
-       start, with the base preset of their first, so the second preset has
-       not yet been shown to rescue a start that the walk alone would not.
+     - With the preset rule and the leak of slave pair A's anchor reference,
+       the slave W1 at +200 ppm over ``short_5m``, ``long_100m``,
+       ``long_100m_refl`` and ``long_100m_rmax``, eight phases each, passes
+       from 28 of 32 runs in the twin and 26 of 32 in the fixed point
+       (28 and 28 before the leak). The -200 ppm sweeps pass 32 of 32 in
+       both. In the twin pair A fails all three starts on ``short_5m`` from
+       phase 0, on ``long_100m_refl`` from phases 32 and 80 and on
+       ``long_100m_rmax`` from phase 96. In the fixed point pair A fails all
+       three starts on ``long_100m`` from phases 80, 96 and 112, on
+       ``long_100m_refl`` from phase 80 and on ``long_100m_rmax`` from phase
+       96, and from ``long_100m`` phase 48 pairs B to D fail all four starts.
+       The RTL's ``top_b2b_long_100m_p200`` links in its first attempt with
+       the leak. Not traced further.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl`` (long list)
      - With the preset rule (table in the model guide, *Timed link
@@ -925,13 +851,12 @@ Weaknesses
   to about 100 timer units (1,600 clocks) after the master's next W1 began.
   With the default T_W1 of 0x1000 and T_ACQ of 0xE00 that still leaves about
   400 units of margin, but no back-to-back run has exercised it.
-* The anchor's reference is the FFE tilt of the preset, taken at the pair's
-  start. The loop settles where the trained FFE has that tilt again, so the
-  anchor pulls every pair toward the phase at which the preset's tilt (the
-  tap after the cursor at minus half the cursor) is the trained one. Until the
-  equalizer has converged, the difference drives the loop's integrator, and
-  the gear 0 integral shift and ``ka`` must keep that below the pull-in of the
+* Until the equalizer has converged, the difference between the FFE tilt and
+  the anchor's reference drives the loop's integrator, and the gear 0
+  integral shift and ``ka`` must keep that below the pull-in of the
   Mueller-Muller term (see *Start on the 100 m cases* in the model guide).
+  Slave pair A starts from the preset's tilt and follows its start's FFE only
+  through the leak, with a time constant of 2^(ka + 2) clocks.
 * The top-level MSE checks cannot find the window's alignment from the
   registers in a link. In ``top_corner_link_mse`` the MSE is 4.75 to 9.38
   slicer units squared (38 to 75 steps of 1/8). The 48 clocks of the
@@ -1154,13 +1079,12 @@ Weaknesses
   revision that reached idle one clock later, so the coefficient control
   reads the sequencer's idle a clock later than that bound suggests. Seen in
   ``tb_seq_link_off_in_clear`` runs, not traced.
-* The slave's pair A anchor takes the cursor preset's tilt as its reference,
-  which a trained FFE may not reach at any code, the fault that the walk
-  bound mends for the offset loops. On ``rc_frac_delay`` at 0 ppm code A
-  ended 3,336 steps (about 26 symbols) from where it started, counted
-  without the wrap, and slave pair A reads only 24 to 25 dB in the +200 ppm
-  link. It is the cause of ``top_anchor_frac_delay_p0`` and the likely cause
-  of ``top_robust_frac_delay_p0`` and ``_m200``.
+* The leak of slave pair A's reference ends at the pair's pass, and after
+  it the reference holds. A trained FFE that later leaves that tilt at every
+  code, for example after a change of the cable in link, would again drive
+  code A. Found by reasoning, not tested. On ``rc_frac_delay`` slave pair A
+  reads only 23 to 26 dB in link, against 35 to 42 dB on the other pairs,
+  with and without the leak. Not traced.
 * A reset of both domains sets the phase codes to 0 at once, so in slave role
   it can change one clock by up to a quarter period. The interface therefore
   asks for at least three clocks of such a reset, so that the changed clock
