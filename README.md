@@ -137,7 +137,7 @@ not fit beside this round's work.
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) | earlier, not rerun |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) | earlier, not rerun |
-| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax`, with the specified AGC and the channel-following preset from the register defaults | every attempt passes | twin 28 of 32 (+200) and 32 of 32 (-200); fixed point 28 of 32 and 32 of 32 (26, 28, 29 and 29 of 32 with one preset); missed at +200 ppm, see the model guide | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`; 296, 201, 496 and 377 s) | this change |
+| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax`, with the specified AGC, the channel-following preset from the register defaults and the leak of slave pair A's anchor reference | every attempt passes | twin 28 of 32 (+200) and 32 of 32 (-200); fixed point 26 of 32 and 32 of 32 (28 and 32 before the leak); missed at +200 ppm, see the known issues | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`; 179, 173, 141 and 135 s) | this revision's timing unit |
 | Whole links of the timed twin with the default timers, gears and registers, +200 and -200 ppm, eight slave phases each, `short_5m` and `long_100m` | every run links within 2^20 symbols, slave drift over its W2 at most 1/16 symbol | `short_5m` 13 of 16 (8 of 8 at -200 ppm, 5 of 8 at +200 ppm: pair A fails all three starts from two phases, and one run links but drifts 0.094 symbol over W2); `long_100m` 12 of 16 (8 of 8 at -200 ppm, 4 of 8 at +200 ppm: slave pair C fails from two phases, master pair B decides wrong after passing its check from one, master pair D fails all four starts from one). Every run that linked did so at 797,184 symbols with no symbol error; missed. `long_100m_refl` was not run | `make test-long` (`model_link_timed_twin_short_5m`, `_long_100m`; 3,008 and 4,045 s) | this change |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase, acquisition with offset loops, FFE_INIT 3.15 | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB with the master's preset scaled by its AGC ratio | `make test` (`top_b2b_long_100m`) | rerun |
 | Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 38.2 38.5 36.6 39.8 / 37.9 36.2 37.8 38.0 dB with the walk bound of the offset loops (this change, the test's command alone, 489 s); 38.2 38.2 36.6 39.8 / 37.9 36.2 37.8 38.0 dB before it (rerun), 34.2 36.7 36.9 37.5 / 37.9 36.1 37.7 37.9 dB before the master's preset was scaled by its AGC ratio | `make test` (`top_b2b_long_100m_p200`) | this change |
@@ -145,8 +145,8 @@ not fit beside this round's work.
 | Back-to-back link-up of the RTL on `long_100m` with every FFE started at a negative cursor of -3.15 and of the reset magnitude (FFE_INIT -2.25), 0 ppm, slave at each pair's best phase, with the FFE tilt negated while the cursor is negative | link, zero symbol errors | -3.15: link at 798,468 symbols, 0 symbol errors over about 69,000 symbols each way, INVERTED 0xf at both ends, slicer SNR 35.6 37.7 36.6 37.3 / 37.6 37.3 37.8 37.7 dB, met. -2.25: no link, because the slave's pair A fails its check in every attempt at that magnitude, missed | `make test-long` (`top_b2b_negative_scaled`, `top_b2b_negative_cursor`) | this change |
 | 100BASE-TX receive of build T as slave against the standard transmitter model on `tx100_100m`, +100 and -100 ppm, with runs of one MLT-3 level after the link and from the far end's first frame, and build T facing build T (master and slave at +100 ppm) | zero symbol errors over 2^16 symbols | 0 errors in 65,584 symbols at +100 and -100 ppm (loop at -99.66 and +99.18 ppm, SNR 39.3 and 38.2 dB), with the stress pattern after the link (-99.90 ppm, 35.6 dB) and with the stress pattern from the far end's first frame (link at clock 81,935, -99.42 ppm, SNR 20.1 dB); build T facing build T links at clock 97,848 with 0 errors in 65,568 and 65,570 symbols and the slave loop at +101.03 ppm; met | `make test` (`top_100tx_p100`, `top_100tx_m100`, `top_100tx_blw_link`), `make test-long` (`top_100tx_b2b`, `top_100tx_blw`) | this change |
 | Acquisition robustness of the RTL at 200 ppm with the slave free-running: code A wrapping 127 to 0 at +200 ppm and 0 to 127 at -200 ppm, the master and the slave ready last, the echo at r_max (`long_100m_rmax`), slave pair A half a symbol from its best phase, and through paths delayed by 0, 3.5, 1.5 and 0.5 symbols | link within 2^20 symbols counted across restarts, no symbol error over 2^16 symbols each way, at most one phase code step per clock | all seven link in their first attempt, at 798,436 symbols (821,216 and 821,220 symbols with one end held unready for 2,048 clocks after the other was ready), with 0 symbol errors over 69,022 to 69,480 symbols each way, 158 to 163 wraps of code A in the expected direction and no code step over one per clock on any code of either end. Slicer SNR in link 30.1 to 39.1 dB on `long_100m` and 24.8 to 27.7 dB on `long_100m_rmax` | `make test-long` (`top_robust_wrap_p200`, `_wrap_m200`, `_master_last_p200`, `_slave_last_p200`, `_echo_rmax_p200`, `_any_phase_p200`, `_skew_3p5_p200`) | RTL of a681ce1, before the held-frequency average and the in-step restart rules of this revision, not rerun |
-| Offset loops on `rc_frac_delay` (pairs 40.626, 40.974, 40.098 and 40.090 symbols long behind a raised-cosine pulse), default registers with both cursor presets at 3950, slave free-running from its best phase, +200, 0 and -200 ppm | no offset code walks more than 112 codes (7/8 symbol) in a start; link in the first attempt | +200 ppm: largest walk of a start 112 codes (739, 317 and 505 on slave codes B to D and 307 on master code A without a bound), link in the first attempt at 798,468 symbols, 0 symbol errors, slicer SNR 37.9 39.9 39.2 41.4 / 25.3 35.5 38.1 35.4 dB, met; 0 ppm: largest walk 112 codes, no link within 557,056 clocks (the slave fails its first attempt with ALP_RSN_ACQ, the master's W2 start fails on pairs A and B in the second), missed; -200 ppm: largest walk 112 codes, the slave fails its first attempt with ALP_RSN_ACQ, link in the second at 970,500 symbols, missed | `make test-long` (`top_robust_frac_delay_p200` 480 s, `_p0` 583 s, `_m200` 556 s, at load 6 to 9) | this change |
-| Slave code A on `rc_frac_delay` from the register reset values (FFE_INIT 0x20F6E, FFE_PRESET 0x01CD0F6E, MSE_THRESH 0xFFFF), 0, +200 and -200 ppm, and at 0 ppm with every pair 0.25 symbol shorter (`rc_frac_delay_shorter`), code A counted without the wrap | link within 2^20 symbols, code A within a symbol of its lock after the offset's drift is taken out | 0 ppm: no link within 2^20 symbols, code A walks to +5,450 steps (42.6 symbols) in the first attempt and to -7,429 in the third, all before pair A passes its check, missed (known issues); +200 ppm: link in the first attempt at 798,434 symbols, 0 symbol errors, code A within -7.1 to +4.2 steps of its lock; -200 ppm: link in the second attempt at 970,466 symbols, 0 symbol errors, within -25.6 to +6.9 steps; shorter cable: link in the second attempt at 970,466 symbols, 0 symbol errors, within -16 to +8 steps | `make test-long` (`top_anchor_frac_delay_p0`, `_p200`, `_m200`, `_shorter_p0`; 935, 800, 932 and 678 s at load 8 to 10) | this revision's timing unit |
+| Offset loops on `rc_frac_delay` (pairs 40.626, 40.974, 40.098 and 40.090 symbols long behind a raised-cosine pulse), default registers with both cursor presets at 3950, slave free-running from its best phase, +200, 0 and -200 ppm | no offset code walks more than 112 codes (7/8 symbol) in a start; link in the first attempt | all three link in the first attempt at 798,468 symbols with 0 symbol errors each way and no offset walk over 112 codes; met | `make test-long` (`top_robust_frac_delay_p200` 922 s, `_p0` 548 s, `_m200` 544 s) | this revision's timing unit |
+| Slave code A on `rc_frac_delay` from the register reset values (FFE_INIT 0x20F6E, FFE_PRESET 0x01CD0F6E, MSE_THRESH 0xFFFF), 0, +200 and -200 ppm, and at 0 ppm with every pair 0.25 symbol shorter (`rc_frac_delay_shorter`), code A counted without the wrap | link within 2^20 symbols, code A within a symbol of its lock after the offset's drift is taken out | all four link in the first attempt at 798,434 symbols with 0 symbol errors each way. Code A from its lock: 0 ppm -34 to +10 steps (pair A passed its first check at clock 25,607, 78 steps from the W1 entry), +200 ppm -1.6 to +7.8, -200 ppm -30.3 to +13.4, shorter cable -29 to +11; met | `make test-long` (`top_anchor_frac_delay_p0`, `_p200`, `_m200`, `_shorter_p0`; 949, 548, 544 and 544 s) | this revision's timing unit |
 | Gigabit attempt with CTRL.RETRAIN_HELD after a 100BASE-TX link with it, build T at both ends, `rc_tx100` then `rc_gigabit` | a full training, link with no symbol error | full training (the loop cleared in every quiet clock, echo measured, four PGA steps per pair, W3 8,190 and W4 4,096 clocks), link 34,858 clocks after the enable in the first attempt, 0 symbol errors in 95,992 and 97,284 symbols, master slicer SNR 30.7 to 32.4 dB, met | `make test` (`top_seq_held_after_100tx`) | this change |
 | A four-clock core reset of the slave, and in another run of the master, in link at +200 ppm, then link again | the other end leaves the link, both restart in step and link within 2^20 symbols of the master's first training symbol, no symbol error over 2^16 symbols each way | slave reset, with the step checker counting the reset edge: the slave's codes were 105, 113, 123 and 73 at the reset and walked to 0, the master left the link 528 clocks after the reset and entered W1 260 clocks before the slave, link at 798,466 symbols in one attempt, 0 symbol errors over 69,022 and 69,024 symbols, master slicer SNR after the retrain 38.2, 37.6, 36.5 and 38.6 dB against 36.7 to 39.5 dB in the first link, no code step over one per clock (1,226 s). The same run on the RTL before the walk failed at the reset, where the slave's codes jumped to 0 (code A from 105). Master reset, the same way: the master's codes were 49, 10, 57 and 125 at the reset and walked to 0, the slave left the link 528 clocks after the reset and entered W1 514 clocks after the master, link at 798,468 symbols in one attempt, 0 symbol errors over 69,022 and 69,024 symbols, no code step over one per clock (1,011 s) | `make test-long` (`top_robust_reset_slave_p200`, `top_robust_reset_master_p200`) | this revision, both runs |
 | Held retrain at +200 ppm after the cable is cut for 8,192 symbols in link | link within 2^20 symbols on the short retrain timers, no offset code move, no symbol error over 2^16 symbols each way | link in the held attempt at 503,554 symbols, W3 32,766 and 33,792 clocks and W4 16,384 clocks at master and slave, no offset code move, 0 symbol errors over 69,024 and 69,603 symbols, master slicer SNR 38.1 37.3 36.5 36.0 dB (37.8 35.9 37.5 36.8 dB in the first link), met | `make test-long` (`top_retrain_held_p200`, 2,153 s with its probe log) | this revision's sequencer, before the channel-following preset |
@@ -183,7 +183,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 231 registered tests and reports the failures listed in
+`make test` runs 233 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
