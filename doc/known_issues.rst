@@ -208,7 +208,7 @@ Failing tests
        the trained FFE reaches past 96 taps, NEXT past 40) limit it, not only
        the formats.
    * - ``model_acquire_sweep_twin_p200``, ``model_acquire_sweep_fixed_p200``
-       (long list)
+       (long list), ``model_acquire_sweep_fixed_p200_floor``
      - With the preset rule and the leak of slave pair A's anchor reference,
        the slave W1 at +200 ppm over ``short_5m``, ``long_100m``,
        ``long_100m_refl`` and ``long_100m_rmax``, eight phases each, passes
@@ -220,6 +220,8 @@ Failing tests
        three starts on ``long_100m`` from phases 80, 96 and 112, on
        ``long_100m_refl`` from phase 80 and on ``long_100m_rmax`` from phase
        96, and from ``long_100m`` phase 48 pairs B to D fail all four starts.
+       ``model_acquire_sweep_fixed_p200_floor`` runs the fixed-point sweep in
+       ``make test`` and requires at least 28 passed runs, so it fails with 26.
        The RTL's ``top_b2b_long_100m_p200`` links in its first attempt with
        the leak. Not traced further.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,

@@ -62,9 +62,13 @@ def main():
     parser.add_argument("--phases", type=int, default=8, help="initial slave phases per case and offset")
     parser.add_argument("--w1-only", action="store_true", help="stop the timed link at the end of the slave's W1")
     parser.add_argument("--acq", nargs="*", metavar="KEY=VALUE", help="acquisition fields of the timed link to change")
+    parser.add_argument("--min-passed", type=int, metavar="N",
+                        help="pass the timed link when at least N runs pass instead of every run")
     parser.add_argument("--levels", action="store_true",
                         help="stop at the master's W2 start and give both ends' level logs")
     args = parser.parse_args()
+    if args.min_passed is not None and (args.ppm is None or args.min_passed < 1):
+        parser.error("--min-passed needs --ppm and a count of at least 1")
     if args.ppm is not None:
         return timed(args)
     if args.levels:
@@ -189,8 +193,15 @@ def timed(args):
         with open(args.out, "w") as handle:
             json.dump(dict(schedule=dataclasses.asdict(schedule), acquisition=dataclasses.asdict(link.acq),
                            results=results, seconds=elapsed), handle, indent=1)
-    print("PASS" if failures == 0 else f"FAIL: {failures} of {len(results)} runs")
-    return 0 if failures == 0 else 1
+    if args.min_passed is None:
+        print("PASS" if failures == 0 else f"FAIL: {failures} of {len(results)} runs")
+        return 0 if failures == 0 else 1
+
+    # Count the passed runs against the floor
+    passed = len(results) - failures
+    verdict = "PASS" if passed >= args.min_passed else "FAIL"
+    print(f"{verdict}: {passed} of {len(results)} runs passed, at least {args.min_passed} required")
+    return 0 if verdict == "PASS" else 1
 
 
 if __name__ == "__main__":
