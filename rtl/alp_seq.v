@@ -158,6 +158,10 @@ module alp_seq #(
     wire                  clear_done;
     wire                  clear_keep;
     wire [3:0]            clear_count;
+    wire [`ALP_FILTERS-1:0] clear_banks;
+    wire [`ALP_FILTERS-1:0] clear_need;
+    wire [`ALP_FILTERS-1:0] mode_banks;
+    wire [`ALP_FILTERS-1:0] handed_banks;
     wire [`ALP_GEAR_W-1:0] gear_count;
     wire                  flag_seen;
     wire                  ready_done;
@@ -288,7 +292,11 @@ module alp_seq #(
         .step_enter     (step_enter),
         .short_mode     (short_mode),
         .gears_run      (gears_step),
+        .cfg_link_en    (cfg_link_en),
         .clear_keep     (clear_keep),
+        .clear_need     (clear_need),
+        .mode_banks     (mode_banks),
+        .handed_banks   (handed_banks),
         .frame_tick     (frame_tick),
         .win_expired    (win_expired),
         .win_started    (win_started),
@@ -297,6 +305,7 @@ module alp_seq #(
         .w3_wait_over   (w3_wait_over),
         .clear_done     (clear_done),
         .clear_count    (clear_count),
+        .clear_banks    (clear_banks),
         .gear_count     (gear_count)
     );
 
@@ -337,12 +346,6 @@ module alp_seq #(
         .marker_lost     (marker_lost)
     );
 
-    // Leave the banks of a clear that a restart hands over to the quiet state's clear, also in a held attempt
-    wire [`ALP_FILTERS-1:0] out_bank_valid;
-    wire [`ALP_FILTERS-1:0] handed_banks;
-
-    assign out_bank_valid = bank_valid & ~handed_banks;
-
     // Window outputs
     alp_seq_out u_out (
         .cfg_role_master   (cfg_role_master),
@@ -355,13 +358,14 @@ module alp_seq #(
         .cfg_err_shift_gear(cfg_err_shift_gear),
         .cfg_gear_manual   (cfg_gear_manual),
         .cfg_gear_force    (cfg_gear_force),
-        .bank_valid        (out_bank_valid),
+        .bank_valid        (bank_valid),
         .state             (state_reg),
         .step              (step),
         .gear_count        (gear_count),
         .held_attempt      (held_attempt),
         .short_mode        (short_mode),
         .clear_count       (clear_count),
+        .clear_banks       (clear_banks),
         .acq_lead_live     (acq_lead_live),
         .gears_run         (gears_run),
         .canc_train        (canc_train),
@@ -373,6 +377,8 @@ module alp_seq #(
         .ffe_adapt         (out_ffe_adapt),
         .dfe_adapt         (out_dfe_adapt),
         .canc_off          (canc_off),
+        .clear_need        (clear_need),
+        .mode_banks        (mode_banks),
         .coef_clear        (out_coef_clear),
         .bank_cleared      (bank_cleared),
         .ec_mu             (ec_mu),
@@ -401,8 +407,6 @@ module alp_seq #(
     reg                   acq_master_reg;
     reg                   acq_mode_100tx_reg;
     reg  [1:0]            acq_rx_pair_reg;
-    reg  [`ALP_PAIRS-1:0] handed_pairs_reg;
-    reg  [`ALP_PAIRS-1:0] handed_canc_reg;
     wire                  acq_master;
     wire                  acq_mode_100tx;
     wire [1:0]            acq_rx_pair;
@@ -441,28 +445,13 @@ module alp_seq #(
     end
 
     // Let a restart in the quiet state of a cleared attempt keep the running clear, which already takes every
-    // bank. Any other restart there starts the clear of the next attempt.
+    // bank of the mode. Any other restart there starts the clear of the next attempt.
     assign clear_keep = (state_reg == `ALP_SEQ_QUIET) && !held_attempt && !clear_done;
 
     // Find a change of role, mode or receive pair. The acquisition's copies follow the registers one clock
     // behind outside its run and keep the run's first values inside it, so any difference is a change.
     assign config_change = (cfg_role_master != acq_master_reg) || (cfg_mode_100tx != acq_mode_100tx_reg) ||
                            (cfg_rx_pair != acq_rx_pair_reg);
-
-    // Hand the banks of an acquisition clear that a restart cuts, or every bank of a kept clear, to the quiet
-    // state's clear
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            handed_pairs_reg <= {`ALP_PAIRS{1'b0}};
-            handed_canc_reg  <= {`ALP_PAIRS{1'b0}};
-        end else if (enter_quiet && state_reg != `ALP_SEQ_QUIET) begin
-            handed_pairs_reg <= acq_clear & acq_clear_fresh;
-            handed_canc_reg  <= acq_canc_clear & acq_clear_fresh;
-        end else if (enter_quiet) begin
-            handed_pairs_reg <= {`ALP_PAIRS{clear_keep}};
-            handed_canc_reg  <= {`ALP_PAIRS{clear_keep}};
-        end
-    end
 
     alp_seq_acq #(
         .BUILD_T(BUILD_T)
@@ -519,18 +508,25 @@ module alp_seq #(
     // Hand the equalizers of each pair to the acquisition while it runs
     wire [`ALP_FILTERS-1:0] acq_clear_banks;
     wire [3*`ALP_PAIRS-1:0] acq_next_clear;
+    wire [`ALP_PAIRS-1:0]   handed_pairs;
+    wire [`ALP_PAIRS-1:0]   handed_canc;
     wire [3*`ALP_PAIRS-1:0] handed_next;
+
+    // Hand the banks of an acquisition clear in its first three clocks to the clear of the quiet state that a
+    // restart enters, also in a held attempt
+    assign handed_pairs = acq_clear & acq_clear_fresh;
+    assign handed_canc  = acq_canc_clear & acq_clear_fresh;
 
     genvar p;
     generate
         for (p = 0; p < `ALP_PAIRS; p = p + 1) begin : g_next_clear
             assign acq_next_clear[3*p+:3] = {3{acq_canc_clear[p]}};
-            assign handed_next[3*p+:3]    = {3{handed_canc_reg[p]}};
+            assign handed_next[3*p+:3]    = {3{handed_canc[p]}};
         end
     endgenerate
 
     assign acq_clear_banks = {acq_clear, acq_clear, acq_next_clear, acq_canc_clear};
-    assign handed_banks    = {handed_pairs_reg, handed_pairs_reg, handed_next, handed_canc_reg};
+    assign handed_banks    = {handed_pairs, handed_pairs, handed_next, handed_canc};
     assign ffe_adapt       = acq_run ? acq_adapt : out_ffe_adapt;
     assign dfe_adapt       = acq_run ? acq_adapt : out_dfe_adapt;
     assign coef_clear      = out_coef_clear | acq_clear_banks;

@@ -21,6 +21,7 @@ module alp_seq_out (
     input  wire                        held_attempt,
     input  wire                        short_mode,
     input  wire [3:0]                  clear_count,
+    input  wire [`ALP_FILTERS-1:0]     clear_banks,
     input  wire                        acq_lead_live,
     output wire                        gears_run,
     output wire                        canc_train,
@@ -32,6 +33,8 @@ module alp_seq_out (
     output wire [`ALP_PAIRS-1:0]       ffe_adapt,
     output wire [`ALP_PAIRS-1:0]       dfe_adapt,
     output wire                        canc_off,
+    output wire [`ALP_FILTERS-1:0]     clear_need,
+    output wire [`ALP_FILTERS-1:0]     mode_banks,
     output wire [`ALP_FILTERS-1:0]     coef_clear,
     output wire [`ALP_FILTERS-1:0]     bank_cleared,
     output wire [`ALP_MU_W-1:0]        ec_mu,
@@ -186,7 +189,6 @@ module alp_seq_out (
     assign next_adapt = (canc_on ? used_pairs : {NP{1'b0}}) | ((diag_train && diag_ext) ? diag_onehot : {NP{1'b0}});
     assign ffe_adapt  = rx_on ? used_pairs : {NP{1'b0}};
     assign dfe_adapt  = rx_on ? used_pairs : {NP{1'b0}};
-    assign canc_off   = cfg_mode_100tx;
     assign blw_run    = rx_on;
 
     // Far end silent while the cancellers acquire, DC estimate held
@@ -194,15 +196,18 @@ module alp_seq_out (
     assign dc_hold       = canc_train;
 
     // Coefficient clearing
-    wire [NF-1:0] clear_all;
-    wire [NF-1:0] clear_mask;
-    wire          clearing;
+    wire clearing;
+    wire canc_clearing;
 
-    assign clear_all    = (cfg_mode_100tx && state != ST_DIAG) ? {{(NF - `ALP_FILT_FFE) {1'b1}}, {`ALP_FILT_FFE{1'b0}}} : {NF{1'b1}};
-    assign clear_mask   = held_attempt ? (clear_all & ~bank_valid) : clear_all;
-    assign clearing     = (state == ST_QUIET) || (state == ST_DIAG && step == STEP_WAIT);
-    assign coef_clear   = (clearing && clear_count < CLEAR_CLKS) ? clear_mask : {NF{1'b0}};
-    assign bank_cleared = (clearing && clear_count == CLEAR_CLKS) ? clear_mask : {NF{1'b0}};
+    assign mode_banks    = (cfg_mode_100tx && state != ST_DIAG) ? {{(NF - `ALP_FILT_FFE) {1'b1}}, {`ALP_FILT_FFE{1'b0}}} :
+                                                                 {NF{1'b1}};
+    assign clear_need    = held_attempt ? (mode_banks & ~bank_valid) : mode_banks;
+    assign clearing      = (state == ST_QUIET) || (state == ST_DIAG && step == STEP_WAIT);
+    assign coef_clear    = (clearing && clear_count < CLEAR_CLKS) ? clear_banks : {NF{1'b0}};
+    assign bank_cleared  = (clearing && clear_count == CLEAR_CLKS) ? clear_banks : {NF{1'b0}};
+    assign canc_clearing = coef_clear[`ALP_FILT_FFE-1:0] != {`ALP_FILT_FFE{1'b0}};
+    // Open the canceller banks to a begun clear in 100BASE-TX mode, so that the clear writes what it reports
+    assign canc_off      = cfg_mode_100tx && !canc_clearing;
 
     // AGC measurements and timing loop
     assign agc_meas_echo = (master_path && state == ST_W1 && !held_attempt) ||

@@ -26,7 +26,11 @@ module alp_seq_timer (
     input  wire                                   step_enter,
     input  wire                                   short_mode,
     input  wire                                   gears_run,
+    input  wire                                   cfg_link_en,
     input  wire                                   clear_keep,
+    input  wire [`ALP_FILTERS-1:0]                clear_need,
+    input  wire [`ALP_FILTERS-1:0]                mode_banks,
+    input  wire [`ALP_FILTERS-1:0]                handed_banks,
     output wire                                   frame_tick,
     output wire                                   win_expired,
     output wire                                   win_started,
@@ -35,6 +39,7 @@ module alp_seq_timer (
     output wire                                   w3_wait_over,
     output wire                                   clear_done,
     output wire [3:0]                             clear_count,
+    output wire [`ALP_FILTERS-1:0]                clear_banks,
     output wire [`ALP_GEAR_W-1:0]                 gear_count
 );
 
@@ -43,6 +48,7 @@ module alp_seq_timer (
     localparam integer FRAME_W = 7;
     localparam integer WIN_W = TW + 2;
     localparam integer GW = `ALP_GEAR_W;
+    localparam integer NF = `ALP_FILTERS;
     localparam [TW-1:0] GUARD = `ALP_SEQ_GUARD;
     localparam [TW-1:0] SETTLE_MIN = `ALP_SEQ_SETTLE_MIN;
     localparam [3:0] CLEAR_DONE = `ALP_SEQ_CLEAR_DONE;
@@ -72,6 +78,7 @@ module alp_seq_timer (
     reg [TW-1:0]      step_count_reg;
     reg [GW-1:0]      gear_reg;
     reg [3:0]         clear_count_reg;
+    reg [NF-1:0]      clear_banks_reg;
 
     // Prescaler ticks
     wire unit_tick;
@@ -164,7 +171,23 @@ module alp_seq_timer (
     assign acq_over     = (win_count_reg >= {2'b00, cfg_t_acq});
     assign step_expired = (step_count_reg >= step_limit);
     assign w3_wait_over = (win_count_reg >= {2'b00, GUARD} * 2);
-    assign clear_done   = (clear_count_reg >= CLEAR_DONE);
+
+    // Bank clears of the quiet state and the diagnostic
+    wire clear_first;
+    wire clear_ended;
+    wire clear_more;
+    wire clear_enter;
+
+    assign clear_first = (clear_count_reg == 4'd0) && (state == ST_QUIET || state == ST_DIAG);
+    assign clear_ended = (clear_count_reg >= CLEAR_DONE);
+    // Fix the banks of a clear in its first clock, so that no input changes them before the report
+    assign clear_banks = clear_first ? (clear_banks_reg | clear_need) : clear_banks_reg;
+    // Clear again, before the attempt may leave the quiet state, when it needs a bank that its clears left out
+    assign clear_more  = (state == ST_QUIET) && clear_ended && cfg_link_en &&
+                         ((clear_need & ~clear_banks_reg) != {NF{1'b0}});
+    assign clear_done  = clear_ended && !clear_more;
+    assign clear_enter = (window_enter && state_next == ST_QUIET && !clear_keep) ||
+                         (state_next == ST_DIAG && (state != ST_DIAG || (step == STEP_SNAP && window_enter)));
 
     // Count windows, steps and gears in units
     always @(posedge clk) begin
@@ -174,6 +197,7 @@ module alp_seq_timer (
             step_count_reg  <= {TW{1'b0}};
             gear_reg        <= {GW{1'b0}};
             clear_count_reg <= 4'd0;
+            clear_banks_reg <= {NF{1'b0}};
         end else begin
             prescale_reg <= prescale_reg + 1'b1;
 
@@ -195,14 +219,24 @@ module alp_seq_timer (
                 step_count_reg <= step_count_reg + 1'b1;
             end
 
-            // Clear the banks at the quiet and diagnostic entries and at a restart in the quiet state that does
-            // not keep the running clear. The count stops one past the clock of the report, so that the report
-            // lasts one clock and clear_done stays high after it.
-            if ((window_enter && state_next == ST_QUIET && !clear_keep) ||
-                (state_next == ST_DIAG && (state != ST_DIAG || (step == STEP_SNAP && window_enter)))) begin
+            // Clear the banks at the quiet and diagnostic entries, at a restart in the quiet state that does
+            // not keep the running clear, and again when the attempt needs more banks. The count stops one
+            // past the clock of the report, so that the report lasts one clock and clear_done stays high after
+            // it.
+            if (clear_enter || clear_more) begin
                 clear_count_reg <= 4'd0;
             end else if (clear_count_reg <= CLEAR_DONE) begin
                 clear_count_reg <= clear_count_reg + 1'b1;
+            end
+
+            // Carry the banks of a clear that an entry cuts into the next one, and take every bank of the
+            // mode in a further clear, so that a quiet state has at most two further clears
+            if (clear_enter) begin
+                clear_banks_reg <= clear_ended ? handed_banks : clear_banks;
+            end else if (clear_more) begin
+                clear_banks_reg <= clear_banks_reg | mode_banks;
+            end else if (clear_first) begin
+                clear_banks_reg <= clear_banks;
             end
         end
     end

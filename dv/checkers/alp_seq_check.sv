@@ -82,7 +82,7 @@ module alp_seq_check (
     assert property (@(posedge clk) disable iff (!rst_n) diag_snap_req |=> !diag_snap_req)
         else $error("alp_seq_check: diag_snap_req longer than one clock");
 
-    // Hold every clear for at least four clocks, then report it
+    // Hold every clear for at least four clocks, and report a bank only after 8 clocks of clear
     genvar i;
     generate
         for (i = 0; i < `ALP_FILTERS; i = i + 1) begin : g_bank
@@ -90,8 +90,11 @@ module alp_seq_check (
                              $rose(coef_clear[i]) |-> coef_clear[i] [* 4])
                 else $error("alp_seq_check: clear of bank %0d shorter than four clocks", i);
             assert property (@(posedge clk) disable iff (!rst_n)
-                             bank_cleared[i] |-> $past(coef_clear[i]))
-                else $error("alp_seq_check: bank %0d reported cleared without a clear", i);
+                             bank_cleared[i] |-> $past(coef_clear[i], 1) && $past(coef_clear[i], 2) &&
+                                                 $past(coef_clear[i], 3) && $past(coef_clear[i], 4) &&
+                                                 $past(coef_clear[i], 5) && $past(coef_clear[i], 6) &&
+                                                 $past(coef_clear[i], 7) && $past(coef_clear[i], 8))
+                else $error("alp_seq_check: bank %0d reported cleared after fewer than 8 clocks of clear", i);
 
             // A quiet-state clear runs to its report, also when the link is disabled during it
             assert property (@(posedge clk) disable iff (!rst_n)

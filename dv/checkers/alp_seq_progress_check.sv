@@ -29,6 +29,7 @@ module alp_seq_progress_check (
     localparam integer UNIT = 1 << `ALP_TIMER_UNIT_LOG2;
     localparam [CW-1:0] GUARD = `ALP_SEQ_GUARD;
     localparam [CW-1:0] CLEAR_CLOCKS = 9;
+    localparam [CW-1:0] FURTHER_CLOCKS = 18;
 
     localparam [4:0] ST_QUIET = `ALP_SEQ_QUIET;
     localparam [4:0] ST_LISTEN = `ALP_SEQ_LISTEN;
@@ -93,12 +94,14 @@ module alp_seq_progress_check (
 
     // Bound in clocks. The quiet state and the diagnostic also wait for the bank clear, the diagnostic
     // waits for its lines to refill before each pass, and it takes one clock between its training and
-    // its snapshot step.
+    // its snapshot step. A new mode or new bank valid bits in the quiet state can add up to two further
+    // clears of 9 clocks.
     assign timer_bound  = limit * UNIT + (state == ST_DIAG ? 1 : 0);
     assign window_bound = (state == ST_QUIET || state == ST_DIAG) && timer_bound < CLEAR_CLOCKS ?
-                          CLEAR_CLOCKS : timer_bound;
+                          CLEAR_CLOCKS + (state == ST_QUIET ? FURTHER_CLOCKS : 0) :
+                          timer_bound + (state == ST_QUIET ? FURTHER_CLOCKS : 0);
     // The quiet bound of a restart uses the quiet time of the last clock, which the restart rule holds
-    assign quiet_bound  = quiet_reg * UNIT < CLEAR_CLOCKS ? CLEAR_CLOCKS : quiet_reg * UNIT;
+    assign quiet_bound  = (quiet_reg * UNIT < CLEAR_CLOCKS ? CLEAR_CLOCKS : quiet_reg * UNIT) + FURTHER_CLOCKS;
     assign quiet_least  = cfg_t_quiet == 0 ? 0 : (cfg_t_quiet - 1) * UNIT;
 
     // Windows that wait on a timer. The link waits only until its training-frame check arms.

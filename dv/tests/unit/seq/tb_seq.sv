@@ -1072,6 +1072,197 @@ module tb_seq;
         end
     endtask
 
+    // Kinds of change in the quiet state
+    localparam integer CHANGE_MODE_SET = 0;
+    localparam integer CHANGE_MODE_CLEAR = 1;
+    localparam integer CHANGE_APB_RESET = 2;
+    localparam integer CHANGE_APB_RESET_LINK = 3;
+
+    // Clears of each master bank from its quiet entry until it leaves the quiet state
+    integer clear_reports [0:`ALP_FILTERS-1];
+    integer clear_shortest [0:`ALP_FILTERS-1];
+    integer clear_cuts [0:`ALP_FILTERS-1];
+    integer canc_gated_clks;
+    integer quiet_clks;
+    int     mode_clear_clocks [5] = '{6, 7, 8, 9, 100};
+    int     relink_clocks [2] = '{3, 6};
+
+    // Reset the master alone in the given mode, with every bank valid when preloaded is set
+    task automatic reset_master_alone(input reg mode, input reg loaded, input reg preloaded);
+        begin
+            u_m.cfg_link_en     = 1'b0;
+            u_m.cfg_role_master = 1'b1;
+            u_m.cfg_mode_100tx  = mode;
+            u_m.cfg_held_valid  = loaded;
+            u_m.cfg_use_loaded  = loaded;
+            u_m.rst_n = 1'b0;
+            repeat (4) @(posedge clk);
+            u_m.rst_n = 1'b1;
+            if (preloaded) begin
+                force u_m.bank_valid = {`ALP_FILTERS{1'b1}};
+                @(posedge clk);
+                release u_m.bank_valid;
+            end
+            repeat (3) @(posedge clk);
+        end
+    endtask
+
+    // Enable the master and follow its bank clears from the quiet entry until it leaves the quiet state. The
+    // change holds from clock change_at of the quiet state on, counted from 1: MODE_100TX set or cleared, or an
+    // APB reset sampled at the end of that clock, after which CTRL returns to its reset value, and with
+    // CHANGE_APB_RESET_LINK holds LINK_EN, ROLE_MASTER and USE_LOADED again from two clocks later.
+    task automatic watch_quiet_change(input string label, input integer kind, input integer change_at);
+        integer count;
+        integer limit;
+        integer run [0:`ALP_FILTERS-1];
+        begin
+            for (int i = 0; i < `ALP_FILTERS; i++) begin
+                clear_reports[i]  = 0;
+                clear_shortest[i] = 1000;
+                clear_cuts[i]     = 0;
+                run[i]            = 0;
+            end
+            canc_gated_clks = 0;
+            count = 0;
+            limit = 0;
+            @(negedge clk);
+            u_m.cfg_link_en = 1'b1;
+            while (limit < 5000 && (count == 0 || u_m.state == S_QUIET)) begin
+                @(posedge clk);
+                #1;
+                limit = limit + 1;
+                if (count > 0 || u_m.state == S_QUIET) count = count + 1;
+
+                // Apply the change in the clocks that first hold it
+                if (count == change_at) begin
+                    case (kind)
+                        CHANGE_MODE_SET:   u_m.cfg_mode_100tx = 1'b1;
+                        CHANGE_MODE_CLEAR: u_m.cfg_mode_100tx = 1'b0;
+                        default:           u_m.apb_rst_n = 1'b0;
+                    endcase
+                end
+                if ((kind == CHANGE_APB_RESET || kind == CHANGE_APB_RESET_LINK) && count == change_at + 1) begin
+                    u_m.apb_rst_n        = 1'b1;
+                    u_m.cfg_link_en      = 1'b0;
+                    u_m.cfg_role_master  = 1'b0;
+                    u_m.cfg_retrain_held = 1'b0;
+                    u_m.cfg_use_loaded   = 1'b0;
+                    u_m.cfg_held_valid   = 1'b0;
+                    u_m.cfg_mode_100tx   = 1'b0;
+                end
+                if (kind == CHANGE_APB_RESET_LINK && count == change_at + 3) begin
+                    u_m.cfg_link_en     = 1'b1;
+                    u_m.cfg_role_master = 1'b1;
+                    u_m.cfg_use_loaded  = 1'b1;
+                end
+
+                // Count the clocks of each clear, its reports and its cuts
+                @(negedge clk);
+                for (int i = 0; i < `ALP_FILTERS; i++) begin
+                    if (u_m.bank_cleared[i]) begin
+                        clear_reports[i]  = clear_reports[i] + 1;
+                        clear_shortest[i] = (run[i] < clear_shortest[i]) ? run[i] : clear_shortest[i];
+                    end else if (!u_m.coef_clear[i] && run[i] > 0) begin
+                        clear_cuts[i] = clear_cuts[i] + 1;
+                    end
+                    run[i] = u_m.coef_clear[i] ? run[i] + 1 : 0;
+                end
+                if (u_m.canc_off && u_m.coef_clear[`ALP_FILT_FFE-1:0] != 0) canc_gated_clks = canc_gated_clks + 1;
+            end
+            quiet_clks = count;
+            $display("[%0d] %s: left the quiet state for state %0d after %0d clocks, banks valid 0x%06h", u_m.cycle,
+                     label, u_m.state, quiet_clks, u_m.bank_valid);
+            if (u_m.state == S_QUIET) fail({label, ": master still in the quiet state"});
+        end
+    endtask
+
+    // Check the banks first to last: reports within the given bounds, every report after 8 clocks of clear,
+    // no cut clear, and no canceller clear under canc_off
+    task automatic check_quiet_change(input string label, input integer first, input integer last,
+                                      input integer fewest, input integer most);
+        integer bad;
+        integer first_bad;
+        integer reports;
+        begin
+            bad       = 0;
+            first_bad = -1;
+            reports   = 0;
+            for (int i = first; i <= last; i++) begin
+                reports = reports + clear_reports[i];
+                if (clear_reports[i] < fewest || clear_reports[i] > most || clear_cuts[i] != 0 ||
+                    (clear_reports[i] > 0 && clear_shortest[i] < 8)) begin
+                    bad = bad + 1;
+                    if (first_bad < 0) first_bad = i;
+                end
+            end
+            $display("[%0d] %s: banks %0d to %0d, %0d reports", u_m.cycle, label, first, last, reports);
+            if (bad != 0) begin
+                fail($sformatf("%s: %0d banks amiss, first bank %0d with %0d reports, shortest %0d, %0d cut clears",
+                               label, bad, first_bad, clear_reports[first_bad], clear_shortest[first_bad],
+                               clear_cuts[first_bad]));
+            end
+            expect_equal({label, ": canceller clear clocks under canc_off"}, canc_gated_clks, 0);
+        end
+    endtask
+
+    // MODE_100TX set in clock 2 to 6 of a gigabit full clear: every bank is cleared 8 clocks and reported once.
+    // MODE_100TX cleared in the last three clocks of a 100BASE-TX full clear of the equalizer banks, in the
+    // clock of its report or long after it: every bank is cleared 8 clocks and reported before W1, the
+    // canceller banks once.
+    task automatic test_quiet_mode_change;
+        string label;
+        begin
+            for (int at_clock = 2; at_clock <= 6; at_clock++) begin
+                label = $sformatf("MODE_100TX set in quiet clock %0d", at_clock);
+                reset_master_alone(1'b0, 1'b0, 1'b0);
+                watch_quiet_change(label, CHANGE_MODE_SET, at_clock);
+                check_quiet_change(label, 0, `ALP_FILTERS - 1, 1, 1);
+                expect_equal({label, ": banks valid"}, u_m.bank_valid, {`ALP_FILTERS{1'b1}});
+            end
+            foreach (mode_clear_clocks[k]) begin
+                label = $sformatf("MODE_100TX cleared in quiet clock %0d", mode_clear_clocks[k]);
+                reset_master_alone(1'b1, 1'b0, 1'b1);
+                watch_quiet_change(label, CHANGE_MODE_CLEAR, mode_clear_clocks[k]);
+                check_quiet_change(label, 0, `ALP_FILT_FFE - 1, 1, 1);
+                check_quiet_change(label, `ALP_FILT_FFE, `ALP_FILTERS - 1, 1, 2);
+                expect_equal({label, ": master in W1"}, u_m.state, S_W1);
+                expect_equal({label, ": banks valid"}, u_m.bank_valid, {`ALP_FILTERS{1'b1}});
+            end
+        end
+    endtask
+
+    // An APB reset sampled at the end of clock 2 to 9 of a loaded attempt's quiet state, which clears no bank:
+    // no bank is cleared or reported, and the master is idle with every valid bit low. With LINK_EN,
+    // ROLE_MASTER and USE_LOADED written again after the reset in clock 3 or 6, the attempt goes on, clears
+    // every bank 8 clocks and reports each once before W1.
+    task automatic test_quiet_valid_change;
+        string label;
+        begin
+            for (int at_clock = 2; at_clock <= 9; at_clock++) begin
+                label = $sformatf("APB reset in loaded quiet clock %0d", at_clock);
+                reset_master_alone(1'b0, 1'b1, 1'b1);
+                watch_quiet_change(label, CHANGE_APB_RESET, at_clock);
+                check_quiet_change(label, 0, `ALP_FILTERS - 1, 0, 0);
+                expect_equal({label, ": master idle"}, u_m.state, S_IDLE);
+                // Idle 9 clocks after the quiet entry, or in the clock after LINK_EN falls when that is later
+                if (quiet_clks > 10 && quiet_clks > at_clock + 2) begin
+                    fail($sformatf("%s: idle in quiet clock %0d", label, quiet_clks));
+                end
+                repeat (2) @(posedge clk);
+                expect_equal({label, ": banks valid"}, u_m.bank_valid, 0);
+            end
+            foreach (relink_clocks[k]) begin
+                label = $sformatf("APB reset in loaded quiet clock %0d and LINK_EN again", relink_clocks[k]);
+                reset_master_alone(1'b0, 1'b1, 1'b1);
+                watch_quiet_change(label, CHANGE_APB_RESET_LINK, relink_clocks[k]);
+                check_quiet_change(label, 0, `ALP_FILTERS - 1, 1, 1);
+                expect_equal({label, ": master in W1"}, u_m.state, S_W1);
+                expect_equal({label, ": attempt held in W1"}, u_m.u_seq.held_attempt, 1);
+                expect_equal({label, ": banks valid"}, u_m.bank_valid, {`ALP_FILTERS{1'b1}});
+            end
+        end
+    endtask
+
     // LINK_EN cleared in the master's acquisition after every pair started, and ROLE_MASTER, MODE_100TX or
     // RX_PAIR changed in the clear of a 100BASE-TX slave's receive pair: the pairs keep the values of their
     // start and stop with the run
@@ -1976,6 +2167,8 @@ module tb_seq;
             "acq_role_change": test_acq_role_change();
             "quiet_restart_held": test_quiet_restart_held();
             "quiet_restart_full": test_quiet_restart_full();
+            "quiet_mode_change": test_quiet_mode_change();
+            "quiet_valid_change": test_quiet_valid_change();
             "case_held_fail":  test_case_held_fail();
             "case_marker_quiet": test_case_marker_quiet();
             "case_slave_acq": test_case_slave_acq();
