@@ -426,7 +426,10 @@ whenever ``s_pcs_tx_ready`` is high, as a 100BASE-TX PCS does.
 You should change CTRL.ROLE_MASTER, CTRL.MODE_100TX and CTRL.RX_PAIR only
 while CTRL.LINK_EN is clear, so that a whole attempt uses the new values. A
 change while the link is enabled takes effect in the first clock that holds
-the new value, with one exception. The equalizer acquisition, which is the
+the new value, with two exceptions. A bank clear of the quiet state keeps the
+banks with which it began until it reports them, and the quiet state ends
+only once every bank that the attempt needs under the new mode is cleared
+(*Startup sequencer*, Coefficient clearing). The equalizer acquisition, which is the
 run step of the slave's W1 and of the master's W2, keeps the role, mode and
 receive pair with which that step began until the sequencer leaves it, so its
 lead pair, its pairs in use and the order of their starts never change within
@@ -906,7 +909,7 @@ DONE set.
 A preload is only accepted while the sequencer is idle, that is with
 CTRL.LINK_EN clear and the sequencer back in its idle state. A sequencer that
 is clearing its banks when you clear LINK_EN finishes the clear first and
-reaches idle at most 9 clocks after it entered the quiet state. A
+reaches idle at most 9 clocks after that clear began. A
 CTRL.RESTART in the quiet state enters it anew, because it can start a new
 clear (*Startup sequencer*, Coefficient clearing). A clear of the
 equalizer acquisition runs to its fourth clock first, so the sequencer reaches
@@ -949,7 +952,9 @@ Bank valid bits
 
 Every bank has a valid bit in BANK_VALID. A bit is set when the sequencer has
 cleared the bank through its update lanes and when a preload of the bank
-completes. All bits are cleared by either reset. The sequencer clears a bank
+completes. All bits are cleared by either reset. A bank clear that runs
+during an APB reset sets the bits of the banks with which it began and no
+others. The sequencer clears a bank
 whose bit is low before its filter is used, whatever CTRL.RETRAIN_HELD says.
 
 Resets during an operation

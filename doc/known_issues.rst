@@ -1053,12 +1053,6 @@ Weaknesses
   page recommends for this mode, sends MLT-3 at about half the standard's
   amplitude with a post-cursor of one third, and a build T slave facing it
   does not acquire on ``tx100_100m``.
-* A write of CTRL.MODE_100TX with LINK_EN set changes the banks of a running
-  quiet-state clear from the first clock that holds the new value, because
-  the quiet state leaves the canceller banks out in 100BASE-TX mode. Setting
-  the mode cuts the canceller clears, and each cut bank keeps its valid bit.
-  Clearing it starts canceller clears that can be shorter than four clocks
-  and are still reported. Found by reasoning, not tested.
 * In a held 100BASE-TX attempt the acquisition can issue canceller clears to
   banks whose clocks are gated, because it clears a pair's canceller banks
   with the pair in every held attempt. Found by reading the sequencer, not

@@ -565,29 +565,46 @@ Coefficient clearing
 --------------------
 
 The quiet state holds ``coef_clear`` for 8 clocks on every bank that must be
-cleared and then pulses ``bank_cleared`` for one clock on the same banks. A
-clear that has begun always runs to its ``bank_cleared`` pulse. If
-``cfg_link_en`` is cleared during it, the sequencer stays in the quiet state,
-silent, until the pulse and enters idle in the clock after it, at most 9 clocks
-after its quiet entry. A cut clear would leave a bank partly cleared with its
-valid bit still set, and ``seq_idle`` would let a preload start beside it. In a
-full training every bank is cleared. In a held attempt only the banks whose
-``bank_valid`` bit is low are cleared, so a bank that was never written or that
-an aborted preload left behind is never used. In 100BASE-TX mode the quiet
-state does not clear the canceller banks, because their clocks are gated. The
-clears of the cable diagnostic take every bank whatever the mode, so setting
-``cfg_mode_100tx`` during such a clear never cuts it short.
+cleared and then pulses ``bank_cleared`` for one clock on the same banks. The
+sequencer fixes the banks of a clear in its first clock. A clear that has
+begun always runs on those banks to its ``bank_cleared`` pulse, whatever
+``cfg_mode_100tx``, ``bank_valid`` or the other inputs do meanwhile, and no
+bank is reported cleared after fewer than 8 clocks of ``coef_clear``. If
+``cfg_link_en`` is cleared during a clear, the sequencer stays in the quiet
+state, silent, until the pulse and enters idle in the clock after it, at most
+9 clocks after the clear began. A cut clear would leave a bank partly cleared
+with its valid bit still set, and ``seq_idle`` would let a preload start
+beside it.
+
+In a full training every bank that the mode uses is cleared. That is every
+bank in gigabit mode, and the eight equalizer banks in 100BASE-TX mode, where
+the canceller clocks are gated. In a held attempt only those of them whose
+``bank_valid`` bit is low are cleared, so a bank that was never written or
+that an aborted preload left behind is never used. The clears of the cable
+diagnostic take every bank whatever the mode. While a clear of the quiet state
+or of the diagnostic runs on a canceller bank, ``canc_off`` stays low, so a
+clear that began in gigabit mode also writes its banks after
+``cfg_mode_100tx`` is set.
+
+The quiet state ends only once its clears have taken every bank that the
+attempt needs in that clock. If a new ``cfg_mode_100tx`` or a valid bit that
+falls asks for a bank that they left out while ``cfg_link_en`` is set, the
+sequencer starts a further clear in the clock after the report, or after the
+change when the report has passed. A further clear takes every bank of the
+present mode together with the banks of the clear before it, and the attempt
+leaves the quiet state only after its report. A quiet state therefore has at
+most two further clears, and at most one while the mode stays, so it lasts at
+most 18 clocks longer than its quiet time or its first clear, whichever ends
+later.
 
 A restart in the quiet state follows the same rules. When the attempt that
 restarts is not held and its clear has not reached the clock of its
 ``bank_cleared`` pulse, the clear runs on with the banks it began with and
-reports at its usual time, also when the next attempt is held, and the next
-attempt clears nothing more. Every other restart in the quiet state starts
-the clear of the next attempt. A held attempt that restarts is always
-followed by one that is not held (*Retrain and held state*), so its clear
-takes every bank, and a bank that the held attempt had begun to clear is
-cleared without a gap for more than 8 clocks before its pulse. The 9 clocks
-to idle count from the last quiet entry, and a restart is such an entry.
+reports at its usual time, also when the next attempt is held. Every other
+restart in the quiet state, and a link enable during a clear of the
+diagnostic, starts a new clear, which also takes the banks of a clear that
+had not reached its pulse. Such a bank is cleared without a gap for more than
+8 clocks before its pulse.
 
 An acquisition clear lasts at least one check window, and its first four
 clocks write every group of the pair's banks once. If ``cfg_link_en`` is
@@ -1050,6 +1067,24 @@ grid, and that every W1 entry follows the full quiet time. You run a test with
        the clear of a loaded attempt with bank 16 invalid: every bank is
        cleared for at least 8 clocks and reported once before W1, and the
        attempt is not held
+   * - ``seq_quiet_mode_change``
+     - ``cfg_mode_100tx`` set in clock 2 to 6 of a gigabit full attempt's
+       quiet-state clear: every bank is cleared 8 clocks and reported once,
+       and every bank is valid; ``cfg_mode_100tx`` cleared in clock 6, 7 or 8
+       of a 100BASE-TX full attempt's clear of the equalizer banks, in the
+       clock of its report, or in clock 100, with every bank valid before:
+       every bank is cleared at least 8 clocks before each report, the
+       canceller banks are reported once, no clear is cut, and the master
+       enters W1 with every bank valid. No canceller clear runs with
+       ``canc_off`` high.
+   * - ``seq_quiet_valid_change``
+     - an APB reset at the end of clock 2 to 9 of the quiet state of a loaded
+       attempt whose banks are all valid: no bank is cleared or reported, the
+       master is idle 9 clocks after the quiet entry or in the clock after
+       ``cfg_link_en`` fell, and no bank is valid; the same in clock 3 or 6
+       with ``cfg_link_en`` set again two clocks after the reset: every bank
+       is cleared 8 clocks and reported once, and the held attempt enters W1
+       with every bank valid
    * - ``seq_acq_role_change``
      - ``cfg_link_en`` cleared in the master's acquisition after every pair
        started: no pair control in idle; and ``cfg_mode_100tx`` cleared,
@@ -1216,8 +1251,8 @@ and no other pair active before the lead pair passed. Both testbenches bind
 it.
 
 The bound checker ``dv/checkers/alp_seq_check.sv`` asserts one-clock command
-and event pulses, clears of at least four clocks, ``bank_cleared`` only after a
-clear, PCS data only in the link and only after a clock with ``tx_eot_flag``,
+and event pulses, clears of at least four clocks, ``bank_cleared`` only after 8
+clocks of clear, PCS data only in the link and only after a clock with ``tx_eot_flag``,
 ``tx_eot_flag`` only with the ready flag, no adaptation before the first quiet
 state, ``dc_hold`` only with canceller adaptation and ``rx_far_silent``, no
 equalizer adaptation while ``rx_far_silent`` is high, ``gain_hold`` whenever
