@@ -817,7 +817,8 @@ With ``cfg_mode_100tx`` set (build T), the partner is a standard 100BASE-TX
 transmitter, or another build T. The sequencer uses only pair
 ``cfg_rx_pair``. After the quiet state it listens for energy, then runs the
 slave W1 steps without the frame check for ``cfg_t_w1``, and enters the link
-with PCS data. ``canc_off`` is high, the canceller banks are not cleared, and
+with PCS data. ``canc_off`` is high outside a canceller clear that began in
+gigabit mode (Coefficient clearing), the attempt clears no canceller bank, and
 the link monitor watches MSE and energy only.
 
 The role applies in this mode too. In slave role (the default, against a
