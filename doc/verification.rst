@@ -1303,8 +1303,8 @@ simulation checker alone, in the sequencer unit tests and the top-level tests.
   line refill wait of each pass (7 units, 1 unit in the proof) plus one clock
   for the diagnostic. The bound of the quiet state and of the diagnostic
   is at least 9 clocks, the length of the bank clear, and the bound of the
-  quiet state is 18 clocks longer, for up to two further clears (*Startup
-  sequencer*, Coefficient clearing). A window that FORCE holds is exempt.
+  quiet state is 9 clocks longer, for a further clear (*Startup sequencer*,
+  Coefficient clearing). A window that FORCE holds is exempt.
 * W1 is entered only from a quiet state that lasted at least its quiet time,
   16(*n* - 1) + 1 clocks for *n* units at full size, or from the listening
   state that followed one.

@@ -160,7 +160,6 @@ module alp_seq #(
     wire [3:0]            clear_count;
     wire [`ALP_FILTERS-1:0] clear_banks;
     wire [`ALP_FILTERS-1:0] clear_need;
-    wire [`ALP_FILTERS-1:0] mode_banks;
     wire [`ALP_FILTERS-1:0] handed_banks;
     wire [`ALP_GEAR_W-1:0] gear_count;
     wire                  flag_seen;
@@ -295,7 +294,6 @@ module alp_seq #(
         .cfg_link_en    (cfg_link_en),
         .clear_keep     (clear_keep),
         .clear_need     (clear_need),
-        .mode_banks     (mode_banks),
         .handed_banks   (handed_banks),
         .frame_tick     (frame_tick),
         .win_expired    (win_expired),
@@ -378,7 +376,6 @@ module alp_seq #(
         .dfe_adapt         (out_dfe_adapt),
         .canc_off          (canc_off),
         .clear_need        (clear_need),
-        .mode_banks        (mode_banks),
         .coef_clear        (out_coef_clear),
         .bank_cleared      (bank_cleared),
         .ec_mu             (ec_mu),

@@ -34,7 +34,6 @@ module alp_seq_out (
     output wire [`ALP_PAIRS-1:0]       dfe_adapt,
     output wire                        canc_off,
     output wire [`ALP_FILTERS-1:0]     clear_need,
-    output wire [`ALP_FILTERS-1:0]     mode_banks,
     output wire [`ALP_FILTERS-1:0]     coef_clear,
     output wire [`ALP_FILTERS-1:0]     bank_cleared,
     output wire [`ALP_MU_W-1:0]        ec_mu,
@@ -196,8 +195,9 @@ module alp_seq_out (
     assign dc_hold       = canc_train;
 
     // Coefficient clearing
-    wire clearing;
-    wire canc_clearing;
+    wire [NF-1:0] mode_banks;
+    wire          clearing;
+    wire          canc_clearing;
 
     assign mode_banks    = (cfg_mode_100tx && state != ST_DIAG) ? {{(NF - `ALP_FILT_FFE) {1'b1}}, {`ALP_FILT_FFE{1'b0}}} :
                                                                  {NF{1'b1}};

@@ -29,7 +29,6 @@ module alp_seq_timer (
     input  wire                                   cfg_link_en,
     input  wire                                   clear_keep,
     input  wire [`ALP_FILTERS-1:0]                clear_need,
-    input  wire [`ALP_FILTERS-1:0]                mode_banks,
     input  wire [`ALP_FILTERS-1:0]                handed_banks,
     output wire                                   frame_tick,
     output wire                                   win_expired,
@@ -79,6 +78,7 @@ module alp_seq_timer (
     reg [GW-1:0]      gear_reg;
     reg [3:0]         clear_count_reg;
     reg [NF-1:0]      clear_banks_reg;
+    reg               clear_further_reg;
 
     // Prescaler ticks
     wire unit_tick;
@@ -182,8 +182,9 @@ module alp_seq_timer (
     assign clear_ended = (clear_count_reg >= CLEAR_DONE);
     // Fix the banks of a clear in its first clock, so that no input changes them before the report
     assign clear_banks = clear_first ? (clear_banks_reg | clear_need) : clear_banks_reg;
-    // Clear again, before the attempt may leave the quiet state, when it needs a bank that its clears left out
-    assign clear_more  = (state == ST_QUIET) && clear_ended && cfg_link_en &&
+    // Clear every bank once more, before the attempt may leave the quiet state, when it needs a bank that its
+    // clear left out
+    assign clear_more  = (state == ST_QUIET) && clear_ended && cfg_link_en && !clear_further_reg &&
                          ((clear_need & ~clear_banks_reg) != {NF{1'b0}});
     assign clear_done  = clear_ended && !clear_more;
     assign clear_enter = (window_enter && state_next == ST_QUIET && !clear_keep) ||
@@ -197,7 +198,8 @@ module alp_seq_timer (
             step_count_reg  <= {TW{1'b0}};
             gear_reg        <= {GW{1'b0}};
             clear_count_reg <= 4'd0;
-            clear_banks_reg <= {NF{1'b0}};
+            clear_banks_reg   <= {NF{1'b0}};
+            clear_further_reg <= 1'b0;
         end else begin
             prescale_reg <= prescale_reg + 1'b1;
 
@@ -229,12 +231,13 @@ module alp_seq_timer (
                 clear_count_reg <= clear_count_reg + 1'b1;
             end
 
-            // Carry the banks of a clear that an entry cuts into the next one, and take every bank of the
-            // mode in a further clear, so that a quiet state has at most two further clears
+            // Carry the banks of a clear that an entry cuts into the next one
             if (clear_enter) begin
-                clear_banks_reg <= clear_ended ? handed_banks : clear_banks;
+                clear_banks_reg   <= clear_ended ? handed_banks : clear_banks;
+                clear_further_reg <= 1'b0;
             end else if (clear_more) begin
-                clear_banks_reg <= clear_banks_reg | mode_banks;
+                clear_banks_reg   <= {NF{1'b1}};
+                clear_further_reg <= 1'b1;
             end else if (clear_first) begin
                 clear_banks_reg <= clear_banks;
             end

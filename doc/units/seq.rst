@@ -582,20 +582,18 @@ the canceller clocks are gated. In a held attempt only those of them whose
 ``bank_valid`` bit is low are cleared, so a bank that was never written or
 that an aborted preload left behind is never used. The clears of the cable
 diagnostic take every bank whatever the mode. While a clear of the quiet state
-or of the diagnostic runs on a canceller bank, ``canc_off`` stays low, so a
-clear that began in gigabit mode also writes its banks after
-``cfg_mode_100tx`` is set.
+or of the diagnostic runs on a canceller bank, ``canc_off`` stays low, so the
+clear writes every bank that it reports, also in 100BASE-TX mode.
 
 The quiet state ends only once its clears have taken every bank that the
 attempt needs in that clock. If a new ``cfg_mode_100tx`` or a valid bit that
 falls asks for a bank that they left out while ``cfg_link_en`` is set, the
 sequencer starts a further clear in the clock after the report, or after the
-change when the report has passed. A further clear takes every bank of the
-present mode together with the banks of the clear before it, and the attempt
-leaves the quiet state only after its report. A quiet state therefore has at
-most two further clears, and at most one while the mode stays, so it lasts at
-most 18 clocks longer than its quiet time or its first clear, whichever ends
-later.
+change when the report has passed. A further clear takes every bank, the
+canceller banks also in 100BASE-TX mode, and the attempt leaves the quiet
+state only after its report. A quiet state therefore has at most one further
+clear, and it lasts at most 9 clocks longer than its quiet time or its first
+clear, whichever ends later.
 
 A restart in the quiet state follows the same rules. When the attempt that
 restarts is not held and its clear has not reached the clock of its
@@ -817,9 +815,10 @@ With ``cfg_mode_100tx`` set (build T), the partner is a standard 100BASE-TX
 transmitter, or another build T. The sequencer uses only pair
 ``cfg_rx_pair``. After the quiet state it listens for energy, then runs the
 slave W1 steps without the frame check for ``cfg_t_w1``, and enters the link
-with PCS data. ``canc_off`` is high outside a canceller clear that began in
-gigabit mode (Coefficient clearing), the attempt clears no canceller bank, and
-the link monitor watches MSE and energy only.
+with PCS data. ``canc_off`` is high except while the quiet state clears a
+canceller bank, which only a clear that began in gigabit mode or a further
+clear does (Coefficient clearing), and the link monitor watches MSE and energy
+only.
 
 The role applies in this mode too. In slave role (the default, against a
 standard transmitter) the receive pair acquires on the common loop, which

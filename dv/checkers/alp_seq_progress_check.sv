@@ -29,7 +29,7 @@ module alp_seq_progress_check (
     localparam integer UNIT = 1 << `ALP_TIMER_UNIT_LOG2;
     localparam [CW-1:0] GUARD = `ALP_SEQ_GUARD;
     localparam [CW-1:0] CLEAR_CLOCKS = 9;
-    localparam [CW-1:0] FURTHER_CLOCKS = 18;
+    localparam [CW-1:0] FURTHER_CLOCKS = 9;
 
     localparam [4:0] ST_QUIET = `ALP_SEQ_QUIET;
     localparam [4:0] ST_LISTEN = `ALP_SEQ_LISTEN;
@@ -94,8 +94,8 @@ module alp_seq_progress_check (
 
     // Bound in clocks. The quiet state and the diagnostic also wait for the bank clear, the diagnostic
     // waits for its lines to refill before each pass, and it takes one clock between its training and
-    // its snapshot step. A new mode or new bank valid bits in the quiet state can add up to two further
-    // clears of 9 clocks.
+    // its snapshot step. A new mode or new bank valid bits in the quiet state can add a further
+    // clear of 9 clocks.
     assign timer_bound  = limit * UNIT + (state == ST_DIAG ? 1 : 0);
     assign window_bound = (state == ST_QUIET || state == ST_DIAG) && timer_bound < CLEAR_CLOCKS ?
                           CLEAR_CLOCKS + (state == ST_QUIET ? FURTHER_CLOCKS : 0) :
