@@ -841,6 +841,52 @@ binary, which took 4 minutes on a quiet machine and 11 under load.
      - startup sequencer page (Coefficient clearing, Retrain and held
        state), interface page (Preload, Snapshot)
      - 13 s of CPU time
+   * - ``tb_seq_mode_set_in_quiet_clear``
+     - Build T, the master end alone with T_QUIET 0x40 and BANK_VALID 0 after
+       power-up. CTRL = 0x43 (LINK_EN, ROLE_MASTER, RX_PAIR 1) is written with
+       its setup phase in clock S, so the quiet state and a clear of every
+       bank begin in S + 2, and CTRL = 0x63 (MODE_100TX added) follows with
+       its setup phase in S + 2 + *j*, for *j* from 0 to 4, with both resets
+       held low together for 4 clocks between the cases. ``coef_clear`` of
+       every bank, the canceller banks included, must stay high for exactly
+       8 clocks from S + 2, ``bank_cleared`` must be high once, in the clock
+       in which the clear falls, and BANK_VALID must then read 0xFFFFFF.
+       This test and those of the next two rows read the ports of
+       ``alp_seq`` in every clock, and the sequencer checker watches every
+       clear.
+     - startup sequencer page (Coefficient clearing), interface page (CTRL,
+       Bank valid bits)
+     - 1 s
+   * - ``tb_seq_mode_cleared_in_quiet_clear``
+     - Build T, the master end alone with T_QUIET 0x40. Every bank is
+       preloaded with the nonzero words of ``tb_seq_restart_in_loaded_quiet``
+       and BANK_VALID must read 0xFFFFFF. CTRL = 0x63 is written with its
+       setup phase in clock S, so the quiet state clears the eight equalizer
+       banks from S + 2, and CTRL = 0x43 follows in S + 6, S + 7 or S + 8, so
+       the attempt becomes a gigabit full training in the last three to one
+       clocks of that clear. Between the first write and W1 every bank must
+       be cleared, no clear may be shorter than 8 clocks, every clear must
+       end with ``bank_cleared`` and BANK_VALID must read 0xFFFFFF. A
+       snapshot of filter 2, taken 50 clocks into the master's W1, must read
+       zero in all 96 words. Both resets are held low together between the
+       cases.
+     - startup sequencer page (Coefficient clearing), interface page (CTRL,
+       Bank valid bits, Snapshot)
+     - 6 s of CPU time
+   * - ``tb_seq_apb_reset_in_loaded_quiet``,
+       ``tb_seq_apb_reset_in_loaded_quiet_t``
+     - Build G and build T, the master end alone with T_QUIET 0x40. Every
+       bank is preloaded as above, HELD_VALID is set, and CTRL = 0x0B
+       (LINK_EN, ROLE_MASTER, USE_LOADED) is written with its setup phase in
+       clock S, so a loaded attempt whose quiet state clears no bank begins
+       in S + 2. ``apb_rst_n`` is then low for one clock, sampled low at the
+       edge that ends S + 7 or S + 8. From S to S + 300 no
+       ``coef_clear`` or ``bank_cleared`` may be high, the sequencer must be
+       idle from S + 11 at the latest, CTRL must read its reset value and
+       BANK_VALID 0. Both resets are held low together between the cases.
+     - interface page (Clock and resets, Bank valid bits), startup sequencer
+       page (Coefficient clearing)
+     - 2 s each
    * - ``top_seq_held_after_100tx``
      - Build T at both ends. The ends link in 100BASE-TX mode on
        ``rc_tx100`` with CTRL.RETRAIN_HELD set (CTRL 0x067 at the master and

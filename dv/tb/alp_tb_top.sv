@@ -377,6 +377,7 @@ module alp_tb_top;
   `include "tb_seq_cases.svh"
   `include "tb_anchor.svh"
   `include "tb_seq_restart_cases.svh"
+  `include "tb_seq_quiet_clear_cases.svh"
 
   // Select and run one test
   initial begin
@@ -484,6 +485,9 @@ module alp_tb_top;
       "tb_seq_restart_in_quiet_clear": test_seq_restart_in_quiet_clear();
       "tb_seq_restart_in_loaded_quiet": test_seq_restart_in_loaded_quiet();
       "top_seq_held_after_100tx": test_seq_held_after_100tx();
+      "tb_seq_mode_set_in_quiet_clear": test_seq_mode_set_in_quiet_clear();
+      "tb_seq_mode_cleared_in_quiet_clear": test_seq_mode_cleared_in_quiet_clear();
+      "tb_seq_apb_reset_in_loaded_quiet", "tb_seq_apb_reset_in_loaded_quiet_t": test_seq_apb_reset_in_loaded_quiet();
       default: begin
         $display("FAIL: unknown test %s", test_name);
         errors++;
