@@ -188,28 +188,6 @@ Failing tests
        limit of 3 dB below it. The run was made on the sequencer mend before
        the offset-loop bound and the reset walk of the phase codes. Why a full
        master fails its first attempt against a held slave was not traced.
-   * - ``tb_seq_mode_set_in_quiet_clear``,
-       ``tb_seq_mode_cleared_in_quiet_clear``
-     - In build T, CTRL.MODE_100TX set 0 to 4 clocks into the quiet-state
-       clear of every bank of a gigabit full training cuts the canceller
-       clears after 1 to 5 clocks without their ``bank_cleared`` pulse, and
-       BANK_VALID reads 0xFF0000 after the clear instead of 0xFFFFFF.
-       CTRL.MODE_100TX cleared in the last three to one clocks of a
-       100BASE-TX clear of the equalizer banks starts canceller clears of 3
-       to 1 clocks that are reported with the equalizers, and 50 clocks into
-       W1 of the gigabit training that follows, filter 2 still holds 24, 48
-       or 72 of its 96 preloaded words with its valid bit set. The quiet
-       state forms the banks of its clear in every clock from the present
-       mode (*Weaknesses*).
-   * - ``tb_seq_apb_reset_in_loaded_quiet``,
-       ``tb_seq_apb_reset_in_loaded_quiet_t``
-     - In build G and build T, an APB reset in the quiet state of a loaded
-       attempt with every bank valid, sampled low at the edge that ends
-       clock 5 or 6 of the quiet state (counted from 0 at its entry), clears
-       every valid bit, and the quiet state then clears all 24 banks for 2
-       or 1 clocks and reports them, so BANK_VALID reads 0xFFFFFF instead of
-       0 after the reset. The quiet state of a held attempt forms the banks
-       of its clear in every clock from the present valid bits.
    * - ``tb_echo_target``
      - With the present taper the master's cancellers reach 46.7, 43.6, 55.2
        and 52.6 dB on pairs A to D of the 100 m-class channel after 2^18
