@@ -221,9 +221,30 @@ Failing tests
        ``long_100m_refl`` from phase 80 and on ``long_100m_rmax`` from phase
        96, and from ``long_100m`` phase 48 pairs B to D fail all four starts.
        ``model_acquire_sweep_fixed_p200_floor`` runs the fixed-point sweep in
-       ``make test`` and requires at least 28 passed runs, so it fails with 26.
-       The RTL's ``top_b2b_long_100m_p200`` links in its first attempt with
-       the leak. Not traced further.
+       ``make test`` and requires at least 28 passed runs, the figure before
+       the leak, so it fails with 26. The RTL's ``top_b2b_long_100m_p200``
+       links in its first attempt with the leak. No rule was found that
+       gives 28 again and still keeps slave code A from walking at 0 ppm on
+       ``rc_frac_delay``, so the miss stands at 26 of 32 after two attempts.
+       The rules below ran in the fixed-point model, on this sweep and on the
+       W1 of ``rc_frac_delay`` and ``rc_frac_delay_shorter`` at 0, +200 and
+       -200 ppm from four phases with the presets of
+       ``top_anchor_frac_delay_p0``. There the leak passes 23 of 24 runs and
+       no leak 17 of 24, with ``rc_frac_delay`` at 0 ppm failing pair A's
+       three starts from three of four phases and the loop frequency at its
+       limit. Without a leak the sweep gives 29 of 32. A leak only in the
+       first 2,048 clocks of pair A's start gives 31 of 32 but fails a
+       -200 ppm run (long_100m, phase 64, pairs B to D). A leak only in the
+       first 1,024 clocks, or only from 1,024, 2,048 or 4,096 clocks on,
+       gives 23 to 31 of 32 and fails ``rc_frac_delay`` at 0 ppm. A leak only
+       while the loop frequency stays within 128 units of its running average
+       gives 29 to 31 of 32, but code A then walks 427 codes in
+       ``timing_anchor_unreachable`` and 1,141 steps over two failed starts
+       on ``rc_frac_delay``. A reference taken again at the pass or every
+       1,024 clocks gives 19 of 32. A dead band, a clamp of the reference,
+       a leak on one sign of the difference or against the Mueller-Muller
+       term give 23 to 30 of 32 and fail ``rc_frac_delay`` at 0 ppm where
+       they ran.
    * - ``model_link_timed_twin_short_5m``, ``model_link_timed_twin_long_100m``,
        ``model_link_timed_twin_long_100m_refl`` (long list)
      - With the preset rule (table in the model guide, *Timed link
@@ -1103,3 +1124,14 @@ Weaknesses
   receives 62 symbol errors in 95,992 symbols in the 12,000 clocks after the
   link, with master slicer SNR of 19.6 to 20.5 dB against 30.7 to 32.4 dB at
   the fixed best phase. Not traced.
+* The W1 sweeps of the model (``model_acquire_sweep_*``) run the loop gains
+  of the model's ``Acquisition`` class (ka 8, ki 6, 4, 5 and 7, ko 6, 6, 8
+  and 10), which the model guide proposes as register reset values, and not
+  the present reset values (ACQ_CTRL.KA 6, GEARn KI 1, 2, 3 and 5, GEAR_KO 6,
+  7, 8 and 9). With the reset values the fixed-point +200 ppm sweep passes 25
+  of 32 runs with the leak of slave pair A's reference and 26 of 32 without
+  it, so the sweep's figure is not the RTL's at its reset values.
+* One fixed-point W1 sweep separates two rules only by two or more runs. With
+  noise seed 2 instead of 1 the +200 ppm sweep passes 27 of 32 with the leak
+  and 30 of 32 without it (26 and 29 with seed 1), and one clock more of
+  latency in a leak gate moved a rule from 31 to 29 of 32.

@@ -137,7 +137,7 @@ not fit beside this round's work.
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
 | Link-up of the fixed-point model on the three gigabit channels, 0 ppm | at most 2^20 symbols | 796,956 to 797,279 symbols | `make test-long` (`model_link_fixed`) | earlier, not rerun |
 | Fixed-point model link with pair C received inverted (`long_100m_inv`), with the FFE started at a positive and at a negative cursor | | links with no symbol error, largest baseline estimate 2.23 and 0.95 ADC LSB | `make test-long` (`model_link_inverted`, `model_link_inverted_cursor`) | earlier, not rerun |
-| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax`, with the specified AGC, the channel-following preset from the register defaults and the leak of slave pair A's anchor reference | every attempt passes | twin 28 of 32 (+200) and 32 of 32 (-200); fixed point 26 of 32 and 32 of 32 (28 and 32 before the leak); missed at +200 ppm, see the known issues | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`; 179, 173, 141 and 135 s), `make test` (`model_acquire_sweep_fixed_p200_floor`, at least 28 of 32 at +200 ppm) | this revision's timing unit |
+| Slave W1 acquisition with a detector per pair and offset loops, timed link, +200 and -200 ppm, eight initial phases on each of `short_5m`, `long_100m`, `long_100m_refl` and `long_100m_rmax`, with the specified AGC, the channel-following preset from the register defaults, the model's proposed loop gains and the leak of slave pair A's anchor reference | every attempt passes | twin 28 of 32 (+200) and 32 of 32 (-200); fixed point 26 of 32 and 32 of 32 (28 and 32 before the leak); missed at +200 ppm, also against the 28 of 32 given before the leak, see the known issues | `make test-long` (`model_acquire_sweep_twin_p200`, `_m200`, `model_acquire_sweep_fixed_p200`, `_m200`; 251, 253, 202 and 212 s, four side by side), `make test` (`model_acquire_sweep_fixed_p200_floor`, at least 28 of 32 at +200 ppm, a known failure) | this revision's timing unit |
 | Whole links of the timed twin with the default timers, gears and registers, +200 and -200 ppm, eight slave phases each, `short_5m` and `long_100m` | every run links within 2^20 symbols, slave drift over its W2 at most 1/16 symbol | `short_5m` 13 of 16 (8 of 8 at -200 ppm, 5 of 8 at +200 ppm: pair A fails all three starts from two phases, and one run links but drifts 0.094 symbol over W2); `long_100m` 12 of 16 (8 of 8 at -200 ppm, 4 of 8 at +200 ppm: slave pair C fails from two phases, master pair B decides wrong after passing its check from one, master pair D fails all four starts from one). Every run that linked did so at 797,184 symbols with no symbol error; missed. `long_100m_refl` was not run | `make test-long` (`model_link_timed_twin_short_5m`, `_long_100m`; 3,008 and 4,045 s) | this change |
 | Back-to-back link-up of the RTL on `long_100m`, 0 ppm, slave at each pair's best phase, acquisition with offset loops, FFE_INIT 3.15 | at most 2^20 symbols | 798,468 symbols, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 39.4 37.3 39.1 40.8 / 37.3 36.9 38.3 38.0 dB with the master's preset scaled by its AGC ratio | `make test` (`top_b2b_long_100m`) | rerun |
 | Back-to-back link-up of the RTL on `long_100m`, +200 ppm, slave free-running from a seeded phase, counted across restarts | at most 2^20 symbols | 798,436 symbols in the first attempt, 0 symbol errors over 69,022 and 69,024 symbols; slicer SNR 38.2 38.5 36.6 39.8 / 37.9 36.2 37.8 38.0 dB with the walk bound of the offset loops (this change, the test's command alone, 489 s); 38.2 38.2 36.6 39.8 / 37.9 36.2 37.8 38.0 dB before it (rerun), 34.2 36.7 36.9 37.5 / 37.9 36.1 37.7 37.9 dB before the master's preset was scaled by its AGC ratio | `make test` (`top_b2b_long_100m_p200`) | this change |
@@ -183,7 +183,7 @@ missed targets with their best figures and the levers that remain.
 
 ## Test times
 
-`make test` runs 234 registered tests and reports the failures listed in
+`make test` runs 240 registered tests and reports the failures listed in
 `dv/tests/known_failures.txt` without counting them. The runner builds the
 top-level testbench with its probe points once and then runs every top-level
 test on it in parallel. Tests that write the same build folder run one after
