@@ -161,6 +161,7 @@ module alp_seq #(
     wire [`ALP_FILTERS-1:0] clear_banks;
     wire [`ALP_FILTERS-1:0] clear_need;
     wire [`ALP_FILTERS-1:0] handed_banks;
+    wire                  canc_clear_soon;
     wire [`ALP_GEAR_W-1:0] gear_count;
     wire                  flag_seen;
     wire                  ready_done;
@@ -304,6 +305,7 @@ module alp_seq #(
         .clear_done     (clear_done),
         .clear_count    (clear_count),
         .clear_banks    (clear_banks),
+        .canc_clear_soon(canc_clear_soon),
         .gear_count     (gear_count)
     );
 
@@ -364,6 +366,7 @@ module alp_seq #(
         .short_mode        (short_mode),
         .clear_count       (clear_count),
         .clear_banks       (clear_banks),
+        .canc_clear_soon   (canc_clear_soon),
         .acq_lead_live     (acq_lead_live),
         .gears_run         (gears_run),
         .canc_train        (canc_train),

@@ -22,6 +22,7 @@ module alp_seq_out (
     input  wire                        short_mode,
     input  wire [3:0]                  clear_count,
     input  wire [`ALP_FILTERS-1:0]     clear_banks,
+    input  wire                        canc_clear_soon,
     input  wire                        acq_lead_live,
     output wire                        gears_run,
     output wire                        canc_train,
@@ -197,7 +198,6 @@ module alp_seq_out (
     // Coefficient clearing
     wire [NF-1:0] mode_banks;
     wire          clearing;
-    wire          canc_clearing;
 
     assign mode_banks    = (cfg_mode_100tx && state != ST_DIAG) ? {{(NF - `ALP_FILT_FFE) {1'b1}}, {`ALP_FILT_FFE{1'b0}}} :
                                                                  {NF{1'b1}};
@@ -205,9 +205,8 @@ module alp_seq_out (
     assign clearing      = (state == ST_QUIET) || (state == ST_DIAG && step == STEP_WAIT);
     assign coef_clear    = (clearing && clear_count < CLEAR_CLKS) ? clear_banks : {NF{1'b0}};
     assign bank_cleared  = (clearing && clear_count == CLEAR_CLKS) ? clear_banks : {NF{1'b0}};
-    assign canc_clearing = coef_clear[`ALP_FILT_FFE-1:0] != {`ALP_FILT_FFE{1'b0}};
-    // Open the canceller banks to a begun clear in 100BASE-TX mode, so that the clear writes what it reports
-    assign canc_off      = cfg_mode_100tx && !canc_clearing;
+    // Open the canceller banks to a clear in 100BASE-TX mode, so that the clear writes what it reports
+    assign canc_off      = cfg_mode_100tx && !canc_clear_soon;
 
     // AGC measurements and timing loop
     assign agc_meas_echo = (master_path && state == ST_W1 && !held_attempt) ||

@@ -39,6 +39,7 @@ module alp_seq_timer (
     output wire                                   clear_done,
     output wire [3:0]                             clear_count,
     output wire [`ALP_FILTERS-1:0]                clear_banks,
+    output wire                                   canc_clear_soon,
     output wire [`ALP_GEAR_W-1:0]                 gear_count
 );
 
@@ -51,6 +52,7 @@ module alp_seq_timer (
     localparam [TW-1:0] GUARD = `ALP_SEQ_GUARD;
     localparam [TW-1:0] SETTLE_MIN = `ALP_SEQ_SETTLE_MIN;
     localparam [3:0] CLEAR_DONE = `ALP_SEQ_CLEAR_DONE;
+    localparam [3:0] CLEAR_LAST = CLEAR_DONE - 4'd1;
     localparam [TW-1:0] DIAG_FILL = `ALP_SEQ_DIAG_FILL;
     localparam [GW-1:0] GEAR_TRACK = 2'd3;
     localparam [GW-1:0] GEAR_W4 = `ALP_SEQ_W4_GEAR;
@@ -79,6 +81,7 @@ module alp_seq_timer (
     reg [3:0]         clear_count_reg;
     reg [NF-1:0]      clear_banks_reg;
     reg               clear_further_reg;
+    reg               canc_clear_reg;
 
     // Prescaler ticks
     wire unit_tick;
@@ -190,6 +193,16 @@ module alp_seq_timer (
     assign clear_enter = (window_enter && state_next == ST_QUIET && !clear_keep) ||
                          (state_next == ST_DIAG && (state != ST_DIAG || (step == STEP_SNAP && window_enter)));
 
+    // Open the canceller banks from the clock before any clear that may write them. canc_off reaches every
+    // canceller lane, so it is formed from this register rather than from the decoded clear.
+    wire canc_clear_next;
+
+    assign canc_clear_next = clear_enter || clear_more ||
+                             ((state == ST_QUIET || (state == ST_DIAG && step == STEP_WAIT)) &&
+                              (clear_count_reg < CLEAR_LAST) &&
+                              (clear_banks[`ALP_FILT_FFE-1:0] != {`ALP_FILT_FFE{1'b0}}));
+    assign canc_clear_soon = canc_clear_reg;
+
     // Count windows, steps and gears in units
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -200,6 +213,7 @@ module alp_seq_timer (
             clear_count_reg <= 4'd0;
             clear_banks_reg   <= {NF{1'b0}};
             clear_further_reg <= 1'b0;
+            canc_clear_reg    <= 1'b0;
         end else begin
             prescale_reg <= prescale_reg + 1'b1;
 
@@ -241,6 +255,7 @@ module alp_seq_timer (
             end else if (clear_first) begin
                 clear_banks_reg <= clear_banks;
             end
+            canc_clear_reg <= canc_clear_next;
         end
     end
 

@@ -158,6 +158,7 @@ module alp_top #(
     wire [NP-1:0]                     ffe_adapt;
     wire [NP-1:0]                     dfe_adapt;
     wire                              canc_off;
+    wire                              seq_canc_off;
     wire [`ALP_FILTERS-1:0]           coef_clear;
     wire [`ALP_MU_W-1:0]              ec_mu;
     wire [`ALP_MU_W-1:0]              next_mu;
@@ -566,7 +567,7 @@ module alp_top #(
         .next_adapt       (next_adapt),
         .ffe_adapt        (ffe_adapt),
         .dfe_adapt        (dfe_adapt),
-        .canc_off         (canc_off),
+        .canc_off         (seq_canc_off),
         .coef_clear       (coef_clear),
         .bank_cleared     (bank_cleared),
         .ec_mu            (ec_mu),
@@ -610,6 +611,9 @@ module alp_top #(
         .ev_link_down     (ev_link_down),
         .ev_restart       (ev_restart)
     );
+
+    // Tie canc_off low in build G, which has no 100BASE-TX mode, so that no sequencer path reaches the lanes
+    assign canc_off = (BUILD_T != 0) && seq_canc_off;
 
     // Snapshot, preload and scan operations on the core side
     alp_coef_ctl u_coef_ctl (

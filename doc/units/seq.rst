@@ -581,9 +581,13 @@ bank in gigabit mode, and the eight equalizer banks in 100BASE-TX mode, where
 the canceller clocks are gated. In a held attempt only those of them whose
 ``bank_valid`` bit is low are cleared, so a bank that was never written or
 that an aborted preload left behind is never used. The clears of the cable
-diagnostic take every bank whatever the mode. While a clear of the quiet state
-or of the diagnostic runs on a canceller bank, ``canc_off`` stays low, so the
-clear writes every bank that it reports, also in 100BASE-TX mode.
+diagnostic take every bank whatever the mode. In 100BASE-TX mode ``canc_off``
+is low in the first clock of every clear of the quiet state or the diagnostic
+and in the later clocks of such a clear that takes a canceller bank, so the
+clear writes every bank that it reports. ``canc_off`` comes from a register
+because it reaches every canceller lane, and since the banks of a clear are
+fixed only in its first clock, that clock is always open. The top ties
+``canc_off`` low in build G.
 
 The quiet state ends only once its clears have taken every bank that the
 attempt needs in that clock. If a new ``cfg_mode_100tx`` or a valid bit that
@@ -815,10 +819,8 @@ With ``cfg_mode_100tx`` set (build T), the partner is a standard 100BASE-TX
 transmitter, or another build T. The sequencer uses only pair
 ``cfg_rx_pair``. After the quiet state it listens for energy, then runs the
 slave W1 steps without the frame check for ``cfg_t_w1``, and enters the link
-with PCS data. ``canc_off`` is high except while the quiet state clears a
-canceller bank, which only a clear that began in gigabit mode or a further
-clear does (Coefficient clearing), and the link monitor watches MSE and energy
-only.
+with PCS data. ``canc_off`` is high except in the clocks of a bank clear that
+Coefficient clearing gives, and the link monitor watches MSE and energy only.
 
 The role applies in this mode too. In slave role (the default, against a
 standard transmitter) the receive pair acquires on the common loop, which
