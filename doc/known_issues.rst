@@ -333,7 +333,9 @@ Targets
      - Figure and reason
    * - Build G area at most 3.5 mm^2
      - missed, fourth attempt
-     - ``make synth`` gives 4.144 mm^2 for build G (4.140 before the offset-loop
+     - ``make synth`` gives 4.148 mm^2 for build G (4.147 before the fixed
+       banks of a quiet-state clear, 4.144 before the leak of slave pair A's
+       anchor reference, 4.140 before the offset-loop
        bound, the reset walk of the phase codes and the acquisition's run gate,
        4.098 before the two
        cursor presets with the master's scaling in alp_afe_ctl, the MSE
@@ -368,7 +370,7 @@ Targets
    * - No negative setup slack at 16 ns, slow corner (synthesized build G,
        before placement)
      - met, with a small margin
-     - ``make synth`` reports +0.682 ns over the flop data pins, with 0.3625
+     - ``make synth`` reports +0.144 ns over the flop data pins, with 0.3625
        ns of setup uncertainty (0.3 ns and the 62.5 ps code step). The worst
        path starts at a configuration register, passes the sequencer's
        ``acq_run``, the common loop's detector sum and loop arithmetic of
@@ -376,8 +378,10 @@ Targets
        loops. With the acquisition's own run gate on its offset enables and
        common mask in that path it had -0.109 ns, so alp_seq takes both
        before that gate and selects them with ``acq_run`` alone. alp_afe_ctl
-       follows with +0.771 ns. Both resets are timed in one clock, and their
-       worst path has +4.018 ns. Wire delay is not included before placement,
+       follows with +1.220 ns. Both resets are timed in one clock, and their
+       worst path has +4.035 ns. Build T is synthesized but not timed, and
+       its ``canc_off`` reaches every canceller lane from one register and
+       an AND gate, which only placement buffers. Wire delay is not included before placement,
        so these paths may fail after it. The levers are a register on the
        cursor sign into the baseline loop of alp_afe_ctl and on the anchor's
        shifted term, each one clock of delay.
