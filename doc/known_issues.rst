@@ -1031,8 +1031,10 @@ Weaknesses
   the new role, leaves the window in those three clocks on its timer, the
   clear is cut and the bank keeps its valid bit. This was found by reasoning,
   and no test covers it.
-* ``.ci/run`` can take longer than its half-hour aim on a loaded machine. On
-  a clean clone with nothing else running it took 1,711 s. The
+* ``.ci/run`` takes longer than its half-hour aim. On a clean clone with
+  nothing else running it took 2,112 s, with 13,853 s of processor time
+  (11,175 s on the revision before the fixed-point sweep floor and the
+  quiet-state clear mend, whose sequencer proof now takes 685 s). The
   longest chain of ``make test`` is the probe build of build G followed by
   ``replay_b2b_long_100m``, and most of the build is Verilator in one thread:
   552 s of CPU time to verilate the probe testbench, of which the RTL alone
@@ -1139,3 +1141,7 @@ Weaknesses
   noise seed 2 instead of 1 the +200 ppm sweep passes 27 of 32 with the leak
   and 30 of 32 without it (26 and 29 with seed 1), and one clock more of
   latency in a leak gate moved a rule from 31 to 29 of 32.
+* A further clear of the quiet state takes every bank, also in a held
+  attempt, so a held attempt whose mode changes or whose valid bit falls
+  with CTRL.LINK_EN set loses its valid banks too and trains them from zero
+  under its held codes. Found by reading the sequencer, not tested.
