@@ -11,6 +11,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 OPENROAD   ?= openroad
+export FLOW_HOME ?= /opt/orfs/flow
 
 # Python environment in the build folder, first on the path of every recipe, because the
 # system Python is externally managed and refuses pip installs
@@ -35,6 +36,7 @@ help:
 	@echo "test-long  top-level runs past the CI time aim"
 	@echo "synth  Yosys synthesis of both builds on IHP SG13G2 with area per unit"
 	@echo "synth-units  Yosys synthesis of alp_ec, alp_next and alp_ffe alone"
+	@echo "pnr    layout of every unit of both builds with OpenROAD-flow-scripts and its sign-off checks"
 	@echo "coverage  line, branch and cover-point coverage of the RTL"
 	@echo "formal SymbiYosys proofs"
 	@echo "mutants  the mutant table, each mutant against its test"
@@ -121,8 +123,14 @@ formal:
 coverage: venv
 	$(PYTHON) dv/scripts/coverage.py
 
+# Layout of every unit of both builds, each from syn/pnr/config.mk and syn/alp.sdc, then the
+# sign-off checks of syn/pnr/signoff.tcl; work folders and the summary go to build/pnr/
+PNR_JOBS ?= 4
+pnr: venv
+	$(PYTHON) syn/pnr.py --jobs $(PNR_JOBS)
+
 # Targets not built yet
-pnr gls xreset:
+gls xreset:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:

@@ -1,0 +1,32 @@
+# Layout of one unit of Alphard-PHY on IHP SG13G2
+
+# Unit and build, set by syn/pnr.py
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = $(ALP_UNIT)
+export DESIGN_NICKNAME = $(ALP_UNIT)_$(ALP_BUILD)
+
+# Sources of the build's file list, with the library cells that the RTL instantiates
+ALP_FLIST              = $(ALP_ROOT)/rtl/alp_build_$(ALP_BUILD).f
+export VERILOG_FILES   = $(addprefix $(ALP_ROOT)/,$(shell grep -v '^+' $(ALP_FLIST)))
+export VERILOG_INCLUDE_DIRS = $(ALP_ROOT)/rtl
+export VERILOG_DEFINES = -D ALP_SYNTH $(patsubst +define+%,-D %,$(shell grep '^+define+' $(ALP_FLIST)))
+export SDC_FILE        = $(ALP_ROOT)/syn/alp.sdc
+
+# Synthesis for area as make synth does it, flat, with Booth multipliers and the default
+# adders in place of the flow's Kogge-Stone adders
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS      = -noabc
+export SYNTH_OPERATIONS_ARGS = -booth
+export ABC_AREA        = 1
+
+# Both sign-off corners
+export CORNERS         = slow fast
+
+# Floorplan and placement
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY   = 0.60
+
+# Hold repair after the clock tree, with no cap on inserted buffers (see post_cts.tcl)
+export HOLD_SLACK_MARGIN = 0.05
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL    = $(ALP_ROOT)/syn/pnr/post_cts.tcl
