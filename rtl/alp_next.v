@@ -76,8 +76,6 @@ module alp_next (
     wire [       CANCELLERS*CORE_W-1:0] core_even;
     wire [       CANCELLERS*CORE_W-1:0] core_odd;
     wire [              CANCELLERS-1:0] coef_saturated;
-    wire [                   SUM_W-1:0] total_even;
-    wire [                   SUM_W-1:0] total_odd;
     wire [                   SUM_W-1:0] sum_even;
     wire [                   SUM_W-1:0] sum_odd;
     wire [             `ALP_CANC_W-1:0] clamp_even;
@@ -87,8 +85,8 @@ module alp_next (
     wire [                   CAP_W-1:0] cap_words;
     wire [            `ALP_GROUP_W-1:0] grp_phase;
 
-    reg  [                   SUM_W-1:0] sum_even_reg;
-    reg  [                   SUM_W-1:0] sum_odd_reg;
+    reg  [       CANCELLERS*CORE_W-1:0] core_even_reg;
+    reg  [       CANCELLERS*CORE_W-1:0] core_odd_reg;
     reg  [           2*`ALP_CANC_W-1:0] est_reg;
     reg                                 sat_reg;
     wire [3*`ALP_GROUPS-1:0]             loaded;
@@ -170,14 +168,21 @@ module alp_next (
         end
     endgenerate
 
+    // Register each canceller's exact sums. The three are added in the next clock, because the
+    // product rows and trees from the line inputs fill the first clock of a laid-out unit.
+    always @(posedge clk) begin
+        core_even_reg <= core_even;
+        core_odd_reg  <= core_odd;
+    end
+
     // Add the three cancellers
     alp_sum_tree #(
         .TERMS(CANCELLERS),
         .IN_W (CORE_W),
         .OUT_W(SUM_W)
     ) u_sum_even (
-        .terms(core_even),
-        .sum  (total_even)
+        .terms(core_even_reg),
+        .sum  (sum_even)
     );
 
     alp_sum_tree #(
@@ -185,18 +190,9 @@ module alp_next (
         .IN_W (CORE_W),
         .OUT_W(SUM_W)
     ) u_sum_odd (
-        .terms(core_odd),
-        .sum  (total_odd)
+        .terms(core_odd_reg),
+        .sum  (sum_odd)
     );
-
-    // Register the exact sums
-    always @(posedge clk) begin
-        sum_even_reg <= total_even;
-        sum_odd_reg  <= total_odd;
-    end
-
-    assign sum_even = sum_even_reg;
-    assign sum_odd = sum_odd_reg;
 
     // Saturate once for the three cancellers
     assign over_even = (sum_even[SUM_W-1:`ALP_CANC_W-1] != {(SUM_W - `ALP_CANC_W + 1) {sum_even[SUM_W-1]}});
