@@ -22,6 +22,7 @@ guide.
    model
    replay
    verification
+   layout
    mutants
    design_review
    known_issues

@@ -26,6 +26,11 @@ export CORNERS         = slow fast
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY   = 0.60
 
+# Keep the pins off the left and right edges. There the ring connects to every row of the
+# Metal1 rails through via stacks, and the router left Metal3 spacing faults between those
+# stacks and the pin wires that crossed them.
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+
 # Hold repair after the clock tree, with no cap on inserted buffers (see post_cts.tcl)
 export HOLD_SLACK_MARGIN = 0.05
 export SKIP_CTS_REPAIR_TIMING = 1
