@@ -72,10 +72,10 @@ Synthesis               Yosys through slang with ``ALP_SYNTH`` defined, as
                         and the default adders
 Corners                 slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
 Core utilization        45%, placement density 0.60
-Pins                    on the top and bottom edges only, on Metal2, because
-                        the ring's via stacks to the rails on the left and
-                        right edges left spacing faults with pin wires on
-                        Metal3
+Pins                    on the top and bottom edges only, on Metal2 and
+                        Metal4, because the ring's via stacks to the rails
+                        on the left and right edges left spacing faults with
+                        pin wires on Metal3
 Hold repair             after the clock tree, to a margin of 0.05 ns, with no
                         cap on the buffers inserted (``syn/pnr/post_cts.tcl``)
 Parasitics              OpenRCX with the platform's rules, after routing

@@ -142,9 +142,12 @@ the missing +1 is counted, together with the rounding +1 in ``alp_ec``. The coun
 canceller) are shared by both outputs, and the even output adds position 96
 while the odd output adds position 0. In the first clock the rows are summed
 by trees whose adders are only as wide as their rows need (three chunks of 32
-taps in ``alp_ec``, one chunk of 40 taps per NEXT canceller), the chunks, the
-counts and in ``alp_next`` the three cancellers are added, and the sum is
-registered without its fine bit. In the second clock it is saturated and registered on ``est``.
+taps in ``alp_ec``, one chunk of 40 taps per NEXT canceller), the chunks and
+the counts are added, and the sum is registered without its fine bit. In the
+second clock ``alp_next`` adds the registered sums of its three cancellers.
+The sum is then saturated and registered on ``est``. The three are added after
+the register because the line inputs, the rows and the trees fill the first
+clock of ``alp_next`` in layout.
 
 Adaptation
 ----------

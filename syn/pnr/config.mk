@@ -28,8 +28,10 @@ export PLACE_DENSITY   = 0.60
 
 # Keep the pins off the left and right edges. There the ring connects to every row of the
 # Metal1 rails through via stacks, and the router left Metal3 spacing faults between those
-# stacks and the pin wires that crossed them.
+# stacks and the pin wires that crossed them. Pins on Metal2 and Metal4 give alp_regs and
+# alp_tx enough slots on the two edges that remain.
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+export IO_PLACER_V     = Metal2 Metal4
 
 # Hold repair after the clock tree, with no cap on inserted buffers (see post_cts.tcl)
 export HOLD_SLACK_MARGIN = 0.05
