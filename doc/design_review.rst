@@ -73,8 +73,11 @@ Architecture review
    * - 7
      - The ``make pnr`` top is itself past 40,000 cells.
      - medium
-     - ``make pnr`` runs at reduced tap counts from one shared configuration.
-     - ``make pnr`` (not run yet)
+     - ``make pnr`` lays out every unit on its own at full size, from one
+       configuration and the chip's SDC (*Synthesis and layout*). The reduced
+       top at reduced tap counts was not built, because the tap counts also
+       set the shadow buffer, the transfer width and the diagnostic segments.
+     - ``make pnr``
    * - 8
      - Bit-exact replay of every coefficient every clock is too slow for CI.
      - medium

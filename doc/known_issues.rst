@@ -333,7 +333,8 @@ Targets
      - Figure and reason
    * - Build G area at most 3.5 mm^2
      - missed, fourth attempt
-     - ``make synth`` gives 4.148 mm^2 for build G (4.147 before the fixed
+     - ``make synth`` gives 4.160 mm^2 for build G (4.148 before the sum
+       registers of each NEXT canceller, 4.147 before the fixed
        banks of a quiet-state clear, 4.144 before the leak of slave pair A's
        anchor reference, 4.140 before the offset-loop
        bound, the reset walk of the phase codes and the acquisition's run gate,
@@ -344,10 +345,10 @@ Targets
        and the diagnostic's hybrid-echo path, 3.989 before the 16-bit DFE
        coefficients, the per-pair detectors and offset loops of alp_timing
        and the registered FFE tilt; 4.636 before the receiver revision).
-       Against the budget per unit: alp_ec 1.092 of 1.05, alp_next 1.211 of
+       Against the budget per unit: alp_ec 1.092 of 1.05, alp_next 1.222 of
        1.10, alp_ffe 0.681 of 0.60, alp_dfe 0.349 of 0.20, alp_afe_ctl 0.205
        of 0.08 (0.177 before the presets), and the control and register units
-       0.602 of 0.42 mm^2 (alp_timing 0.069 of it, the anchor about 0.020). The
+       0.611 of 0.42 mm^2 (alp_timing 0.075 of it, the anchor about 0.020). The
        16-bit DFE coefficient, which brought the slicer SNR about 6 dB closer
        to the twin, costs about 0.019 mm^2 after the taper of taps 4 to 15 to
        12 bits. Levers tried that keep the behaviour gained nothing: a
@@ -491,8 +492,8 @@ Targets
 Not built yet
 -------------
 
-* ``make pnr``, ``make gls`` and ``make xreset`` stop with a message that
-  they are not built. ``make formal`` runs the five proofs (DFE equivalence,
+* ``make gls`` and ``make xreset`` stop with a message that they are not
+  built. ``make formal`` runs the five proofs (DFE equivalence,
   deskew FIFO, timing code step, snapshot consistency, sequencer progress),
   which also run in ``make test``.
 * The reference model has no 100BASE-TX link of its own. Its channel reader

@@ -1,52 +1,50 @@
 Synthesis and layout
 ====================
 
-The design is synthesized and timed whole, and laid out unit by unit. Both
-use the IHP SG13G2 standard cells of the PDK in ``$PDK_ROOT`` and the one
-constraint file ``syn/alp.sdc``.
+The design is synthesized and timed whole by ``make synth`` and laid out unit
+by unit by ``make pnr``. Both use the IHP SG13G2 standard cells of the PDK in
+``$PDK_ROOT`` and the one constraint file ``syn/alp.sdc``.
 
 Constraints
 -----------
 
-``syn/alp.sdc`` holds one clock, ``clk``, at 16 ns. Every port but the clock
-has separate maximum and minimum delays.
+``syn/alp.sdc`` holds one clock, ``clk``, and separate maximum and minimum
+delays on every other port. It has no timing exception.
 
-=================================  =====================================
+=================================  =========================================
 Constraint                         Value
-=================================  =====================================
+=================================  =========================================
 Clock period                       16 ns (62.5 MHz)
-Setup uncertainty                  0.3625 ns: 0.3 ns for skew and jitter
-                                   plus the 62.5 ps by which a forward
-                                   step of phase code A shortens a slave
+Setup uncertainty                  0.3625 ns, which is 0.3 ns for skew and
+                                   jitter plus the 62.5 ps by which one
+                                   step of phase code A can shorten a slave
                                    clock
 Hold uncertainty                   0.3 ns
 Input delay, maximum and minimum   4.8 ns and 0.8 ns (30% and 5% of the
                                    period) on every input but ``clk``
 Output delay, maximum and minimum  4.8 ns and 0 ns on every output
-=================================  =====================================
-
-There is no timing exception.
+=================================  =========================================
 
 Synthesis
 ---------
 
 ``make synth`` synthesizes both builds with Yosys (``syn/synth.tcl``) on the
-typical library, keeps the hierarchy so that each unit reports its own area,
-and checks the area per unit against the budget of the architecture. It then
-times build G at the slow corner before placement with OpenSTA
-(``syn/sta_top.tcl``). High-fanout nets are buffered first, as placement
-would buffer them. Reports go to ``build/synth/``.
+typical library. It keeps the hierarchy so that each unit reports its own
+area, and checks the area of each unit against its budget. It then times build
+G at the slow corner before placement with OpenSTA (``syn/sta_top.tcl``),
+after buffering the high-fanout nets as placement would. Reports go to
+``build/synth/``.
 
 Layout
 ------
 
-Build G has about 311,000 cells, and one pair slice alone about 67,000, which
-is past the 40,000 cells at which the requirements allow a reduced layout. So
-``make pnr`` lays out the design unit by unit, at full size, from the same RTL.
-Every unit of the architecture's unit table is laid out once, with its default
-parameters (pair A where a unit has a pair parameter). The six units that
-build T changes through their ``BUILD_T`` parameter are laid out a second
-time with it set.
+Build G has about 311,000 cells, and one pair slice alone about 67,000. Both
+are past the 40,000 cells above which a layout may be made at reduced size or
+unit by unit. ``make pnr`` lays out unit by unit, at full size and from the
+same RTL. Each unit that ``alp_top`` and ``alp_pair_slice`` instantiate is
+laid out once with its default parameters, which are those of build G. The six
+units that build T changes through their ``BUILD_T`` parameter are laid out a
+second time with it set to 1.
 
 ==============  ====================================================
 Build           Units
@@ -59,59 +57,69 @@ T               alp_tx, alp_afe_ctl, alp_dfe, alp_deskew, alp_seq,
 ==============  ====================================================
 
 Each layout runs the stock OpenROAD-flow-scripts (``$FLOW_HOME``, platform
-``ihp-sg13g2``) from Verilog to GDS, from the one configuration
-``syn/pnr/config.mk`` and from ``syn/alp.sdc``. The unit's ports take the
-port delays of the chip, so each unit is held to the same budget at every
-port.
+``ihp-sg13g2``) from Verilog to GDS, with the one configuration
+``syn/pnr/config.mk`` and with ``syn/alp.sdc``. A unit's ports take the port
+delays of the chip.
 
 ======================  ==================================================
 Setting                 Value
 ======================  ==================================================
-Synthesis               Yosys through slang with ``ALP_SYNTH`` defined, as
-                        in ``make synth``: ABC for area, Booth multipliers
-                        and the default adders
+Synthesis               the flow's Yosys script through slang, with
+                        ``ALP_SYNTH`` defined, ABC for area, Booth
+                        multipliers and the default adders, flattened
 Corners                 slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
 Core utilization        45%, placement density 0.60
 Pins                    on the top and bottom edges only, on Metal2 and
-                        Metal4, because the ring's via stacks to the rails
-                        on the left and right edges left spacing faults with
-                        pin wires on Metal3
-Hold repair             after the clock tree, to a margin of 0.05 ns, with no
-                        cap on the buffers inserted (``syn/pnr/post_cts.tcl``)
-Parasitics              OpenRCX with the platform's rules, after routing
+                        Metal4
+Timing repair           after the clock tree, setup to zero slack and hold
+                        to a margin of 0.05 ns, with no cap on inserted
+                        buffers (``syn/pnr/post_cts.tcl``)
+Parasitics              OpenRCX with the platform's one rule set, after
+                        routing, for both corners
 ======================  ==================================================
 
-Hold repair runs in a hook of the flow because the flow caps the buffers of one
-repair at 20% of the instances. The symbol delay lines of alp_tx and the
-alignment histories of alp_deskew are chains of flip-flops, and each link of a
-chain needs a hold buffer against the hold uncertainty of 0.3 ns at the fast
-corner. The margin only tells the repair how far to go. The checks below take
-the slack against zero.
+The pins stay off the left and right edges, because there the power ring
+meets every row of the Metal1 rails through via stacks. With pins on those
+edges the router left Metal3 spacing faults between the stacks and the pin
+wires.
+
+The flow's own repair after the clock tree caps the inserted buffers at 20%
+of the instances, so the hook replaces it. The symbol delay lines of alp_tx
+and the alignment histories of alp_deskew are chains of flip-flops, and each
+link needs a hold buffer against the 0.3 ns of hold uncertainty at the fast
+corner. The repair after global routing keeps the flow's cap. The margin
+only tells the repair how far to go, and the checks below take the slack
+against zero.
 
 Sign-off checks
 ---------------
 
 When the flow has written its final database, ``syn/pnr/signoff.tcl`` loads it
-in OpenROAD at both corners with the extracted parasitics and the project's
-SDC, and ``syn/pnr.py`` reads its report. A layout passes only if every check
-passes. A check that does not report fails.
+in OpenROAD at both corners with the extracted parasitics and
+``syn/alp.sdc``, and ``syn/pnr.py`` judges its report. A layout passes only if
+every check passes. A check that does not report counts as failed.
 
 ===============================  ===============================================
 Check                            Passes when
 ===============================  ===============================================
 Flow                             every step of the flow completes
 Routing                          every signal net with two or more pins has a
-                                 routed wire
-Router DRC                       the detailed router's DRC report exists and
-                                 is empty
+                                 routed wire, and no extracted net misses one
+                                 of its pins
+Router DRC                       the detailed router's final DRC report
+                                 (``5_route_drc.rpt``) exists and is empty
 Antennas                         ``check_antennas`` finds no violating net
+Power grid                       ``check_power_grid`` finds every shape of
+                                 ``VDD`` and of ``VSS`` connected
 Constraints                      ``check_setup`` reports no port without a
                                  delay, no unconstrained endpoint, no
-                                 unclocked register and no loop, and the SDC
-                                 sets a maximum and a minimum delay on every
-                                 input but the clock and on every output
-Setup and hold                   the worst setup and hold slack is zero or more
-                                 at the slow and at the fast corner
+                                 register without a clock or with two, and no
+                                 loop, and the SDC sets a maximum and a
+                                 minimum delay on every input but the clock
+                                 and on every output
+Setup and hold                   the worst setup and the worst hold slack over
+                                 every path group is zero or more at the slow
+                                 and at the fast corner
 Slew and capacitance             no pin exceeds a limit of the library at
                                  either corner
 ===============================  ===============================================
@@ -119,22 +127,50 @@ Slew and capacitance             no pin exceeds a limit of the library at
 Running it
 ----------
 
-``make pnr`` runs ``syn/pnr.py``, which runs ``PNR_JOBS`` layouts at once
-(4 by default) and shares the machine's cores among them, largest unit first.
-It prints each layout's start and result as it goes, writes a summary table to
-``build/pnr/summary.txt`` and fails if any layout misses a check. Each layout
-has its own folder, ``build/pnr/<unit>_<build>/``, with the flow's logs,
-reports and results and the sign-off log ``signoff.log``. The flow needs
-OpenROAD-flow-scripts in ``$FLOW_HOME`` (``/opt/orfs/flow`` by default).
+``make pnr`` runs ``syn/pnr.py``, which runs ``PNR_JOBS`` layouts at once (4
+by default), shares the machine's cores among them and starts the largest
+units first. It prints each layout's start and result as it goes, writes the
+summary table to ``build/pnr/summary.txt`` and fails if any layout missed a
+check. The table gives each layout's cells and standard-cell area (fill and
+decap cells left out), the worst setup and hold slack at each corner in ns
+and its run time in minutes, and lists each missed check under the layout's
+row. Each layout has its own folder, ``build/pnr/<unit>_<build>/``, holding
+the flow's ``logs/``, ``reports/`` and ``results/`` (the GDS is
+``results/ihp-sg13g2/<unit>_<build>/base/6_final.gds``), the flow's output in
+``flow.log`` and the sign-off report with the worst paths of both corners in
+``signoff.log``.
 
-To lay out some units only, call the script yourself, for example
-``build/venv/bin/python syn/pnr.py --units alp_seq alp_tx --builds g``.
+The flow needs OpenROAD-flow-scripts in ``$FLOW_HOME``. The Makefile and the
+script both default to ``/opt/orfs/flow``. To lay out some units only, or to
+check finished layouts again, call the script yourself:
+
+====================================================  ==========================================
+Command                                               Does
+====================================================  ==========================================
+``build/venv/bin/python syn/pnr.py --units alp_seq``  lays out alp_seq of both builds
+``--builds g``                                        takes build G only
+``--jobs N``, ``--cores N``                           layouts at once, cores per layout
+``--keep``                                            reuses the work folders, so that the flow
+                                                      reruns only the steps that are out of date
+                                                      and the checks run again
+``--build-dir DIR``                                   puts the work folders in ``DIR``
+====================================================  ==========================================
+
+Results
+-------
+
+RESULTS_TABLE
 
 Limits of the unit-by-unit layout
 ---------------------------------
 
-A path that crosses units is timed in each unit against the port delays of
-the SDC, and is timed whole only by ``make synth``, before placement. The
-glue logic of ``alp_pair_slice`` and ``alp_top`` (the preset selection, the
-capture and saturation buses, about 0.03 mm^2 in all) is not laid out on its
-own. The known issues list both.
+Every unit is held to the chip's port delays at every port, and the two sides
+of a unit boundary do not add up to one clock. A driving unit may deliver an
+output as late as 10.84 ns into the clock, while the unit that receives it
+counts on 4.8 ns. A path that crosses units is timed whole only by
+``make synth``, at the slow corner and before placement. Hold across a unit
+boundary is checked nowhere in full, because each receiving unit counts on the
+minimum input delay of 0.8 ns, and a driving unit promises only the 0 ns of
+the minimum output delay. The glue logic of ``alp_pair_slice`` and
+``alp_top`` (the preset selection and the capture and saturation buses, about
+0.03 mm^2 in all) is not laid out on its own. The known issues list all three.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout of every unit of Alphard-PHY through OpenROAD-flow-scripts, with its sign-off checks."""
+"""Unit layouts and their sign-off checks"""
 import argparse
 import concurrent.futures
 import os
@@ -23,7 +23,8 @@ UNITS_G = ["alp_next", "alp_ec", "alp_ffe", "alp_dfe", "alp_regs", "alp_diag", "
 UNITS_T = ["alp_dfe", "alp_regs", "alp_tx", "alp_seq", "alp_afe_ctl", "alp_deskew"]
 
 SLACKS = [f"{check}_slack_{corner}" for corner in ("slow", "fast") for check in ("setup", "hold")]
-COUNTS = ["unrouted_nets", "slew_violations", "cap_violations", "antenna_nets"]
+COUNTS = ["unrouted_nets", "partial_nets", "grid_faults_VDD", "grid_faults_VSS",
+          "slew_violations", "cap_violations", "antenna_nets"]
 SIGNOFF_LINE = re.compile(r"signoff: (\S+)(?: (.*))?")
 # Separate minimum and maximum delays on every port but the clock
 PORT_DELAYS = [re.compile(r"set_input_delay\s+-max\s.*\[all_inputs -no_clocks\]"),
@@ -116,6 +117,7 @@ def judge(values, setup_lines, drc):
 
 def lay_out(unit, build, args, flow_home):
     """Run the flow and the sign-off checks of one unit; return its result row."""
+    # Start from an empty work folder unless asked to reuse it
     name = f"{unit}_{build}"
     work = ROOT / args.build_dir / name
     if work.exists() and not args.keep:
@@ -134,8 +136,10 @@ def lay_out(unit, build, args, flow_home):
         "ALP_UNIT": unit,
         "ALP_BUILD": build,
         "ALP_ROOT": str(ROOT),
+        "FLOW_HOME": flow_home,
         "TMPDIR": "/tmp",
     })
+    # Run the flow from Verilog to GDS
     command = ["make", "-f", f"{flow_home}/Makefile", f"DESIGN_CONFIG={CONFIG}",
                f"WORK_HOME={work}", f"NUM_CORES={args.cores}"]
     if build == "t":
@@ -155,6 +159,7 @@ def lay_out(unit, build, args, flow_home):
         say(f"pnr: {name}: flow failed in {stage} after {minutes:.1f} min")
         return row
 
+    # Run the sign-off checks on the final database and judge their report
     env["ALP_RESULTS"] = str(results)
     env["ALP_SDC"] = str(SDC)
     code = run_logged(["openroad", "-no_init", "-exit", str(SIGNOFF)], work / "signoff.log",
@@ -176,7 +181,9 @@ def slack_text(values, key):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Lay out every unit of both builds through OpenROAD-flow-scripts and run "
+                    "the sign-off checks of syn/pnr/signoff.tcl on each.")
     parser.add_argument("--jobs", type=int, default=4, help="layouts at once")
     parser.add_argument("--cores", type=int, default=0, help="cores per layout (default: share)")
     parser.add_argument("--units", nargs="*", help="lay out only these units")
@@ -185,18 +192,20 @@ def main():
     parser.add_argument("--keep", action="store_true", help="reuse earlier work folders")
     args = parser.parse_args()
 
-    flow_home = os.environ.get("FLOW_HOME")
+    # Check the tools and the port delays of the constraints
+    flow_home = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
     if not flow_home or not Path(flow_home, "Makefile").exists():
-        sys.exit("pnr: OpenROAD-flow-scripts not found: set FLOW_HOME to its flow folder")
+        sys.exit(f"pnr: OpenROAD-flow-scripts not found in {flow_home}: set FLOW_HOME to its flow folder")
     if shutil.which("openroad") is None:
         sys.exit("pnr: openroad not found on the path")
-    sdc = SDC.read_text()
+    sdc = "\n".join(line.split("#")[0] for line in SDC.read_text().splitlines())
     for pattern in PORT_DELAYS:
         if not pattern.search(sdc):
             sys.exit(f"pnr: {SDC.relative_to(ROOT)} lacks a port delay of the form {pattern.pattern}")
     if args.cores <= 0:
         args.cores = max(1, (os.cpu_count() or 2) // args.jobs)
 
+    # List the layouts
     runs = [(unit, "g") for unit in UNITS_G if "g" in args.builds]
     runs += [(unit, "t") for unit in UNITS_T if "t" in args.builds]
     if args.units:
@@ -207,11 +216,12 @@ def main():
     if not runs:
         sys.exit("pnr: nothing to lay out")
 
+    # Run the layouts, largest first
     say(f"pnr: {len(runs)} layouts, {args.jobs} at once, {args.cores} cores each")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         rows = list(pool.map(lambda run: lay_out(run[0], run[1], args, flow_home), runs))
 
-    # Summary table
+    # Write the summary table
     lines = [f"{'layout':<18} {'cells':>7} {'area um^2':>10} "
              f"{'setup slow':>10} {'hold slow':>10} {'setup fast':>10} {'hold fast':>10} "
              f"{'min':>6}  result"]
@@ -229,6 +239,7 @@ def main():
     say("pnr: summary (also in " + str(Path(args.build_dir) / "summary.txt") + ")")
     say(summary)
 
+    # Fail on any layout that missed a check
     failed = [row["name"] for row in rows if row["misses"]]
     if failed:
         say(f"pnr: {len(failed)} of {len(rows)} layouts missed: {' '.join(failed)}")

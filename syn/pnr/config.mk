@@ -5,15 +5,16 @@ export PLATFORM        = ihp-sg13g2
 export DESIGN_NAME     = $(ALP_UNIT)
 export DESIGN_NICKNAME = $(ALP_UNIT)_$(ALP_BUILD)
 
-# Sources of the build's file list, with the library cells that the RTL instantiates
+# Sources of the build's file list
 ALP_FLIST              = $(ALP_ROOT)/rtl/alp_build_$(ALP_BUILD).f
 export VERILOG_FILES   = $(addprefix $(ALP_ROOT)/,$(shell grep -v '^+' $(ALP_FLIST)))
 export VERILOG_INCLUDE_DIRS = $(ALP_ROOT)/rtl
 export VERILOG_DEFINES = -D ALP_SYNTH $(patsubst +define+%,-D %,$(shell grep '^+define+' $(ALP_FLIST)))
 export SDC_FILE        = $(ALP_ROOT)/syn/alp.sdc
 
-# Synthesis for area as make synth does it, flat, with Booth multipliers and the default
-# adders in place of the flow's Kogge-Stone adders
+# Synthesis for area with Booth multipliers, as in make synth, and the default adders in place
+# of the flow's Kogge-Stone adders. The flow flattens the unit, where make synth keeps its
+# hierarchy.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS      = -noabc
 export SYNTH_OPERATIONS_ARGS = -booth
@@ -33,7 +34,7 @@ export PLACE_DENSITY   = 0.60
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export IO_PLACER_V     = Metal2 Metal4
 
-# Hold repair after the clock tree, with no cap on inserted buffers (see post_cts.tcl)
+# Timing repair after the clock tree in post_cts.tcl, in place of the flow's own
 export HOLD_SLACK_MARGIN = 0.05
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL    = $(ALP_ROOT)/syn/pnr/post_cts.tcl

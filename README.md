@@ -78,7 +78,8 @@ SG13G2 with least standard-cell area as the design goal.
 
 You need the tools of the rtl-flow machine image (Verilator 5, slang, Yosys
 with read_slang, SymbiYosys with Yices and Bitwuzla, eqy, OpenROAD, the IHP
-SG13G2 kit in `$PDK_ROOT`) and Python 3 with its venv module (Debian package
+SG13G2 kit in `$PDK_ROOT`, OpenROAD-flow-scripts in `$FLOW_HOME` for
+`make pnr`) and Python 3 with its venv module (Debian package
 `python3-venv`).
 
 The system Python refuses pip installs, so `make venv` creates a Python
@@ -98,6 +99,7 @@ environment is missing.
 | `make test-long` | the back-to-back link runs and their replays, past the CI time aim |
 | `make synth` | Yosys synthesis of both builds with area per unit against the budget, then slow-corner timing of build G with both resets timed in one clock |
 | `make synth-units` | synthesis of alp_ec, alp_next and alp_ffe alone |
+| `make pnr` | layout of every unit of both builds, unit by unit at full size, with OpenROAD-flow-scripts from one configuration and the chip's SDC, then the sign-off checks of each layout (*Synthesis and layout* in the guide) |
 | `make formal` | SymbiYosys proofs of the DFE equivalence, the deskew FIFO, the timing code step, coefficient snapshot consistency and bounded sequencer progress |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test |
 | `make coverage` | line and branch coverage of the RTL and the checkers' cover points over the unit and top-level tests, about 21 minutes |
@@ -125,12 +127,12 @@ not fit beside this round's work.
 
 | Figure | Target | Measured | Command | Run |
 | --- | --- | --- | --- | --- |
-| Build G standard-cell area | at most 3.5 mm^2 | 4.148 mm^2 with the banks of a quiet-state clear fixed in its first clock and the registered canc_off (4.147 before them, 4.145 before the leak of slave pair A's anchor reference, 4.144 before the end of the held state at a change of role, mode or receive pair and the quiet-state clear kept through a restart, 4.140 before the offset-loop bound, the reset walk of the phase codes and the acquisition's run gate and role latch, 4.098 before the channel-following preset, the MSE fraction bits, the signed FFE tilt, the loop clear and the held-frequency average, 3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
-| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.211 mm^2 | `make synth` | rerun |
+| Build G standard-cell area | at most 3.5 mm^2 | 4.160 mm^2 with the three NEXT cancellers of a pair added after their own sum registers (4.148 before that, 4.147 before the fixed banks of a quiet-state clear and the registered canc_off, 4.145 before the leak of slave pair A's anchor reference, 4.144 before the end of the held state at a change of role, mode or receive pair and the quiet-state clear kept through a restart, 4.140 before the offset-loop bound, the reset walk of the phase codes and the acquisition's run gate and role latch, 4.098 before the channel-following preset, the MSE fraction bits, the signed FFE tilt, the loop clear and the held-frequency average, 3.989 before the 16-bit DFE coefficients, the anchor and offset loops of alp_timing and the FFE tilt output); missed | `make synth` | rerun |
+| Four alp_ec / four alp_next (budget 1.05 / 1.10) | | 1.092 / 1.222 mm^2 (alp_next 1.211 before its sum registers) | `make synth` | rerun |
 | Four alp_ffe / alp_dfe / alp_afe_ctl (budget 0.60 / 0.20 / 0.08) | | 0.681 / 0.349 / 0.205 mm^2 (alp_afe_ctl 0.177 before the two presets and their scaling) | `make synth` | rerun |
-| Control and register units (budget 0.42) | | 0.607 mm^2, of which alp_timing 0.073 and alp_seq 0.065 | `make synth` | rerun |
-| Build T standard-cell area | | 4.139 mm^2 before the offset-loop bound, the reset walk and the sequencer changes of the last two revisions | `make synth` | two revisions earlier, not rerun |
-| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.144 ns, met (+0.203 ns before the quiet-state clear mend, +0.534 ns before the leak of slave pair A's anchor reference). Worst per unit: alp_timing 0.144, alp_afe_ctl 1.220, alp_ffe 1.353, alp_ec 2.585, alp_next 2.663, alp_regs 2.902, alp_diag 3.708, alp_seq 4.175, alp_dfe 4.284, alp_tx 4.558, alp_coef_ctl 8.755, alp_deskew 9.155 ns, reset paths included (core +4.035/+1.038 ns, APB +4.505/+0.865 ns setup/hold). The worst path runs from a configuration register through the sequencer's state machine and acquisition run (`acq_run`), the common loop's detector sum and loop arithmetic of alp_timing into a flop of alp_timing. With the acquisition's own run gate on the offset enables and the common mask in that path it had -0.109 ns, so alp_seq takes both before that gate and selects them with `acq_run` alone | `make synth` (build G and its timing only, report in `build/synth/sta_top_g.log`) | rerun |
+| Control and register units (budget 0.42) | | 0.611 mm^2, of which alp_timing 0.075 and alp_seq 0.067 | `make synth` | rerun |
+| Build T standard-cell area | | 4.160 mm^2 | `make synth` | rerun |
+| Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.144 ns, met (+0.203 ns before the quiet-state clear mend, +0.534 ns before the leak of slave pair A's anchor reference). Worst per unit: alp_timing 0.144, alp_afe_ctl 1.220, alp_ffe 1.353, alp_ec 2.585, alp_next 2.676, alp_regs 2.902, alp_diag 3.708, alp_seq 4.175, alp_dfe 4.284, alp_tx 4.558, alp_coef_ctl 8.755, alp_deskew 9.155 ns, reset paths included (core +4.035/+1.038 ns, APB +4.505/+0.865 ns setup/hold). The worst path runs from a configuration register through the sequencer's state machine and acquisition run (`acq_run`), the common loop's detector sum and loop arithmetic of alp_timing into a flop of alp_timing. With the acquisition's own run gate on the offset enables and the common mask in that path it had -0.109 ns, so alp_seq takes both before that gate and selects them with `acq_run` alone | `make synth` (build G and its timing only, report in `build/synth/sta_top_g.log`) | rerun |
 | Reset paths of build G in one clock, same conditions and 0.3 ns hold uncertainty, from `core_rst_n` and `apb_rst_n` to the flop data pins, the output ports and every endpoint | no negative setup or hold slack | met. The worst setup slack of `core_rst_n` is +4.029 ns to a flop and +5.180 ns to an output port (`m_pcs_rx_valid`), and that of `apb_rst_n` +4.505 ns to a flop. No path leads from `apb_rst_n` through logic alone to an output port. The worst hold slack is +1.027 ns to a flop and +1.129 ns to an output port for `core_rst_n` and +0.865 ns for `apb_rst_n`. Latches and clock gates add no worse reset path. With the reset in the step and the lane select of the cancellers, `core_rst_n` had -0.509 ns into the saturation flag of alp_next, so both now take `canc_off` alone | `make synth` (report in `build/synth/sta_top_g.log`, read by `syn/slack_report.py`) | rerun |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
