@@ -145,14 +145,22 @@ def lay_out(unit, build, args, flow_home):
     if build == "t":
         command.append("VERILOG_TOP_PARAMS=BUILD_T 1")
 
-    say(f"pnr: {name}: flow started, {args.cores} cores, log {work / 'flow.log'}")
+    # Keep the log of the first run where the work folder is reused
+    log = work / ("flow_check.log" if args.keep and (work / "flow.log").exists() else "flow.log")
+    say(f"pnr: {name}: flow started, {args.cores} cores, log {log}")
     start = time.time()
-    code = run_logged(command, work / "flow.log", env, work)
+    code = run_logged(command, log, env, work)
     minutes = (time.time() - start) / 60.0
+    text = log.read_text(errors="replace")
+    # Take the run time from the flow's table of step times, which covers a reused folder too
+    for line in text.splitlines():
+        match = re.match(r"Total\s+([0-9]+)\s", line)
+        if match:
+            minutes = int(match[1]) / 60.0
     row = {"name": name, "minutes": minutes, "values": {}, "misses": []}
     if code != 0:
         stage = "unknown stage"
-        for line in (work / "flow.log").read_text(errors="replace").splitlines():
+        for line in text.splitlines():
             if line.startswith("Running "):
                 stage = line.split()[-1]
         row["misses"].append(f"flow failed in {stage} (exit {code})")
@@ -224,14 +232,14 @@ def main():
     # Write the summary table
     lines = [f"{'layout':<18} {'cells':>7} {'area um^2':>10} "
              f"{'setup slow':>10} {'hold slow':>10} {'setup fast':>10} {'hold fast':>10} "
-             f"{'min':>6}  result"]
+             f"{'flop slow':>10} {'min':>6}  result"]
     for row in rows:
         values = row["values"]
         lines.append(
             f"{row['name']:<18} {values.get('cells', '-'):>7} {values.get('cell_area', '-'):>10} "
             f"{slack_text(values, 'setup_slack_slow'):>10} {slack_text(values, 'hold_slack_slow'):>10} "
             f"{slack_text(values, 'setup_slack_fast'):>10} {slack_text(values, 'hold_slack_fast'):>10} "
-            f"{row['minutes']:>6.1f}  {'met' if not row['misses'] else 'missed'}")
+            f"{slack_text(values, 'flop_setup_slack_slow'):>10} {row['minutes']:>6.1f}  {'met' if not row['misses'] else 'missed'}")
         for miss in row["misses"]:
             lines.append(f"{'':<18}   {miss}")
     summary = "\n".join(lines)

@@ -77,6 +77,21 @@ foreach corner {slow fast} {
     }
 }
 
+# Report the worst setup slack into flip-flops and output ports alone, because a latch input
+# that borrows time has a slack of exactly zero
+set registered [concat [all_registers -edge_triggered -data_pins] [all_outputs]]
+foreach corner {slow fast} {
+    set paths [find_timing_paths -path_delay max -corner $corner -to $registered -sort_by_slack \
+        -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $paths] == 0} {
+        puts "signoff: flop_setup_slack_$corner none"
+        continue
+    }
+    set path [lindex $paths 0]
+    puts [format "signoff: flop_setup_slack_%s %.6f %s" $corner [get_property $path slack] \
+        [get_full_name [get_property $path endpoint]]]
+}
+
 # Print the worst paths of each corner
 foreach corner {slow fast} {
     report_checks -path_delay max -corner $corner -format full_clock_expanded
