@@ -34,8 +34,9 @@ export PLACE_DENSITY   = 0.60
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export IO_PLACER_V     = Metal2 Metal4
 
-# Global routing layers
+# Global routing layers, set in the floorplan and again before global routing
 export FASTROUTE_TCL   = $(ALP_ROOT)/syn/pnr/fastroute.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ALP_ROOT)/syn/pnr/fastroute.tcl
 
 # Timing repair after the clock tree in post_cts.tcl, in place of the flow's own
 export HOLD_SLACK_MARGIN = 0.05
