@@ -546,8 +546,32 @@ Weaknesses
   such as ``irq`` and ``m_pcs_rx_soft``, because the output flop's clock to
   output delay (0.23 ns) is below the 0.3 ns hold uncertainty with an output
   minimum delay of 0. ``make synth`` reports hold on the reset paths only.
-  The clock tree and output buffering of ``make pnr``, which is not built,
-  would change this figure.
+  In ``make pnr`` the clock tree and the hold repair of each unit take its
+  output ports into the hold check at the fast corner (*Synthesis and
+  layout*, Results).
+* ``make pnr`` lays out the units one by one, not the reduced top of the
+  architecture (one pair slice with alp_tx, alp_timing, alp_seq and alp_regs
+  at reduced tap counts), because the tap counts also set the shadow buffer,
+  the transfer width and the diagnostic segments, and the RTL does not scale
+  them apart. Every unit is laid out at full size instead.
+* A unit layout holds each port to the chip's port delays, and the two sides
+  of a unit boundary do not add up to one clock. A driving unit may deliver an
+  output as late as 10.84 ns into the clock, while the receiving unit counts
+  on 4.8 ns, so a path that crosses units is timed whole only by
+  ``make synth``, at the slow corner and before placement. For hold, each
+  receiving unit counts on the minimum input delay of 0.8 ns while a driving
+  unit promises only the 0 ns of the minimum output delay, so hold across a
+  unit boundary is not checked in full anywhere.
+* The glue logic of ``alp_pair_slice`` and ``alp_top`` (the preset selection
+  and the capture and saturation buses, about 0.03 mm^2 in all) is not laid
+  out on its own. It is timed only by ``make synth``.
+* The layouts take the flow's own synthesis, which gives larger netlists than
+  ``make synth`` (alp_ec 334,009 against 272,959 um^2, alp_ffe 210,314
+  against 170,450 um^2). The layouts therefore show the timing of the flow's
+  netlists, and the area figures of the README remain those of
+  ``make synth``.
+* The platform has one RC rule set, so the slow and the fast corner of the
+  sign-off read the same extracted parasitics.
 * An offset loop that reaches its bound of 112 steps is held there while its
   detector pulls on, short of a lock that lies further away. In
   ``top_robust_frac_delay_p200`` master codes B and C and slave codes B, C

@@ -71,6 +71,9 @@ Corners                 slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
 Core utilization        45%, placement density 0.60
 Pins                    on the top and bottom edges only, on Metal2 and
                         Metal4
+Global routing          Metal2 to Metal5, with 50% of Metal2, 30% of
+                        Metal3 and 10% of Metal4 and Metal5 held back
+                        (``syn/pnr/fastroute.tcl``)
 Timing repair           after the clock tree, setup to zero slack and hold
                         to a margin of 0.05 ns, with no cap on inserted
                         buffers (``syn/pnr/post_cts.tcl``)
@@ -82,6 +85,12 @@ The pins stay off the left and right edges, because there the power ring
 meets every row of the Metal1 rails through via stacks. With pins on those
 edges the router left Metal3 spacing faults between the stacks and the pin
 wires.
+
+Global routing holds back more of Metal2 and Metal3 than the platform's 5%,
+because these layers also carry the pin access of the cells. With the
+platform's setting the global router left most wires on Metal2, and the
+detailed router of alp_ec, alp_next and alp_ffe was still left with thousands
+of Metal2 shorts and spacing faults after several passes.
 
 The flow's own repair after the clock tree caps the inserted buffers at 20%
 of the instances, so the hook replaces it. The symbol delay lines of alp_tx
@@ -132,9 +141,12 @@ by default), shares the machine's cores among them and starts the largest
 units first. It prints each layout's start and result as it goes, writes the
 summary table to ``build/pnr/summary.txt`` and fails if any layout missed a
 check. The table gives each layout's cells and standard-cell area (fill and
-decap cells left out), the worst setup and hold slack at each corner in ns
-and its run time in minutes, and lists each missed check under the layout's
-row. Each layout has its own folder, ``build/pnr/<unit>_<build>/``, holding
+decap cells left out), the worst setup and hold slack at each corner in ns,
+the worst setup slack into flip-flops and output ports alone at the slow
+corner, and its run time in minutes from the flow's table of step times. It
+lists each missed check under the layout's row. A latch input of a
+coefficient bank that borrows time has a setup slack of exactly zero, so the
+worst setup slack over every endpoint is often 0.000. Each layout has its own folder, ``build/pnr/<unit>_<build>/``, holding
 the flow's ``logs/``, ``reports/`` and ``results/`` (the GDS is
 ``results/ihp-sg13g2/<unit>_<build>/base/6_final.gds``), the flow's output in
 ``flow.log`` and the sign-off report with the worst paths of both corners in
@@ -152,7 +164,11 @@ Command                                               Does
 ``--jobs N``, ``--cores N``                           layouts at once, cores per layout
 ``--keep``                                            reuses the work folders, so that the flow
                                                       reruns only the steps that are out of date
-                                                      and the checks run again
+                                                      (after a change of the configuration, all
+                                                      steps from global routing on) and the
+                                                      checks run again, with the flow's output in
+                                                      ``flow_check.log``
+``--check-only``                                      runs only the checks on the finished layouts
 ``--build-dir DIR``                                   puts the work folders in ``DIR``
 ====================================================  ==========================================
 

@@ -120,7 +120,7 @@ def lay_out(unit, build, args, flow_home):
     # Start from an empty work folder unless asked to reuse it
     name = f"{unit}_{build}"
     work = ROOT / args.build_dir / name
-    if work.exists() and not args.keep:
+    if work.exists() and not (args.keep or args.check_only):
         shutil.rmtree(work)
     work.mkdir(parents=True, exist_ok=True)
     results = work / "results" / "ihp-sg13g2" / name / "base"
@@ -147,11 +147,16 @@ def lay_out(unit, build, args, flow_home):
 
     # Keep the log of the first run where the work folder is reused
     log = work / ("flow_check.log" if args.keep and (work / "flow.log").exists() else "flow.log")
-    say(f"pnr: {name}: flow started, {args.cores} cores, log {log}")
     start = time.time()
-    code = run_logged(command, log, env, work)
+    if args.check_only:
+        log = work / "flow.log"
+        code = 0 if (results / "6_final.odb").exists() else 1
+        say(f"pnr: {name}: checking the finished layout")
+    else:
+        say(f"pnr: {name}: flow started, {args.cores} cores, log {log}")
+        code = run_logged(command, log, env, work)
     minutes = (time.time() - start) / 60.0
-    text = log.read_text(errors="replace")
+    text = log.read_text(errors="replace") if log.exists() else ""
     # Take the run time from the flow's table of step times, which covers a reused folder too
     for line in text.splitlines():
         match = re.match(r"Total\s+([0-9]+)\s", line)
@@ -163,8 +168,11 @@ def lay_out(unit, build, args, flow_home):
         for line in text.splitlines():
             if line.startswith("Running "):
                 stage = line.split()[-1]
-        row["misses"].append(f"flow failed in {stage} (exit {code})")
-        say(f"pnr: {name}: flow failed in {stage} after {minutes:.1f} min")
+        if args.check_only:
+            row["misses"].append(f"no finished layout, last step {stage}")
+        else:
+            row["misses"].append(f"flow failed in {stage} (exit {code})")
+        say(f"pnr: {name}: {row['misses'][-1]} after {minutes:.1f} min")
         return row
 
     # Run the sign-off checks on the final database and judge their report
@@ -198,6 +206,8 @@ def main():
     parser.add_argument("--builds", nargs="*", default=["g", "t"], help="builds to lay out")
     parser.add_argument("--build-dir", default="build/pnr", help="work folder under the root")
     parser.add_argument("--keep", action="store_true", help="reuse earlier work folders")
+    parser.add_argument("--check-only", action="store_true",
+                        help="run only the sign-off checks on finished layouts")
     args = parser.parse_args()
 
     # Check the tools and the port delays of the constraints
