@@ -386,6 +386,26 @@ Targets
        so these paths may fail after it. The levers are a register on the
        cursor sign into the baseline loop of alp_afe_ctl and on the anchor's
        shifted term, each one clock of delay.
+   * - ``make pnr``: every unit routed with no router DRC violation and no
+       negative setup or hold slack at the slow and fast corners
+     - missed, not shown to pass
+     - The full ``make pnr`` did not finish within the session that built it
+       (*Synthesis and layout*, Results). alp_dfe (both builds), alp_ffe,
+       alp_diag and alp_timing met every check, and alp_afe_ctl met them with
+       an earlier pin placement. alp_tx missed hold at the fast corner by
+       0.047 ns into a flop of its symbol delay lines (``tx_lines[22]``), after
+       the hold repair of the clock tree and of global routing had met it,
+       because detailed routing changed the wires. A larger repair margin is
+       the lever, and it was not run. alp_ec, alp_next, alp_regs and alp_seq
+       were stopped in detailed routing. alp_ec, alp_next and alp_regs had
+       tens of thousands of Metal2 shorts and spacing faults after the first
+       router pass until global routing held back more of Metal2 and Metal3,
+       which cut them to 13,447, 6,604 (at 60% of the pass) and 3,696 (at 70%).
+       alp_deskew, alp_coef_ctl and five build T layouts were not run with
+       these configurations, and no layout was run with the final
+       configuration to its end. To fit alp_next into one clock in layout, its
+       three cancellers are now added after their own sum registers, which
+       costs 0.011 mm^2 over the four pairs.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers

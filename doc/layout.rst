@@ -175,7 +175,111 @@ Command                                               Does
 Results
 -------
 
-RESULTS_TABLE
+The full ``make pnr`` of this revision did not finish within the session in
+which it was built. The layouts below were run by ``syn/pnr.py`` (the script
+of ``make pnr``) on this revision's RTL, with the configuration of the column
+Config, and checked by this revision's ``syn/pnr/signoff.tcl`` with
+``--check-only``. Config A is this revision's configuration. Config B differs
+from it only in global routing, where it took the platform's 5% on every
+layer. Config C also placed pins on all four edges, on Metal2 and Metal3.
+Slacks are in ns, areas are standard-cell areas without fill and decap cells,
+and the times are the flow's own, on 8 cores shared by up to seven layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Config
+     - Cells
+     - Area (um^2)
+     - Setup slow, every endpoint / flops and outputs
+     - Hold slow
+     - Setup fast
+     - Hold fast
+     - Minutes
+     - Result
+   * - alp_dfe_g
+     - B
+     - 10,523
+     - 116,465
+     - 0.000 / +3.727
+     - +0.125
+     - 0.000
+     - +0.043
+     - 78
+     - met
+   * - alp_dfe_t
+     - B
+     - 10,533
+     - 116,719
+     - 0.000 / +3.763
+     - +0.114
+     - 0.000
+     - +0.048
+     - 122
+     - met
+   * - alp_ffe_g
+     - B
+     - 19,515
+     - 212,044
+     - 0.000 / +1.225
+     - +0.227
+     - 0.000
+     - +0.009
+     - 190
+     - met
+   * - alp_diag_g
+     - B
+     - 10,648
+     - 127,188
+     - +3.114 / +3.114
+     - +0.180
+     - +4.816
+     - +0.022
+     - 55
+     - met
+   * - alp_timing_g
+     - B
+     - 8,205
+     - 95,312
+     - +1.396 / +1.396
+     - +0.168
+     - +6.923
+     - +0.041
+     - 88
+     - met
+   * - alp_tx_g
+     - B
+     - 12,859
+     - 200,179
+     - +2.390 / +2.390
+     - +0.189
+     - +4.522
+     - -0.047
+     - 81
+     - missed, hold at the fast corner into ``tx_lines[22]``
+   * - alp_afe_ctl_g
+     - C
+     - 5,629
+     - 62,624
+     - +3.009 (flop)
+     - +0.310
+     - +5.549
+     - +0.035
+     - 55
+     - met, checked by an earlier sign-off script without the partial-route,
+       power-grid and flip-flop checks
+
+The other layouts did not finish. With config A, alp_ec_g ended its first
+router pass with 13,447 violations (32,669 with config B), alp_next_g had 6,604
+at 60% of its first pass (36,790 after the first pass with config B), and
+alp_regs_g had 3,696 at 70% of its first pass (27,861 after the first pass
+with config B). alp_seq_g (config B) had 1,752 at 60% of its fourth pass. All
+four were stopped there. alp_ec_g and alp_next_g met setup and hold after
+global routing with estimated parasitics in both configurations. alp_deskew_g,
+alp_coef_ctl_g and the build T layouts of alp_regs, alp_tx, alp_seq,
+alp_afe_ctl and alp_deskew were not run with these configurations. The known
+issues list each layout that is not met.
 
 Limits of the unit-by-unit layout
 ---------------------------------
