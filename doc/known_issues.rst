@@ -393,10 +393,9 @@ Targets
        (*Synthesis and layout*, Results). alp_dfe (both builds), alp_ffe,
        alp_diag and alp_timing met every check, and alp_afe_ctl met them with
        an earlier pin placement. alp_tx missed hold at the fast corner by
-       0.047 ns into a flop of its symbol delay lines (``tx_lines[22]``), after
-       the hold repair of the clock tree and of global routing had met it,
-       because detailed routing changed the wires. A larger repair margin is
-       the lever, and it was not run. alp_ec, alp_next, alp_regs and alp_seq
+       0.047 ns into a flop of its symbol delay lines (``tx_lines[22]``) in the
+       routed wires, and the flow repairs hold only before detailed routing.
+       A larger repair margin is the lever, and it was not run. alp_ec, alp_next, alp_regs and alp_seq
        were stopped in detailed routing. alp_ec, alp_next and alp_regs had
        tens of thousands of Metal2 shorts and spacing faults after the first
        router pass until global routing held back more of Metal2 and Metal3,
