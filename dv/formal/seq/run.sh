@@ -14,10 +14,11 @@ for tool in sby yosys yosys-abc; do
     fi
 done
 
-# Fail a proof that runs past twenty minutes, about three times its longest run
+# Fail a proof that runs past forty minutes. Its run time on one machine has ranged from 6 to
+# over 20 minutes, because the engines race.
 echo "seq formal: running SymbiYosys in $work"
 cd "$root/dv/formal/seq"
-timeout 1200 sby -f -d "$work" seq.sby
+timeout 2400 sby -f -d "$work" seq.sby
 status=$?
 result="$(cat "$work/status" 2>/dev/null || true)"
 echo "seq formal: sby exit $status, status '$result'"
