@@ -1075,8 +1075,14 @@ Weaknesses
   the new role, leaves the window in those three clocks on its timer, the
   clear is cut and the bank keeps its valid bit. This was found by reasoning,
   and no test covers it.
-* ``.ci/run`` takes longer than its half-hour aim. On a clean clone with
-  nothing else running it took 2,112 s, with 13,853 s of processor time
+* ``.ci/run`` takes longer than its half-hour aim. On a clean clone of this
+  revision before its last change, with nothing else running, it took
+  3,204 s, and ``formal_seq_progress`` failed at its former limit of 1,200 s
+  (it took 685 s on the revision before). Its proof now has 2,400 s and the
+  runner 2,700 s, because its engines race and their run time varies that
+  much on one machine. The rerun of that test alone on the same clone is
+  given in the README. On the revision before, the whole run took 2,112 s,
+  with 13,853 s of processor time
   (11,175 s on the revision before the fixed-point sweep floor and the
   quiet-state clear mend, whose sequencer proof now takes 685 s). The
   longest chain of ``make test`` is the probe build of build G followed by
