@@ -237,9 +237,20 @@ module tb_timing;
         end
     endtask
 
-    task automatic tick();
+    // Form each clock's receiver outputs and average in one process, so that the simulator
+    // builds their loops once and not again at every call of tick
+    int drive_asked;
+    int drive_done;
+    initial forever begin
+        wait (drive_asked != drive_done);
         drive();
         if (!mode_100tx) update_average();
+        drive_done = drive_asked;
+    end
+
+    task automatic tick();
+        drive_asked++;
+        wait (drive_done == drive_asked);
         @(posedge clk);
         #1;
         cycle++;
