@@ -157,10 +157,16 @@ def lay_out(unit, build, args, flow_home):
         code = run_logged(command, log, env, work)
     minutes = (time.time() - start) / 60.0
     text = log.read_text(errors="replace") if log.exists() else ""
-    # Take the run time from the flow's table of step times, which covers a reused folder too
+    # Take the run time from the flow's table of step times, which covers a reused folder too.
+    # Its last row gives the total seconds and the peak memory; the router's congestion table
+    # has a row named Total too, with more columns.
+    in_table = False
     for line in text.splitlines():
-        match = re.match(r"Total\s+([0-9]+)\s", line)
-        if match:
+        if re.match(r"Log\s+Elapsed", line):
+            in_table = True
+            continue
+        match = re.fullmatch(r"Total\s+([0-9]+)\s+[0-9]+\s*", line)
+        if in_table and match:
             minutes = int(match[1]) / 60.0
     row = {"name": name, "minutes": minutes, "values": {}, "misses": []}
     if code != 0:

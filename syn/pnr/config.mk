@@ -23,8 +23,12 @@ export ABC_AREA        = 1
 # Both sign-off corners
 export CORNERS         = slow fast
 
-# Floorplan and placement
+# Floorplan and placement. alp_tx brings about 1,500 port bits out of a small core, and with
+# its hold buffers its two pin edges left global routing over capacity at 45%.
 export CORE_UTILIZATION = 45
+ifeq ($(ALP_UNIT),alp_tx)
+export CORE_UTILIZATION = 35
+endif
 export PLACE_DENSITY   = 0.60
 
 # Keep the pins off the left and right edges. There the ring connects to every row of the
