@@ -68,7 +68,7 @@ Synthesis               the flow's Yosys script through slang, with
                         ``ALP_SYNTH`` defined, ABC for area, Booth
                         multipliers and the default adders, flattened
 Corners                 slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
-Core utilization        45%, placement density 0.60
+Core utilization        45% (35% in alp_tx), placement density 0.60
 Pins                    on the top and bottom edges only, on Metal2 and
                         Metal4
 Global routing          Metal2 to Metal5, with 50% of Metal2, 30% of
@@ -81,6 +81,11 @@ Timing repair           after the clock tree, setup to zero slack and hold
 Parasitics              OpenRCX with the platform's one rule set, after
                         routing, for both corners
 ======================  ==================================================
+
+alp_tx brings about 1,500 port bits out of a core of about 12,000 cells. At
+45% and with the hold buffers of its delay lines, global routing ended over
+the capacity of Metal2 to Metal5 at its two pin edges, so its core is made
+larger.
 
 The pins stay off the left and right edges, because there the power ring
 meets every row of the Metal1 rails through via stacks. With pins on those
