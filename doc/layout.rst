@@ -75,8 +75,9 @@ Global routing          Metal2 to Metal5, with 50% of Metal2, 30% of
                         Metal3 and 10% of Metal4 and Metal5 held back
                         (``syn/pnr/fastroute.tcl``)
 Timing repair           after the clock tree, setup to zero slack and hold
-                        to a margin of 0.05 ns (0.15 ns in alp_tx and
-                        alp_deskew), with no cap on inserted buffers
+                        to a margin of 0.05 ns (0.15 ns in alp_tx,
+                        alp_deskew and alp_regs), with no cap on
+                        inserted buffers
                         (``syn/pnr/post_cts.tcl``)
 Parasitics              OpenRCX with the platform's one rule set, after
                         routing, for both corners
@@ -105,7 +106,8 @@ link needs a hold buffer against the 0.3 ns of hold uncertainty at the fast
 corner. The repair after global routing keeps the flow's cap. Both repairs
 work on estimated parasitics, and no repair follows detailed routing. In
 alp_tx the hold slack of those chains fell by about 0.1 ns from the estimate to
-the extracted parasitics, so alp_tx and alp_deskew are repaired to the larger
+the extracted parasitics, and in alp_regs that of its shadow registers by over
+0.05 ns, so alp_tx, alp_deskew and alp_regs are repaired to the larger
 margin. The margin only tells the repair how far to go, and the checks below
 take the slack against zero.
 

@@ -43,12 +43,12 @@ export FASTROUTE_TCL   = $(ALP_ROOT)/syn/pnr/fastroute.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ALP_ROOT)/syn/pnr/fastroute.tcl
 
 # Timing repair after the clock tree in post_cts.tcl, in place of the flow's own. The flow
-# repairs hold against the placement and global-route parasitics; the delay lines of alp_tx
-# and alp_deskew, chains of flip-flops with little logic between them, are repaired to a larger
-# margin, because their hold slack fell by about 0.1 ns from those parasitics to the extracted
-# ones of the sign-off.
+# repairs hold against the placement and global-route parasitics. The delay lines of alp_tx
+# and alp_deskew and the shadow and transfer registers of alp_regs, chains of flip-flops with
+# little logic between them, are repaired to a larger margin, because their hold slack fell by
+# up to 0.1 ns from those parasitics to the extracted ones of the sign-off.
 export HOLD_SLACK_MARGIN = 0.05
-ifneq ($(filter alp_tx alp_deskew,$(ALP_UNIT)),)
+ifneq ($(filter alp_tx alp_deskew alp_regs,$(ALP_UNIT)),)
 export HOLD_SLACK_MARGIN = 0.15
 endif
 export SKIP_CTS_REPAIR_TIMING = 1
