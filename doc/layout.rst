@@ -70,7 +70,7 @@ Synthesis               the flow's Yosys script through slang, with
 Corners                 slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
 Core utilization        45% (35% in alp_tx), placement density 0.60
 Pins                    on the top and bottom edges only, on Metal2 and
-                        Metal4
+                        Metal4, and in alp_tx at least three tracks apart
 Global routing          Metal2 to Metal5, with 50% of Metal2, 30% of
                         Metal3 and 10% of Metal4 and Metal5 held back
                         (``syn/pnr/fastroute.tcl``)
@@ -86,7 +86,9 @@ Parasitics              OpenRCX with the platform's one rule set, after
 alp_tx brings about 1,500 port bits out of a core of about 12,000 cells. At
 45% and with the hold buffers of its delay lines, global routing ended over
 the capacity of Metal2 to Metal5 at its two pin edges, so its core is made
-larger.
+larger. At 35% it still did, where the pin placer had gathered the pins next
+to the delay lines, so its pins are also kept three tracks apart, which
+spreads them along both edges.
 
 The pins stay off the left and right edges, because there the power ring
 meets every row of the Metal1 rails through via stacks. With pins on those

@@ -37,6 +37,12 @@ export PLACE_DENSITY   = 0.60
 # alp_tx enough slots on the two edges that remain.
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export IO_PLACER_V     = Metal2 Metal4
+# The pin placer gathers the pins of alp_tx where its delay lines sit, and global routing then
+# ran over capacity there even in a core of 35%. At least three tracks between pins spread
+# them along both edges.
+ifeq ($(ALP_UNIT),alp_tx)
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -min_distance 3 -min_distance_in_tracks
+endif
 
 # Global routing layers, set in the floorplan and again before global routing
 export FASTROUTE_TCL   = $(ALP_ROOT)/syn/pnr/fastroute.tcl
