@@ -388,23 +388,16 @@ Targets
        shifted term, each one clock of delay.
    * - ``make pnr``: every unit routed with no router DRC violation and no
        negative setup or hold slack at the slow and fast corners
-     - missed, not shown to pass
-     - The full ``make pnr`` did not finish within the session that built it
-       (*Synthesis and layout*, Results). alp_dfe (both builds), alp_ffe,
-       alp_diag and alp_timing met every check, and alp_afe_ctl met them with
-       an earlier pin placement. alp_tx missed hold at the fast corner by
-       0.047 ns into a flop of its symbol delay lines (``tx_lines[22]``) in the
-       routed wires, and the flow repairs hold only before detailed routing.
-       A larger repair margin is the lever, and it was not run. alp_ec, alp_next, alp_regs and alp_seq
-       were stopped in detailed routing. alp_ec, alp_next and alp_regs had
-       tens of thousands of Metal2 shorts and spacing faults after the first
-       router pass until global routing held back more of Metal2 and Metal3,
-       which cut them to 13,447, 6,604 (at 60% of the pass) and 3,696 (at 70%).
-       alp_deskew, alp_coef_ctl and five build T layouts were not run with
-       these configurations, and no layout was run with the final
-       configuration to its end. To fit alp_next into one clock in layout, its
-       three cancellers are now added after their own sum registers, which
-       costs 0.011 mm^2 over the four pairs.
+     - not shown to pass
+     - Seventeen of the eighteen layouts met every check with this
+       revision's configuration (*Synthesis and layout*, Results), three of
+       them resumed in earlier work folders of the same settings. alp_tx_t
+       had not finished when this revision was landed: its detailed routing
+       had reached no violation, and the router's passes after the antenna
+       repair had 62 left. A full ``make pnr`` in one call was not run, and
+       its run time on 8 cores is several hours. To fit alp_next into one
+       clock in layout, its three cancellers are added after their own sum
+       registers, which costs 0.011 mm^2 over the four pairs.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers
@@ -591,6 +584,12 @@ Weaknesses
   ``make synth``.
 * The platform has one RC rule set, so the slow and the fast corner of the
   sign-off read the same extracted parasitics.
+* Hold is repaired only before detailed routing, on estimated parasitics,
+  and the sign-off reads extracted ones. The margin of that repair is 0.05 ns,
+  and 0.15 ns in alp_tx, alp_deskew and alp_regs, whose hold slack fell by
+  up to 0.1 ns between the two. The other layouts met hold at the fast corner
+  by as little as +0.011 ns (alp_dfe_t) and +0.016 ns (alp_ffe_g), so a change
+  of their RTL may miss hold at sign-off with the same margin.
 * An offset loop that reaches its bound of 112 steps is held there while its
   detector pulls on, short of a lock that lies further away. In
   ``top_robust_frac_delay_p200`` master codes B and C and slave codes B, C

@@ -59,7 +59,9 @@ T               alp_tx, alp_afe_ctl, alp_dfe, alp_deskew, alp_seq,
 Each layout runs the stock OpenROAD-flow-scripts (``$FLOW_HOME``, platform
 ``ihp-sg13g2``) from Verilog to GDS, with the one configuration
 ``syn/pnr/config.mk`` and with ``syn/alp.sdc``. A unit's ports take the port
-delays of the chip.
+delays of the chip. The configuration sets a few values for alp_tx,
+alp_deskew and alp_regs alone; the table and the paragraphs below give them
+and their reasons.
 
 ======================  ==================================================
 Setting                 Value
@@ -73,7 +75,8 @@ Pins                    on the top and bottom edges only, on Metal2 and
                         Metal4, and in alp_tx at least three tracks apart
 Global routing          Metal2 to Metal5, with 50% of Metal2, 30% of
                         Metal3 and 10% of Metal4 and Metal5 held back
-                        (``syn/pnr/fastroute.tcl``)
+                        (``syn/pnr/fastroute.tcl``); in alp_tx the
+                        platform's 5% on every layer
 Timing repair           after the clock tree, setup to zero slack and hold
                         to a margin of 0.05 ns (0.15 ns in alp_tx,
                         alp_deskew and alp_regs), with no cap on
@@ -88,7 +91,9 @@ alp_tx brings about 1,500 port bits out of a core of about 12,000 cells. At
 the capacity of Metal2 to Metal5 at its two pin edges, so its core is made
 larger. At 35% it still did, where the pin placer had gathered the pins next
 to the delay lines, so its pins are also kept three tracks apart, which
-spreads them along both edges.
+spreads them along both edges. Global routing then still ended with 93
+overflows next to the edges, so alp_tx keeps the platform's derating, under
+which it routes.
 
 The pins stay off the left and right edges, because there the power ring
 meets every row of the Metal1 rails through via stacks. With pins on those
@@ -188,21 +193,21 @@ Command                                               Does
 Results
 -------
 
-The full ``make pnr`` of this revision did not finish within the session in
-which it was built. The layouts below were run by ``syn/pnr.py`` (the script
-of ``make pnr``) on this revision's RTL, with the configuration of the column
-Config, and checked by this revision's ``syn/pnr/signoff.tcl`` with
-``--check-only``. Config A is this revision's configuration. Config B differs
-from it only in global routing, where it took the platform's 5% on every
-layer. Config C also placed pins on all four edges, on Metal2 and Metal3.
-Slacks are in ns, areas are standard-cell areas without fill and decap cells,
-and the times are the flow's own, on 8 cores shared by up to seven layouts.
+Each layout below was run by ``syn/pnr.py`` (the script of ``make pnr``) on
+this revision's RTL, with this revision's configuration and sign-off script,
+one ``syn/pnr.py`` call per group of layouts and not as one ``make pnr``.
+Three were resumed in work folders that an earlier revision of the scripts
+had filled with the same RTL and the same settings for the steps before the
+resumed one: alp_next_g and alp_ec_g at detailed routing (marked R), and
+alp_regs_g at the clock tree (marked C), after its hold margin was raised.
+The others ran from nothing. Slacks are in ns, areas are standard-cell areas
+without fill and decap cells, and the times are the flow's own, summed over
+the steps of the folder, on 8 cores shared by up to 15 layout threads.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
-     - Config
      - Cells
      - Area (um^2)
      - Setup slow, every endpoint / flops and outputs
@@ -211,88 +216,164 @@ and the times are the flow's own, on 8 cores shared by up to seven layouts.
      - Hold fast
      - Minutes
      - Result
-   * - alp_dfe_g
-     - B
-     - 10,523
-     - 116,465
-     - 0.000 / +3.727
-     - +0.125
+   * - alp_next_g (R)
+     - 33,448
+     - 412,154
+     - 0.000 / +0.932
+     - +0.145
      - 0.000
-     - +0.043
-     - 78
+     - +0.046
+     - 181
      - met
-   * - alp_dfe_t
-     - B
-     - 10,533
-     - 116,719
-     - 0.000 / +3.763
-     - +0.114
+   * - alp_ec_g (R)
+     - 28,436
+     - 344,536
+     - 0.000 / +1.080
+     - +0.260
      - 0.000
-     - +0.048
-     - 122
+     - +0.020
+     - 162
      - met
    * - alp_ffe_g
-     - B
-     - 19,515
-     - 212,044
-     - 0.000 / +1.225
-     - +0.227
+     - 19,514
+     - 212,047
+     - 0.000 / +1.348
+     - +0.245
      - 0.000
-     - +0.009
-     - 190
+     - +0.016
+     - 114
+     - met
+   * - alp_dfe_g
+     - 10,530
+     - 116,514
+     - 0.000 / +3.888
+     - +0.113
+     - 0.000
+     - +0.047
+     - 124
+     - met
+   * - alp_regs_g (C)
+     - 18,832
+     - 266,134
+     - 0.000 / +0.133
+     - +0.254
+     - 0.000
+     - +0.082
+     - 128
      - met
    * - alp_diag_g
-     - B
-     - 10,648
-     - 127,188
-     - +3.114 / +3.114
-     - +0.180
-     - +4.816
-     - +0.022
-     - 55
-     - met
-   * - alp_timing_g
-     - B
-     - 8,205
-     - 95,312
-     - +1.396 / +1.396
-     - +0.168
-     - +6.923
-     - +0.041
-     - 88
+     - 10,644
+     - 127,090
+     - +3.129 / +3.129
+     - +0.172
+     - +4.823
+     - +0.019
+     - 85
      - met
    * - alp_tx_g
-     - B
-     - 12,859
-     - 200,179
-     - +2.390 / +2.390
-     - +0.189
-     - +4.522
-     - -0.047
+     - 14,387
+     - 224,888
+     - +2.464 / +2.464
+     - +0.330
+     - +4.558
+     - +0.032
+     - 177
+     - met
+   * - alp_timing_g
+     - 8,211
+     - 95,334
+     - +1.420 / +1.420
+     - +0.149
+     - +6.941
+     - +0.037
+     - 69
+     - met
+   * - alp_seq_g
+     - 8,356
+     - 91,417
+     - +1.229 / +1.229
+     - +0.298
+     - +4.190
+     - +0.040
      - 81
-     - missed, hold at the fast corner into ``tx_lines[22]``
+     - met
    * - alp_afe_ctl_g
-     - C
-     - 5,629
-     - 62,624
-     - +3.009 (flop)
-     - +0.310
-     - +5.549
-     - +0.035
-     - 55
-     - met, checked by an earlier sign-off script without the partial-route,
-       power-grid and flip-flop checks
+     - 5,633
+     - 62,626
+     - +3.098 / +3.098
+     - +0.346
+     - +5.542
+     - +0.040
+     - 48
+     - met
+   * - alp_deskew_g
+     - 5,871
+     - 82,849
+     - +5.208 / +5.208
+     - +0.219
+     - +5.702
+     - +0.070
+     - 44
+     - met
+   * - alp_coef_ctl_g
+     - 662
+     - 7,913
+     - +5.608 / +5.608
+     - +0.400
+     - +5.857
+     - +0.048
+     - 7
+     - met
+   * - alp_dfe_t
+     - 10,537
+     - 116,751
+     - 0.000 / +4.142
+     - +0.107
+     - 0.000
+     - +0.011
+     - 92
+     - met
+   * - alp_regs_t
+     - 18,735
+     - 264,491
+     - 0.000 / +0.098
+     - +0.255
+     - 0.000
+     - +0.106
+     - 103
+     - met
+   * - alp_seq_t
+     - 8,445
+     - 92,052
+     - +1.650 / +1.650
+     - +0.292
+     - +4.281
+     - +0.042
+     - 79
+     - met
+   * - alp_afe_ctl_t
+     - 5,820
+     - 64,408
+     - +3.719 / +3.719
+     - +0.317
+     - +5.529
+     - +0.031
+     - 57
+     - met
+   * - alp_deskew_t
+     - 6,069
+     - 83,956
+     - +4.634 / +4.634
+     - +0.212
+     - +5.648
+     - +0.073
+     - 53
+     - met
 
-The other layouts did not finish. With config A, alp_ec_g ended its first
-router pass with 13,447 violations (32,669 with config B), alp_next_g had 6,604
-at 60% of its first pass (36,790 after the first pass with config B), and
-alp_regs_g had 3,696 at 70% of its first pass (27,861 after the first pass
-with config B). alp_seq_g (config B) had 1,752 at 60% of its fourth pass. All
-four were stopped there. alp_ec_g and alp_next_g met setup and hold after
-global routing with estimated parasitics in both configurations. alp_deskew_g,
-alp_coef_ctl_g and the build T layouts of alp_regs, alp_tx, alp_seq,
-alp_afe_ctl and alp_deskew were not run with these configurations. The known
-issues list each layout that is not met.
+Seventeen of the eighteen layouts met every check. alp_tx_t did not finish
+before this revision was landed: its detailed routing had reached no
+violation, and the passes that follow the antenna repair had 62 left. A full ``make pnr`` was not
+run on this revision. The known issues list alp_tx_t.
 
 Limits of the unit-by-unit layout
 ---------------------------------

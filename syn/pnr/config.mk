@@ -47,6 +47,13 @@ endif
 # Global routing layers, set in the floorplan and again before global routing
 export FASTROUTE_TCL   = $(ALP_ROOT)/syn/pnr/fastroute.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ALP_ROOT)/syn/pnr/fastroute.tcl
+# alp_tx keeps the platform's derating of 5% on every layer. Its pin edges need the tracks
+# that syn/pnr/fastroute.tcl holds back: with it, global routing of alp_tx still ended with 93
+# overflows next to the edges after its pins were spread.
+ifeq ($(ALP_UNIT),alp_tx)
+export FASTROUTE_TCL   = $(PLATFORM_DIR)/fastroute.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PLATFORM_DIR)/fastroute.tcl
+endif
 
 # Timing repair after the clock tree in post_cts.tcl, in place of the flow's own. The flow
 # repairs hold against the placement and global-route parasitics. The delay lines of alp_tx
