@@ -155,8 +155,10 @@ Running it
 ----------
 
 ``make pnr`` runs ``syn/pnr.py``, which runs ``PNR_JOBS`` layouts at once (4
-by default), shares the machine's cores among them and starts the largest
-units first. It prints each layout's start and result as it goes, writes the
+by default) and gives each twice its share of the machine's cores as threads,
+because many steps of the flow use one thread only. It starts the layouts in
+the order of their processor time as last measured, longest first, so that
+alp_tx_t, whose detailed routing takes hours, does not start last. It prints each layout's start and result as it goes, writes the
 summary table to ``build/pnr/summary.txt`` and fails if any layout missed a
 check. The table gives each layout's cells and standard-cell area (fill and
 decap cells left out), the worst setup and hold slack at each corner in ns,
@@ -179,7 +181,7 @@ Command                                               Does
 ====================================================  ==========================================
 ``build/venv/bin/python syn/pnr.py --units alp_seq``  lays out alp_seq of both builds
 ``--builds g``                                        takes build G only
-``--jobs N``, ``--cores N``                           layouts at once, cores per layout
+``--jobs N``, ``--cores N``                           layouts at once, threads per layout
 ``--keep``                                            reuses the work folders, so that the flow
                                                       reruns only the steps that are out of date
                                                       (after a change of the configuration, all

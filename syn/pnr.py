@@ -16,11 +16,20 @@ CONFIG = ROOT / "syn" / "pnr" / "config.mk"
 SIGNOFF = ROOT / "syn" / "pnr" / "signoff.tcl"
 SDC = ROOT / "syn" / "alp.sdc"
 
-# Units of build G, largest first so that the long layouts start first
+# Units of build G
 UNITS_G = ["alp_next", "alp_ec", "alp_ffe", "alp_dfe", "alp_regs", "alp_diag", "alp_tx",
            "alp_timing", "alp_seq", "alp_afe_ctl", "alp_deskew", "alp_coef_ctl"]
 # Units that build T changes through their BUILD_T parameter
 UNITS_T = ["alp_dfe", "alp_regs", "alp_tx", "alp_seq", "alp_afe_ctl", "alp_deskew"]
+
+# Processor minutes of each layout's flow as last measured (doc/layout.rst, Results); they
+# set only the order in which the layouts start, longest first, so that the long ones do not
+# start last and run on alone
+MINUTES = {"alp_next_g": 263, "alp_tx_t": 251, "alp_ec_g": 238, "alp_regs_g": 159,
+           "alp_ffe_g": 147, "alp_tx_g": 140, "alp_regs_t": 127, "alp_dfe_g": 103,
+           "alp_dfe_t": 71, "alp_seq_g": 70, "alp_diag_g": 64, "alp_seq_t": 54,
+           "alp_timing_g": 48, "alp_afe_ctl_t": 39, "alp_deskew_g": 38, "alp_deskew_t": 36,
+           "alp_afe_ctl_g": 34, "alp_coef_ctl_g": 6}
 
 SLACKS = [f"{check}_slack_{corner}" for corner in ("slow", "fast") for check in ("setup", "hold")]
 COUNTS = ["unrouted_nets", "partial_nets", "grid_faults_VDD", "grid_faults_VSS",
@@ -153,7 +162,7 @@ def lay_out(unit, build, args, flow_home):
         code = 0 if (results / "6_final.odb").exists() else 1
         say(f"pnr: {name}: checking the finished layout")
     else:
-        say(f"pnr: {name}: flow started, {args.cores} cores, log {log}")
+        say(f"pnr: {name}: flow started, {args.cores} threads, log {log}")
         code = run_logged(command, log, env, work)
     minutes = (time.time() - start) / 60.0
     text = log.read_text(errors="replace") if log.exists() else ""
@@ -207,7 +216,8 @@ def main():
         description="Lay out every unit of both builds through OpenROAD-flow-scripts and run "
                     "the sign-off checks of syn/pnr/signoff.tcl on each.")
     parser.add_argument("--jobs", type=int, default=4, help="layouts at once")
-    parser.add_argument("--cores", type=int, default=0, help="cores per layout (default: share)")
+    parser.add_argument("--cores", type=int, default=0,
+                        help="threads per layout (default: twice the machine's cores over the jobs)")
     parser.add_argument("--units", nargs="*", help="lay out only these units")
     parser.add_argument("--builds", nargs="*", default=["g", "t"], help="builds to lay out")
     parser.add_argument("--build-dir", default="build/pnr", help="work folder under the root")
@@ -227,7 +237,9 @@ def main():
         if not pattern.search(sdc):
             sys.exit(f"pnr: {SDC.relative_to(ROOT)} lacks a port delay of the form {pattern.pattern}")
     if args.cores <= 0:
-        args.cores = max(1, (os.cpu_count() or 2) // args.jobs)
+        # Many steps of the flow run on one thread, so each layout gets twice its share of the
+        # cores and the machine stays busy while the last layouts run
+        args.cores = max(1, 2 * (os.cpu_count() or 2) // args.jobs)
 
     # List the layouts
     runs = [(unit, "g") for unit in UNITS_G if "g" in args.builds]
@@ -240,8 +252,9 @@ def main():
     if not runs:
         sys.exit("pnr: nothing to lay out")
 
-    # Run the layouts, largest first
-    say(f"pnr: {len(runs)} layouts, {args.jobs} at once, {args.cores} cores each")
+    # Run the layouts, longest first
+    runs.sort(key=lambda run: -MINUTES.get(f"{run[0]}_{run[1]}", 0))
+    say(f"pnr: {len(runs)} layouts, {args.jobs} at once, {args.cores} threads each")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         rows = list(pool.map(lambda run: lay_out(run[0], run[1], args, flow_home), runs))
 
