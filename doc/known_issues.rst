@@ -389,13 +389,12 @@ Targets
    * - ``make pnr``: every unit routed with no router DRC violation and no
        negative setup or hold slack at the slow and fast corners
      - not shown to pass
-     - Seventeen of the eighteen layouts met every check with this
-       revision's configuration (*Synthesis and layout*, Results), three of
-       them resumed in earlier work folders of the same settings. alp_tx_t
-       had not finished when this revision was landed: its detailed routing
-       had reached no violation, and the router's passes after the antenna
-       repair had 62 left. A full ``make pnr`` in one call was not run, and
-       its run time on 8 cores is several hours. To fit alp_next into one
+     - All eighteen layouts met every check with this revision's
+       configuration (*Synthesis and layout*, Results), three of them
+       resumed in earlier work folders of the same settings. A full
+       ``make pnr`` in one call was not run on them, and its run time on
+       8 cores is several hours (alp_tx_t alone took 278 minutes on one
+       thread). To fit alp_next into one
        clock in layout, its three cancellers are added after their own sum
        registers, which costs 0.011 mm^2 over the four pairs.
    * - Echo cancellation of 45 dB after 2^18 symbols

@@ -344,6 +344,15 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.106
      - 103
      - met
+   * - alp_tx_t
+     - 14,367
+     - 224,537
+     - +2.584 / +2.584
+     - +0.279
+     - +4.588
+     - +0.040
+     - 278
+     - met
    * - alp_seq_t
      - 8,445
      - 92,052
@@ -372,10 +381,10 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - 53
      - met
 
-Seventeen of the eighteen layouts met every check. alp_tx_t did not finish
-before this revision was landed: its detailed routing had reached no
-violation, and the passes that follow the antenna repair had 62 left. A full ``make pnr`` was not
-run on this revision. The known issues list alp_tx_t.
+All eighteen layouts met every check. alp_tx_t ran on one thread, and its
+detailed routing alone took 261 minutes. A full ``make pnr`` in one call was
+not run on these settings, and the order and thread count of ``syn/pnr.py``
+changed after these layouts ran.
 
 Limits of the unit-by-unit layout
 ---------------------------------

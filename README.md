@@ -134,7 +134,7 @@ not fit beside this round's work.
 | Build T standard-cell area | | 4.160 mm^2 | `make synth` | rerun |
 | Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.144 ns, met (+0.203 ns before the quiet-state clear mend, +0.534 ns before the leak of slave pair A's anchor reference). Worst per unit: alp_timing 0.144, alp_afe_ctl 1.220, alp_ffe 1.353, alp_ec 2.585, alp_next 2.676, alp_regs 2.902, alp_diag 3.708, alp_seq 4.175, alp_dfe 4.284, alp_tx 4.558, alp_coef_ctl 8.755, alp_deskew 9.155 ns, reset paths included (core +4.035/+1.038 ns, APB +4.505/+0.865 ns setup/hold). The worst path runs from a configuration register through the sequencer's state machine and acquisition run (`acq_run`), the common loop's detector sum and loop arithmetic of alp_timing into a flop of alp_timing. With the acquisition's own run gate on the offset enables and the common mask in that path it had -0.109 ns, so alp_seq takes both before that gate and selects them with `acq_run` alone | `make synth` (build G and its timing only, report in `build/synth/sta_top_g.log`) | rerun |
 | Reset paths of build G in one clock, same conditions and 0.3 ns hold uncertainty, from `core_rst_n` and `apb_rst_n` to the flop data pins, the output ports and every endpoint | no negative setup or hold slack | met. The worst setup slack of `core_rst_n` is +4.029 ns to a flop and +5.180 ns to an output port (`m_pcs_rx_valid`), and that of `apb_rst_n` +4.505 ns to a flop. No path leads from `apb_rst_n` through logic alone to an output port. The worst hold slack is +1.027 ns to a flop and +1.129 ns to an output port for `core_rst_n` and +0.865 ns for `apb_rst_n`. Latches and clock gates add no worse reset path. With the reset in the step and the lane select of the cancellers, `core_rst_n` had -0.509 ns into the saturation flag of alp_next, so both now take `canc_off` alone | `make synth` (report in `build/synth/sta_top_g.log`, read by `syn/slack_report.py`) | rerun |
-| Layout of every unit at the slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | all met | 17 of 18 layouts met every check; alp_tx_t had not finished (its router passes after the antenna repair had 62 violations left). The layouts ran unit by unit in groups, three resumed in earlier work folders of the same settings; the table is in *Synthesis and layout*. A full `make pnr` in one call was not run | `make pnr` (`syn/pnr.py` by unit) | this revision, not in one call |
+| Layout of every unit at the slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | all met | 18 of 18 layouts met every check. The layouts ran unit by unit in groups, three resumed in earlier work folders of the same settings; the table is in *Synthesis and layout*. A full `make pnr` in one call was not run | `make pnr` (`syn/pnr.py` by unit) | this revision, not in one call |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
