@@ -386,17 +386,6 @@ Targets
        so these paths may fail after it. The levers are a register on the
        cursor sign into the baseline loop of alp_afe_ctl and on the anchor's
        shifted term, each one clock of delay.
-   * - ``make pnr``: every unit routed with no router DRC violation and no
-       negative setup or hold slack at the slow and fast corners
-     - not shown to pass
-     - All eighteen layouts met every check with this revision's
-       configuration (*Synthesis and layout*, Results), three of them
-       resumed in earlier work folders of the same settings. A full
-       ``make pnr`` in one call was not run on them, and its run time on
-       8 cores is several hours (alp_tx_t alone took 278 minutes on one
-       thread). To fit alp_next into one
-       clock in layout, its three cancellers are added after their own sum
-       registers, which costs 0.011 mm^2 over the four pairs.
    * - Echo cancellation of 45 dB after 2^18 symbols
      - missed
      - In the back-to-back model on the 100 m-class channel the cancellers

@@ -195,16 +195,13 @@ Command                                               Does
 Results
 -------
 
-Each layout below was run by ``syn/pnr.py`` (the script of ``make pnr``) on
-this revision's RTL, with this revision's configuration and sign-off script,
-one ``syn/pnr.py`` call per group of layouts and not as one ``make pnr``.
-Three were resumed in work folders that an earlier revision of the scripts
-had filled with the same RTL and the same settings for the steps before the
-resumed one: alp_next_g and alp_ec_g at detailed routing (marked R), and
-alp_regs_g at the clock tree (marked C), after its hold margin was raised.
-The others ran from nothing. Slacks are in ns, areas are standard-cell areas
-without fill and decap cells, and the times are the flow's own, summed over
-the steps of the folder, on 8 cores shared by up to 15 layout threads.
+The table below is the summary of one plain ``make pnr`` on this revision,
+run in a clean clone on 8 cores with its defaults (four layouts at once, four
+threads each). Every layout ran from nothing, and all eighteen met every
+check. The call took 4 hours 5 minutes of wall-clock time and exited with 0;
+``make synth`` ran beside it for its first 27 minutes. Slacks are in ns, areas
+are standard-cell areas without fill and decap cells, and the minutes are the
+flow's own, summed over the steps of each layout.
 
 .. list-table::
    :header-rows: 1
@@ -218,23 +215,23 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - Hold fast
      - Minutes
      - Result
-   * - alp_next_g (R)
+   * - alp_next_g
      - 33,448
      - 412,154
      - 0.000 / +0.932
      - +0.145
      - 0.000
      - +0.046
-     - 181
+     - 103
      - met
-   * - alp_ec_g (R)
+   * - alp_ec_g
      - 28,436
      - 344,536
      - 0.000 / +1.080
      - +0.260
      - 0.000
      - +0.020
-     - 162
+     - 95
      - met
    * - alp_ffe_g
      - 19,514
@@ -243,7 +240,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.245
      - 0.000
      - +0.016
-     - 114
+     - 59
      - met
    * - alp_dfe_g
      - 10,530
@@ -252,16 +249,16 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.113
      - 0.000
      - +0.047
-     - 124
+     - 41
      - met
-   * - alp_regs_g (C)
-     - 18,832
-     - 266,134
-     - 0.000 / +0.133
-     - +0.254
+   * - alp_regs_g
+     - 18,656
+     - 263,687
+     - 0.000 / +0.112
+     - +0.287
      - 0.000
-     - +0.082
-     - 128
+     - +0.067
+     - 70
      - met
    * - alp_diag_g
      - 10,644
@@ -270,7 +267,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.172
      - +4.823
      - +0.019
-     - 85
+     - 26
      - met
    * - alp_tx_g
      - 14,387
@@ -279,7 +276,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.330
      - +4.558
      - +0.032
-     - 177
+     - 64
      - met
    * - alp_timing_g
      - 8,211
@@ -288,7 +285,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.149
      - +6.941
      - +0.037
-     - 69
+     - 19
      - met
    * - alp_seq_g
      - 8,356
@@ -297,7 +294,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.298
      - +4.190
      - +0.040
-     - 81
+     - 27
      - met
    * - alp_afe_ctl_g
      - 5,633
@@ -306,7 +303,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.346
      - +5.542
      - +0.040
-     - 48
+     - 12
      - met
    * - alp_deskew_g
      - 5,871
@@ -315,7 +312,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.219
      - +5.702
      - +0.070
-     - 44
+     - 13
      - met
    * - alp_coef_ctl_g
      - 662
@@ -324,7 +321,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.400
      - +5.857
      - +0.048
-     - 7
+     - 3
      - met
    * - alp_dfe_t
      - 10,537
@@ -333,16 +330,16 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.107
      - 0.000
      - +0.011
-     - 92
+     - 29
      - met
    * - alp_regs_t
      - 18,735
-     - 264,491
+     - 264,490
      - 0.000 / +0.098
      - +0.255
      - 0.000
      - +0.106
-     - 103
+     - 58
      - met
    * - alp_tx_t
      - 14,367
@@ -351,7 +348,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.279
      - +4.588
      - +0.040
-     - 278
+     - 155
      - met
    * - alp_seq_t
      - 8,445
@@ -360,7 +357,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.292
      - +4.281
      - +0.042
-     - 79
+     - 22
      - met
    * - alp_afe_ctl_t
      - 5,820
@@ -369,7 +366,7 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.317
      - +5.529
      - +0.031
-     - 57
+     - 15
      - met
    * - alp_deskew_t
      - 6,069
@@ -378,13 +375,13 @@ the steps of the folder, on 8 cores shared by up to 15 layout threads.
      - +0.212
      - +5.648
      - +0.073
-     - 53
+     - 12
      - met
 
-All eighteen layouts met every check. alp_tx_t ran on one thread, and its
-detailed routing alone took 261 minutes. A full ``make pnr`` in one call was
-not run on these settings, and the order and thread count of ``syn/pnr.py``
-changed after these layouts ran.
+alp_tx_t takes the longest: its detailed router runs 26 passes in all, with
+two rounds of antenna repair between them.
+To fit alp_next into one clock in layout, its three cancellers are added after
+their own sum registers, which costs 0.011 mm^2 over the four pairs.
 
 Limits of the unit-by-unit layout
 ---------------------------------

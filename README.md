@@ -134,7 +134,7 @@ not fit beside this round's work.
 | Build T standard-cell area | | 4.160 mm^2 | `make synth` | rerun |
 | Worst setup slack of build G at 16 ns, slow corner, before placement, flop data pins, 0.3625 ns setup uncertainty | no negative slack | +0.144 ns, met (+0.203 ns before the quiet-state clear mend, +0.534 ns before the leak of slave pair A's anchor reference). Worst per unit: alp_timing 0.144, alp_afe_ctl 1.220, alp_ffe 1.353, alp_ec 2.585, alp_next 2.676, alp_regs 2.902, alp_diag 3.708, alp_seq 4.175, alp_dfe 4.284, alp_tx 4.558, alp_coef_ctl 8.755, alp_deskew 9.155 ns, reset paths included (core +4.035/+1.038 ns, APB +4.505/+0.865 ns setup/hold). The worst path runs from a configuration register through the sequencer's state machine and acquisition run (`acq_run`), the common loop's detector sum and loop arithmetic of alp_timing into a flop of alp_timing. With the acquisition's own run gate on the offset enables and the common mask in that path it had -0.109 ns, so alp_seq takes both before that gate and selects them with `acq_run` alone | `make synth` (build G and its timing only, report in `build/synth/sta_top_g.log`) | rerun |
 | Reset paths of build G in one clock, same conditions and 0.3 ns hold uncertainty, from `core_rst_n` and `apb_rst_n` to the flop data pins, the output ports and every endpoint | no negative setup or hold slack | met. The worst setup slack of `core_rst_n` is +4.029 ns to a flop and +5.180 ns to an output port (`m_pcs_rx_valid`), and that of `apb_rst_n` +4.505 ns to a flop. No path leads from `apb_rst_n` through logic alone to an output port. The worst hold slack is +1.027 ns to a flop and +1.129 ns to an output port for `core_rst_n` and +0.865 ns for `apb_rst_n`. Latches and clock gates add no worse reset path. With the reset in the step and the lane select of the cancellers, `core_rst_n` had -0.509 ns into the saturation flag of alp_next, so both now take `canc_off` alone | `make synth` (report in `build/synth/sta_top_g.log`, read by `syn/slack_report.py`) | rerun |
-| Layout of every unit at the slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | all met | 18 of 18 layouts met every check. The layouts ran unit by unit in groups, three resumed in earlier work folders of the same settings; the table is in *Synthesis and layout*. A full `make pnr` in one call was not run | `make pnr` (`syn/pnr.py` by unit) | this revision, not in one call |
+| Layout of every unit at the slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | all met | 18 of 18 layouts met every check in one plain `make pnr` from a clean clone, 4 h 5 min on 8 cores; the table is in *Synthesis and layout* | `make pnr` | this revision |
 | Echo cancellation after 2^18 symbols, far end silent, top level on the 100 m-class channel | at least 45 dB | 46.7, 43.6, 55.2 and 52.6 dB on pairs A to D, missed on pair B | `make test` (`tb_echo_target`) | rerun |
 | The same in the model, in the back-to-back schedule, fixed point and twin | at least 45 dB | 40.5 to 46.6 dB and 42.5 to 51.9 dB, missed | `make test-long` (`model_echo_target`) | earlier, not rerun |
 | Slicer SNR of the fixed-point model against the twin, 100 m-class channel, 0 ppm, with the 16-bit DFE coefficients, the specified mean-magnitude AGC and the channel-following preset | within 1 dB | fixed point 37.2 to 40.4 dB and twin 39.2 to 41.9 dB on `long_100m` (the twin's slave pair D no longer collapses); the study of the quantities puts fixed point at most 2.6 dB below the twin, missed | `make test-long` (`model_link_fixed`, `model_link_twin`, `model_study_quantities`) | this change |
@@ -287,7 +287,9 @@ move with the load, so compare CPU times where both are given.
 | `formal_seq_progress`, six runs of its script in copies of the repository at paths of 19 to 51 characters, one after another, load average 22 to 37 | every run proved by the engine without ABC's time budgets, with the invariant at frame 52, in 338 to 549 s and 105 to 119 s of processor time (the second engine, which SymbiYosys stops without waiting for it, not counted). The AIGER models of all six are identical | `bash dv/formal/seq/run.sh` | this revision |
 | the same proof through the runner, load average 21 to 26 | 299 s, 180 s of processor time with both engines | `make test` (`formal_seq_progress`) | this revision |
 | the planted faults of the sequencer proof | found at steps 14 and 12, in 29 and 19 s | `make test` (`formal_seq_fault_timer`, `formal_seq_fault_quiet`) | this revision |
-| `make synth`, both builds and the timing of build G, with a top-level testbench build beside it at load average 19 to 27 | 1,129 s (924 s on the revision before, at load average 1 to 15) | `make synth` | this change |
+| `make synth`, both builds and the timing of build G, with a top-level testbench build beside it at load average 19 to 27 | 1,129 s (924 s on the revision before, at load average 1 to 15) | `make synth` | earlier, not rerun |
+| plain `make synth` in a clean clone of this revision, with `make pnr` beside it | 1,642 s, exit 0, the same areas and the same worst setup slack (+0.144 ns) as above | `make synth` | this revision |
+| plain `make pnr` in a clean clone of this revision, 18 layouts, four at once with four threads each, `make synth` beside it for its first 27 minutes | 4 h 5 min (14,678 s) of wall-clock time and 31.5 h of processor time, exit 0; the longest layout, alp_tx_t, 155 min | `make pnr` | this revision |
 | `formal_snapshot` at load average 36 to 40 | 291 s, 132.6 s of processor time | `bash dv/formal/snapshot/run.sh` | this revision |
 | `make test-long` | not timed as a whole yet | `make test-long` | not run |
 | the `top_robust` runs that link once, 450,415 clocks each (461,692 with an end held unready), two at a time | `top_robust_wrap_p200` 948 s (628 s of CPU time), `_wrap_m200` 945 s (627 s), `_master_last_p200` 1,037 s (621 s), `_slave_last_p200` 1,070 s (639 s), `_echo_rmax_p200` 1,269 s (705 s), `_any_phase_p200` 1,245 s (695 s), `_skew_3p5_p200` 1,385 s (725 s), at load 18 to 30 | their lines of `dv/tests/long.list` | this change |
