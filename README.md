@@ -269,7 +269,8 @@ move with the load, so compare CPU times where both are given.
 
 | What | Time | Command | Run |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone of this revision before its last change, under `env -i` with the tools' folders on PATH and an empty HOME, nothing else running | 3,204 s in all, over the half-hour aim. `make test` ran 240 tests in 3,175 s: 236 passed, 3 known failures (`top_snr_long_100m_p200`, `tb_echo_target`, `model_acquire_sweep_fixed_p200_floor`) and `formal_seq_progress` failed at its former limit of 1,200 s (685 s on the revision before). The last change gives that proof 2,400 s; run alone afterwards on the same clone with nothing else running, it passed in 370 s. `replay_b2b_long_100m` took 746 s and `top_b2b_long_100m_p200` 590 s. Lint and elab passed | `.ci/run` | this revision, partly |
+| `.ci/run` on a clean clone of this revision before the document change that gives this row, under `env -i` with the tools' folders on PATH and an empty HOME, nothing else running | 2,158 s in all, past the half-hour aim. `make test` ran 240 tests in 2,144 s: 237 passed, 0 failed and 3 known failures (`top_snr_long_100m_p200`, `tb_echo_target`, `model_acquire_sweep_fixed_p200_floor`), with 13,915 s of user CPU time for the whole run; `mutants_afe_timing` passed in 48.5 s. Lint and elab passed | `.ci/run` | this revision |
+| `.ci/run` on a clean clone of an earlier revision of this round, under `env -i` with the tools' folders on PATH and an empty HOME, nothing else running | 3,204 s in all, over the half-hour aim. `make test` ran 240 tests in 3,175 s: 236 passed, 3 known failures (`top_snr_long_100m_p200`, `tb_echo_target`, `model_acquire_sweep_fixed_p200_floor`) and `formal_seq_progress` failed at its former limit of 1,200 s (685 s on the revision before). The last change gives that proof 2,400 s; run alone afterwards on the same clone with nothing else running, it passed in 370 s. `replay_b2b_long_100m` took 746 s and `top_b2b_long_100m_p200` 590 s. Lint and elab passed | `.ci/run` | an earlier revision of this round |
 | `.ci/run` on a clean clone of the previous revision before the change of the acquisition outputs to alp_seq and its last document changes, under `env -i` with the tools' folders on PATH and an empty HOME, with a synthesis, a sequencer test run and, for its last 8 minutes, a second `.ci/run` beside it (load average 7 to 12) | 2,141 s in all, past the half-hour aim. `make test` ran 223 tests in 2,129 s: 220 passed and 3 known failures, with 11,679 s of user CPU time for the whole run. `replay_b2b_long_100m` took 696 s, `top_b2b_long_100m_p200` 545 s and `top_snr_long_100m_p200` 558 s | `.ci/run` | the previous revision |
 | `.ci/run` on a clean clone of an earlier round's revision before its last document changes, under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, with two back-to-back simulations beside it for part of the run (load average about 8) | 1,591 s in all, within the half-hour aim. `make test` ran 196 tests: 193 passed and 3 known failures, with 9,434 s of CPU time. The chain was the build G probe build (454 s) and `replay_b2b_long_100m` (642 s, started at 480 s, its replay following the simulation's log); `top_b2b_long_100m_p200` took 477 s and `formal_seq_progress` 156 s (286 s of CPU time with both engines). `make lint` and `make elab` ran beside it and passed | `.ci/run` | previous round |
 | `.ci/run` on a clean clone of the previous revision before its last document changes, under `env -i PATH=/usr/local/bin:/usr/bin:/bin` and an empty HOME, nothing else running (load average about 8) | 1,711 s in all, within the half-hour aim. `make test` took 1,696 s for 189 tests: 185 passed and 4 known failures, with 11,345 s of CPU time. The chain was the build G probe build (576 s) and `replay_b2b_long_100m` (583 s, started at 613 s, its replay following the simulation's log); `top_b2b_long_100m_p200` took 558 s and `formal_seq_progress` 213 s (409 s of CPU time with both engines). `make lint` and `make elab` ran beside it and passed | `.ci/run` | the previous revision |
